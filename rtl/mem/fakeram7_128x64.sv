@@ -1,0 +1,29 @@
+// =============================================================================
+// fakeram7_128x64.sv  Behavioural model of a 128x64 one-port RAM
+// =============================================================================
+
+// Simulation only. A write cycle also reads the old word.
+module fakeram7_128x64 (
+    output logic [63:0] rd_out,
+    input  logic [ 6:0] addr_in,
+    input  logic        we_in,
+    input  logic [63:0] wd_in,
+    input  logic        clk,
+    input  logic        ce_in
+);
+
+  logic [63:0] memory[128];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      memory[addr_in] <= wd_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      rd_out <= memory[addr_in];
+    end
+  end
+
+endmodule
