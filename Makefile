@@ -1,0 +1,132 @@
+# =============================================================================
+# Makefile  Lint, test and implementation targets
+# =============================================================================
+
+SHELL       := bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+PYTHON       ?= python3
+JOBS         ?= $(shell nproc)
+SIM          ?= verilator
+SUITE        ?=
+TEST         ?=
+TEST_TIMEOUT ?= 300
+COVERAGE_MIN ?= 90
+LINT_BUILDS  ?= dgv_top:rtl/dgv_top.f
+TOP          ?= dgv_top
+FILELIST     ?= rtl/dgv_top.f
+MUTANT       ?= all
+
+LINT_WAIVERS := rtl/lint_waivers.vlt
+MEM_MODELS   := $(shell grep -v '^\s*\#' rtl/mem_models.f)
+RTL_SOURCES   = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
+RUNNER_ARGS   = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+                $(if $(SUITE),--suite $(SUITE)) $(if $(TEST),--test $(TEST))
+
+# Team tool commands and the elab, synth and pnr targets
+include tools/tools.mk
+
+.PHONY: help lint test coverage mutants mutants-ci format clean
+
+help:
+	@echo "make lint                      Verilator and slang lint of every lint build"
+	@echo "make test [SUITE=s] [TEST=t]   run the test lists (SIM=verilator or SIM=$(TEAM_SIM))"
+	@echo "make elab                      synthesis lint of every build in rtl/lint_builds.txt"
+	@echo "make synth [TOP=t FILELIST=f]  synthesis at the slow corner into build/synth/TOP"
+	@echo "make pnr [TOP=t]               place and route of the synthesized netlist"
+	@echo "make coverage                  line and branch coverage, at least COVERAGE_MIN=$(COVERAGE_MIN)%"
+	@echo "make mutants [MUTANT=id]       run rows of dv/mutants/mutants.tsv"
+	@echo "make mutants-ci                run the rows of units listed in dv/mutants/ci_units.list"
+	@echo "make format                    report files that Verible would reformat"
+	@echo "make clean                     remove build/"
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+# Lines of "top file-list [overrides]" from LINT_BUILDS and rtl/lint_builds.txt
+define lint_builds
+{ for build in $(LINT_BUILDS); do echo "$${build%%:*} $${build#*:}"; done; \
+  grep -v -e '^\s*#' -e '^\s*$$' rtl/lint_builds.txt; }
+endef
+
+lint:
+	@status=0; \
+	while read -r top filelist overrides; do \
+	  if [ ! -f "$$filelist" ]; then \
+	    echo "lint: FAILED, file list $$filelist of $$top does not exist"; status=1; continue; \
+	  fi; \
+	  echo "lint: $$top $$filelist $$overrides"; \
+	  verilator --lint-only --quiet -Wall $(LINT_WAIVERS) $(addprefix -v ,$(MEM_MODELS)) \
+	    -f $$filelist --top-module $$top $$overrides < /dev/null || status=1; \
+	  slang -q -Werror --allow-lib-module-redef $(addprefix -v ,$(MEM_MODELS)) \
+	    -f $$filelist --top $$top $$overrides < /dev/null || status=1; \
+	done < <($(lint_builds)); \
+	if [ $$status -ne 0 ]; then echo "lint: FAILED"; exit 1; fi; echo "lint: passed"
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+
+test:
+	$(PYTHON) tools/run_tests.py --sim $(SIM) $(RUNNER_ARGS)
+
+coverage:
+	rm -rf build/coverage
+	$(PYTHON) tools/run_tests.py --coverage $(RUNNER_ARGS) --summary build/coverage/test_summary.txt
+	verilator_coverage --write build/coverage/merged.dat build/coverage/*/*.dat
+	verilator_coverage --write-info build/coverage/merged.info build/coverage/merged.dat
+	awk -v minimum=$(COVERAGE_MIN) "$$COVERAGE_REPORT" build/coverage/merged.info \
+	  | tee build/coverage/report.txt
+
+# Line and branch coverage of each RTL file from the lcov records; the models of
+# the macros are left out because they are not shipped
+define COVERAGE_REPORT
+/^SF:/ { file = substr($$0, 4); sub(/.*\/rtl\//, "rtl/", file) }
+/^LF:/ { lines_found = substr($$0, 4) }
+/^LH:/ { lines_hit = substr($$0, 4) }
+/^BRF:/ { branches_found = substr($$0, 5) }
+/^BRH:/ { branches_hit = substr($$0, 5) }
+/^end_of_record/ {
+  if (file ~ /^rtl\// && file !~ /^rtl\/mem\//) {
+    line_share = lines_found ? 100 * lines_hit / lines_found : 100
+    branch_share = branches_found ? 100 * branches_hit / branches_found : 100
+    mark = (line_share < minimum || branch_share < minimum) ? "  BELOW" : ""
+    if (mark != "") low++
+    printf "%-40s line %6.1f%%  branch %6.1f%%%s\n", file, line_share, branch_share, mark
+    files++
+  }
+  lines_found = lines_hit = branches_found = branches_hit = 0
+}
+END {
+  if (files == 0) { print "coverage: FAILED, no RTL file was measured"; exit 1 }
+  if (low) { printf "coverage: FAILED, %d files below %d%%\n", low, minimum; exit 1 }
+  printf "coverage: passed, every file at %d%% or more\n", minimum
+}
+endef
+export COVERAGE_REPORT
+
+# -----------------------------------------------------------------------------
+# Mutation
+# -----------------------------------------------------------------------------
+
+mutants:
+	dv/mutants/run.sh $(MUTANT)
+
+mutants-ci:
+	dv/mutants/run.sh ci
+
+# -----------------------------------------------------------------------------
+# Housekeeping
+# -----------------------------------------------------------------------------
+
+# Reports only, so a badly formatted file never stops a build
+format:
+	@unformatted=0; \
+	for file in $(RTL_SOURCES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "format: $$file"; unformatted=$$((unformatted + 1)); }; \
+	done; \
+	echo "format: $$unformatted files would be reformatted"
+
+clean:
+	rm -rf build
