@@ -1,0 +1,296 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py  Build and run the test lists in either simulator
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+SIMULATORS = ("verilator", "poppy")
+
+# Verilator build and run options
+VERILATOR_BUILD = [
+    "verilator", "--binary", "--timing", "--assert", "-Wall",
+    "-O2", "-CFLAGS", "-O2",
+    "--x-assign", "unique", "--x-initial", "unique",
+]
+VERILATOR_COVERAGE = ["--coverage-line", "--coverage-branch"]
+
+
+def parse_args():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", default="verilator", choices=SIMULATORS)
+    parser.add_argument("--suite", default="")
+    parser.add_argument("--test", default="")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=float, default=300.0)
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--summary", default="")
+    return parser.parse_args()
+
+
+# -----------------------------------------------------------------------------
+# Test lists
+# -----------------------------------------------------------------------------
+
+class Test:
+    def __init__(self, suite, fields, where):
+        if len(fields) < 5:
+            sys.exit(f"{where}: expected name, top, file list, C sources and seed")
+        self.suite = suite
+        self.name, self.top, self.filelist, csources, seed = fields[:5]
+        self.plusargs = fields[5:]
+        self.csources = [] if csources == "-" else csources.split(",")
+        if not seed.isdigit() or int(seed) == 0:
+            sys.exit(f"{where}: seed must be a positive integer")
+        self.seed = int(seed)
+        bad = [arg for arg in self.plusargs if not arg.startswith("+")]
+        if bad:
+            sys.exit(f"{where}: extra fields must be plusargs: {' '.join(bad)}")
+        self.build = None
+        self.status = "NOT RUN"
+        self.seconds = 0.0
+        self.log = ""
+
+    def key(self):
+        return (self.top, self.filelist, tuple(self.csources))
+
+
+def read_list(path):
+    lines = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split("#", 1)[0].split()
+        if fields:
+            lines.append((f"{path}:{number}", fields))
+    return lines
+
+
+def load_tests(root, suite, test_name):
+    tests_dir = root / "dv" / "tests"
+    if suite:
+        lists = [tests_dir / f"{suite}.list"]
+        if not lists[0].exists():
+            sys.exit(f"no test list {lists[0]}")
+    else:
+        lists = sorted(p for p in tests_dir.glob("*.list") if p.name != "known_fail.list")
+    tests = []
+    for path in lists:
+        for where, fields in read_list(path):
+            tests.append(Test(path.stem, fields, where))
+    names = [t.name for t in tests]
+    duplicates = sorted({n for n in names if names.count(n) > 1})
+    if duplicates:
+        sys.exit(f"duplicate test names: {' '.join(duplicates)}")
+    if test_name:
+        tests = [t for t in tests if t.name == test_name]
+    if not tests:
+        sys.exit("no tests selected")
+    known_path = tests_dir / "known_fail.list"
+    known = set()
+    if known_path.exists():
+        known = {fields[0] for _, fields in read_list(known_path)}
+    return tests, known
+
+
+# -----------------------------------------------------------------------------
+# File lists
+# -----------------------------------------------------------------------------
+
+def flatten(root, filelist, seen=None):
+    """Source files of a file list, following -f lines."""
+    seen = seen if seen is not None else set()
+    path = root / filelist
+    if path in seen:
+        return []
+    seen.add(path)
+    if not path.exists():
+        raise FileNotFoundError(f"missing file list {filelist}")
+    files = []
+    words = path.read_text().split("\n")
+    for line in words:
+        line = line.split("//", 1)[0].split("#", 1)[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f ") or line.startswith("-F "):
+            files += flatten(root, line[3:].strip(), seen)
+        elif not line.startswith(("-", "+")):
+            files.append(line)
+    return files
+
+
+def design_modules(root, filelist):
+    """Modules defined under rtl/, which start from random values in two-state runs."""
+    modules = []
+    for name in flatten(root, filelist):
+        if name.startswith("rtl/") and (root / name).exists():
+            modules += re.findall(r"^\s*module\s+(?:automatic\s+)?(\w+)",
+                                  (root / name).read_text(), re.M)
+    return modules
+
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+
+class Build:
+    def __init__(self, root, sim, key, folder, coverage):
+        self.root = root
+        self.sim = sim
+        self.top, self.filelist, self.csources = key
+        self.folder = folder
+        self.coverage = coverage
+        self.ok = False
+        self.seconds = 0.0
+        self.log = folder / "build.log"
+
+    def c_includes(self):
+        return sorted({str(Path(c).parent) for c in self.csources})
+
+    def command(self, threads):
+        waivers = ["rtl/lint_waivers.vlt"] if (self.root / "rtl/lint_waivers.vlt").exists() else []
+        if self.sim == "verilator":
+            command = VERILATOR_BUILD + (VERILATOR_COVERAGE if self.coverage else [])
+            for include in self.c_includes():
+                command += ["-CFLAGS", f"-I{self.root.resolve() / include}"]
+            command += waivers + ["-f", self.filelist, *self.csources,
+                                  "--top-module", self.top,
+                                  "-Mdir", str(self.folder / "obj"), "-o", "../sim",
+                                  "-j", str(threads)]
+            return command
+        command = ["poppy", "sim", "--lint-only", "--cache", str(self.folder / "cache"),
+                   "--build-threads", str(threads), "-f", self.filelist, *self.csources,
+                   "--top", self.top]
+        for include in self.c_includes():
+            command += ["--c-include", include]
+        return command
+
+    def run(self, threads):
+        self.folder.mkdir(parents=True, exist_ok=True)
+        start = time.time()
+        try:
+            flatten(self.root, self.filelist)
+            command = self.command(threads)
+            with open(self.log, "w") as log:
+                log.write(" ".join(command) + "\n")
+                log.flush()
+                result = subprocess.run(command, cwd=self.root, stdout=log,
+                                        stderr=subprocess.STDOUT)
+            self.ok = result.returncode == 0
+        except (FileNotFoundError, OSError) as error:
+            self.log.write_text(f"{error}\n")
+            self.ok = False
+        self.seconds = time.time() - start
+        return self
+
+
+# -----------------------------------------------------------------------------
+# Test runs
+# -----------------------------------------------------------------------------
+
+def test_command(test, build):
+    if build.sim == "verilator":
+        command = [str((build.folder / "sim").resolve()),
+                   "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}"]
+        if build.coverage:
+            coverage_file = build.folder / f"{test.name}.dat"
+            command.append(f"+verilator+coverage+file+{coverage_file.resolve()}")
+        return command + test.plusargs
+    command = ["poppy", "sim", "--cache", str(build.folder / "cache"),
+               "-f", build.filelist, *build.csources, "--top", build.top,
+               "--seed", str(test.seed), f"--two-state=random:{test.seed}"]
+    for module in design_modules(build.root, build.filelist):
+        command += ["--two-state-module", module]
+    for include in build.c_includes():
+        command += ["--c-include", include]
+    return command + test.plusargs
+
+
+def run_test(test, timeout):
+    build = test.build
+    test.log = str(build.folder / f"{test.name}.log")
+    if not build.ok:
+        test.status = "NOBUILD"
+        return test
+    command = test_command(test, build)
+    start = time.time()
+    with open(test.log, "w") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, cwd=build.root, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=timeout,
+                                    start_new_session=True)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = None
+    test.seconds = time.time() - start
+    text = Path(test.log).read_text(errors="replace")
+    if code is None:
+        test.status = "TIMEOUT"
+    elif code != 0 or "TEST PASSED" not in text or "TEST FAILED" in text:
+        test.status = "FAIL"
+    else:
+        test.status = "PASS"
+    return test
+
+
+def main():
+    args = parse_args()
+    root = Path(args.root)
+    tests, known = load_tests(root, args.suite, args.test)
+    build_root = root / "build" / ("coverage" if args.coverage else args.sim)
+
+    # One build for every distinct top, file list and C sources
+    builds = {}
+    folders = set()
+    for test in tests:
+        if test.key() not in builds:
+            folder = build_root / test.top
+            if folder in folders:
+                digest = hashlib.sha1(repr(test.key()).encode()).hexdigest()[:8]
+                folder = build_root / f"{test.top}-{digest}"
+            folders.add(folder)
+            builds[test.key()] = Build(root, args.sim, test.key(), folder, args.coverage)
+        test.build = builds[test.key()]
+
+    threads = max(1, args.jobs // len(builds))
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for build in pool.map(lambda b: b.run(threads), builds.values()):
+            state = "built" if build.ok else "BUILD FAILED"
+            print(f"{state:12} {build.top:28} {build.seconds:6.1f} s  {build.log}", flush=True)
+        list(pool.map(lambda t: run_test(t, args.timeout), tests))
+
+    # Summary; a known failure that passes is shown as XPASS so its entry can go
+    failures = 0
+    rows = []
+    for test in tests:
+        status = test.status
+        if test.name in known:
+            status = "KNOWN-FAIL" if status != "PASS" else "XPASS"
+        elif status != "PASS":
+            failures += 1
+        rows.append((test.suite, test.name, args.sim, str(test.seed), status,
+                     f"{test.seconds:.1f}", test.log))
+    header = ("suite", "test", "simulator", "seed", "status", "seconds", "log")
+    widths = [max(len(r[i]) for r in rows + [header]) for i in range(len(header))]
+    lines = ["  ".join(c.ljust(w) for c, w in zip(r, widths)).rstrip() for r in [header] + rows]
+    passed_known = sum(1 for row in rows if row[4] == "XPASS")
+    lines.append(f"{len(tests)} tests, {failures} failed, {passed_known} known failures passed")
+    summary = "\n".join(lines) + "\n"
+    print(summary, end="")
+    summary_path = Path(args.summary) if args.summary else root / "build" / "test_summary.txt"
+    summary_path.parent.mkdir(parents=True, exist_ok=True)
+    summary_path.write_text(summary)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

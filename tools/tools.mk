@@ -1,0 +1,55 @@
+# =============================================================================
+# tools.mk  Team tool commands and their make targets
+# =============================================================================
+
+TEAM_SIM   := poppy
+SYNTH_TOOL := gatesyn
+ROUTER_EXE := /usr/local/bin/laypnr
+FLOW_HOME  ?= /opt/orfs/flow
+
+# Synthesis lint refuses latches, loops and undriven or multiply driven nets
+ELAB_LINT  := $(SYNTH_TOOL) lint --rules chip --no-latches
+
+.PHONY: elab synth pnr
+
+# -----------------------------------------------------------------------------
+# Synthesis lint
+# -----------------------------------------------------------------------------
+
+elab:
+	@mkdir -p build/elab; status=0; index=0; \
+	while read -r top filelist overrides; do \
+	  index=$$((index + 1)); log=build/elab/$$index-$$top.log; \
+	  if [ ! -f "$$filelist" ]; then \
+	    echo "elab: FAILED, file list $$filelist of $$top does not exist"; status=1; continue; \
+	  fi; \
+	  if $(ELAB_LINT) --top $$top $$overrides $(addprefix -v ,$(MEM_MODELS)) -f $$filelist \
+	       > $$log 2>&1 < /dev/null && ! grep -q -E '^(Warning|ERROR|Error)' $$log; then \
+	    echo "elab: passed $$top $$overrides"; \
+	  else \
+	    echo "elab: FAILED $$top $$overrides ($$log)"; grep -E '^(Warning|ERROR|Error)' $$log || true; status=1; \
+	  fi; \
+	done < <(grep -v -e '^\s*#' -e '^\s*$$' rtl/lint_builds.txt); \
+	exit $$status
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+synth:
+	tools/synth.sh $(TOP) $(FILELIST) build/synth/$(TOP)
+
+# -----------------------------------------------------------------------------
+# Place and route
+# -----------------------------------------------------------------------------
+
+PNR_DIR := build/pnr/$(TOP)
+
+pnr:
+	@test -x $(ROUTER_EXE) || { echo "pnr: FAILED, $(ROUTER_EXE) not found"; exit 1; }
+	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: FAILED, no flow in $(FLOW_HOME)"; exit 1; }
+	@test -f build/synth/$(TOP)/$(TOP).v || { echo "pnr: FAILED, run make synth TOP=$(TOP) first"; exit 1; }
+	mkdir -p $(PNR_DIR)
+	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  PROJECT_ROOT=$(CURDIR) OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(JOBS) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/build/synth/$(TOP)/$(TOP).v
