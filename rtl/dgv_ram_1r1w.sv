@@ -53,6 +53,7 @@ module dgv_ram_1r1w #(
   localparam int Banks = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int Slices = (Width + MacroWidth - 1) / MacroWidth;
   localparam int BankWidth = (Banks > 1) ? $clog2(Banks) : 1;
+  localparam int BankSlots = 2 ** BankWidth;
   localparam int FullAddrWidth = MacroAddrWidth + BankWidth;
   localparam int PaddedWidth = Slices * MacroWidth;
 
@@ -88,7 +89,7 @@ module dgv_ram_1r1w #(
     logic [    BankWidth-1:0] read_bank;
     logic [    BankWidth-1:0] read_bank_q;
     logic [  PaddedWidth-1:0] write_data_padded;
-    logic [  PaddedWidth-1:0] bank_data         [Banks];
+    logic [  PaddedWidth-1:0] bank_data         [BankSlots];
 
     assign write_addr_full   = FullAddrWidth'(write_addr);
     assign read_addr_full    = FullAddrWidth'(read_addr);
@@ -163,6 +164,11 @@ module dgv_ram_1r1w #(
           end
         endcase
       end
+    end
+
+    // Unused bank slots read as zero, so the read mux is a full power of two
+    for (genvar bank = Banks; bank < BankSlots; bank++) begin : g_spare_bank
+      assign bank_data[bank] = '0;
     end
 
     assign read_data = bank_data[read_bank_q][Width-1:0];

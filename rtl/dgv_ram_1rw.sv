@@ -50,6 +50,7 @@ module dgv_ram_1rw #(
   localparam int Banks = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int Slices = (Width + MacroWidth - 1) / MacroWidth;
   localparam int BankWidth = (Banks > 1) ? $clog2(Banks) : 1;
+  localparam int BankSlots = 2 ** BankWidth;
   localparam int FullAddrWidth = MacroAddrWidth + BankWidth;
   localparam int PaddedWidth = Slices * MacroWidth;
 
@@ -83,7 +84,7 @@ module dgv_ram_1rw #(
     logic [    BankWidth-1:0] bank_select;
     logic [    BankWidth-1:0] read_bank_q;
     logic [  PaddedWidth-1:0] write_data_padded;
-    logic [  PaddedWidth-1:0] bank_data         [Banks];
+    logic [  PaddedWidth-1:0] bank_data         [BankSlots];
 
     assign addr_full         = FullAddrWidth'(addr);
     assign bank_select       = addr_full[FullAddrWidth-1:MacroAddrWidth];
@@ -163,6 +164,11 @@ module dgv_ram_1rw #(
           end
         endcase
       end
+    end
+
+    // Unused bank slots read as zero, so the read mux is a full power of two
+    for (genvar bank = Banks; bank < BankSlots; bank++) begin : g_spare_bank
+      assign bank_data[bank] = '0;
     end
 
     assign read_data = bank_data[read_bank_q][Width-1:0];
