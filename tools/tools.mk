@@ -37,7 +37,7 @@ elab:
 # -----------------------------------------------------------------------------
 
 synth:
-	tools/synth.sh $(TOP) $(FILELIST) build/synth/$(TOP)
+	tools/synth.sh $(TOP) $(FILELIST) build/synth/$(TOP) $(SYNTH_PARAMS)
 
 # -----------------------------------------------------------------------------
 # Place and route

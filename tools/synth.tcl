@@ -1,0 +1,53 @@
+# =============================================================================
+# synth.tcl  Synthesis of one top at the slow corner
+# =============================================================================
+
+set top      $env(SYNTH_TOP)
+set out_dir  $env(SYNTH_OUT)
+set sources  $env(SYNTH_SOURCES)
+set params   $env(SYNTH_PARAMS)
+set libs     $env(SYNTH_LIBS)
+set lefs     $env(SYNTH_LEFS)
+set sdc      $env(SYNTH_SDC)
+
+# -----------------------------------------------------------------------------
+# Libraries and sources
+# -----------------------------------------------------------------------------
+
+set_thread_count $env(SYNTH_THREADS)
+read_liberty {*}$libs
+read_lef {*}$lefs
+foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
+  set_dont_use $pattern
+}
+set_design_rules -same_polarity
+
+set read_args [list -top $top]
+foreach param $params {
+  lappend read_args -parameter [string range $param 2 end]
+}
+read_rtl {*}$read_args {*}$sources
+
+# -----------------------------------------------------------------------------
+# Constraints
+# -----------------------------------------------------------------------------
+
+read_sdc $sdc
+
+# The reset net has no buffers before placement, so its paths would make the
+# whole clock look late here; the layout times them once it is buffered.
+if {[llength [get_ports -quiet rst_n]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
+
+# -----------------------------------------------------------------------------
+# Build and reports
+# -----------------------------------------------------------------------------
+
+synthesize -stages $out_dir/stages
+write_netlist $out_dir/$top.v
+report_results > $out_dir/results.txt
+report_checks -path_count 10 > $out_dir/worst_paths.txt
+report_checks -path_count 200 -format end > $out_dir/endpoints.txt
+report_cell_usage -flat > $out_dir/cells.txt
+report_memories > $out_dir/memories.txt
