@@ -1,0 +1,45 @@
+# =============================================================================
+# config.mk  Layout settings of the stereo depth engine on ASAP7
+# =============================================================================
+
+export PROJECT_ROOT    ?= $(abspath $(dir $(DESIGN_CONFIG))..)
+
+export PLATFORM         = asap7
+export DESIGN_NAME     ?= dgv_top
+export DESIGN_NICKNAME  = $(DESIGN_NAME)
+
+# The flow takes the gate netlist of synthesis; the sources stay listed for its checks
+export DESIGN_FILELIST ?= $(PROJECT_ROOT)/rtl/dgv_top.f
+export VERILOG_FILES    = $(addprefix $(PROJECT_ROOT)/,$(filter %.sv %.v,$(shell cat $(DESIGN_FILELIST))))
+export SDC_FILE         = $(PROJECT_ROOT)/syn/dgv_top.sdc
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
+
+# Every shape that the RAM wrappers can pick
+RAM_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+             fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 fakeram7_128x64 fakeram7_2048x39
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER           = WC
+export CORNERS          = WC BC
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
