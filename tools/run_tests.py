@@ -244,7 +244,7 @@ def run_test(test, timeout):
 
 def main():
     args = parse_args()
-    root = Path(args.root)
+    root = Path(args.root).resolve()
     tests, known = load_tests(root, args.suite, args.test)
     build_root = root / "build" / ("coverage" if args.coverage else args.sim)
 
@@ -265,7 +265,8 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for build in pool.map(lambda b: b.run(threads), builds.values()):
             state = "built" if build.ok else "BUILD FAILED"
-            print(f"{state:12} {build.top:28} {build.seconds:6.1f} s  {build.log}", flush=True)
+            print(f"{state:12} {build.top:28} {build.seconds:6.1f} s  {os.path.relpath(build.log)}",
+                  flush=True)
         list(pool.map(lambda t: run_test(t, args.timeout), tests))
 
     # Summary; a known failure that passes is shown as XPASS so its entry can go
@@ -278,7 +279,7 @@ def main():
         elif status != "PASS":
             failures += 1
         rows.append((test.suite, test.name, args.sim, str(test.seed), status,
-                     f"{test.seconds:.1f}", test.log))
+                     f"{test.seconds:.1f}", os.path.relpath(test.log) if test.log else "-"))
     header = ("suite", "test", "simulator", "seed", "status", "seconds", "log")
     widths = [max(len(r[i]) for r in rows + [header]) for i in range(len(header))]
     lines = ["  ".join(c.ljust(w) for c, w in zip(r, widths)).rstrip() for r in [header] + rows]

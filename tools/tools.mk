@@ -43,13 +43,19 @@ synth:
 # Place and route
 # -----------------------------------------------------------------------------
 
-PNR_DIR := build/pnr/$(TOP)
+PNR_DIR     := build/pnr/$(TOP)
+PNR_RESULTS := $(CURDIR)/$(PNR_DIR)/results/asap7/$(TOP)/base
+
+# Keep the copied netlist of an earlier call, or the flow redoes every stage
+PNR_KEEP = $(if $(wildcard $(PNR_RESULTS)/1_2_yosys.v),-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc)
 
 pnr:
 	@test -x $(ROUTER_EXE) || { echo "pnr: FAILED, $(ROUTER_EXE) not found"; exit 1; }
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: FAILED, no flow in $(FLOW_HOME)"; exit 1; }
 	@test -f build/synth/$(TOP)/$(TOP).v || { echo "pnr: FAILED, run make synth TOP=$(TOP) first"; exit 1; }
+	@test -f $(FILELIST) || { echo "pnr: FAILED, file list $(FILELIST) does not exist"; exit 1; }
 	mkdir -p $(PNR_DIR)
-	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  PROJECT_ROOT=$(CURDIR) OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(JOBS) \
+	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile $(PNR_KEEP) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  PROJECT_ROOT=$(CURDIR) DESIGN_NAME=$(TOP) DESIGN_FILELIST=$(CURDIR)/$(FILELIST) \
+	  OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(JOBS) FLOW_HOME=$(FLOW_HOME) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/build/synth/$(TOP)/$(TOP).v
