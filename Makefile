@@ -31,6 +31,7 @@ include tools/tools.mk
 help:
 	@echo "make lint                      Verilator and slang lint of every lint build"
 	@echo "make test [SUITE=s] [TEST=t]   run the test lists (SIM=verilator or SIM=$(TEAM_SIM))"
+	@echo "make test-team-sim             make test in the team simulator"
 	@echo "make elab                      synthesis lint of every build in rtl/lint_builds.txt"
 	@echo "make synth [TOP=t FILELIST=f]  synthesis at the slow corner into build/synth/TOP"
 	@echo "make pnr [TOP=t]               place and route of the synthesized netlist"
