@@ -290,6 +290,7 @@ def main():
     summary_path = Path(args.summary) if args.summary else root / "build" / "test_summary.txt"
     summary_path.parent.mkdir(parents=True, exist_ok=True)
     summary_path.write_text(summary)
+    (build_root / "test_summary.txt").write_text(summary)
     return 1 if failures else 0
 
 

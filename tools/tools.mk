@@ -10,7 +10,16 @@ FLOW_HOME  ?= /opt/orfs/flow
 # Synthesis lint refuses latches, loops and undriven or multiply driven nets
 ELAB_LINT  := $(SYNTH_TOOL) lint --rules chip --no-latches
 
-.PHONY: elab synth pnr
+.PHONY: elab synth pnr check-tools test-team-sim
+
+# Team tools that CI needs; none comes from a package
+check-tools:
+	@for tool in $(TEAM_SIM) $(SYNTH_TOOL); do \
+	  command -v $$tool > /dev/null || { echo "check-tools: FAILED, $$tool not found"; exit 1; }; \
+	done
+
+test-team-sim:
+	$(MAKE) test SIM=$(TEAM_SIM)
 
 # -----------------------------------------------------------------------------
 # Synthesis lint
