@@ -1,0 +1,279 @@
+/* =============================================================================
+ * dgv_model.h  Reference model of the stereo depth engine
+ * ============================================================================= */
+
+#ifndef DGV_MODEL_H
+#define DGV_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* -----------------------------------------------------------------------------
+ * Limits
+ * ----------------------------------------------------------------------------- */
+#define DGV_MAX_DISP      128
+#define DGV_EDGES         4
+#define DGV_LEVELS        5
+#define DGV_REGS          128
+#define DGV_MSG_MAX       32767
+#define DGV_MSG_MIN       (-32768)
+#define DGV_COST_MAX      32767
+#define DGV_RECIP_SHIFT   18
+#define DGV_DISP_INVALID  0xFFFFu
+
+enum { DGV_NORTH = 0, DGV_EAST = 1, DGV_SOUTH = 2, DGV_WEST = 3 };
+enum { DGV_ALGO_BLOCK = 0, DGV_ALGO_TILE = 1, DGV_ALGO_HIER = 2 };
+enum { DGV_CENSUS_5X5 = 0, DGV_CENSUS_7X7 = 1, DGV_CENSUS_9X7 = 2 };
+enum { DGV_SCENE_RANDOM_DOT = 0, DGV_SCENE_TEXTURED = 1, DGV_SCENE_FLAT = 2,
+       DGV_SCENE_NOISE = 3 };
+
+enum {
+  DGV_REASON_NONE        = 0,
+  DGV_REASON_QUEUE_FULL  = 1,
+  DGV_REASON_ABORTING    = 2,
+  DGV_REASON_ALGORITHM   = 3,
+  DGV_REASON_FRAME_SIZE  = 4,
+  DGV_REASON_RANGE_L     = 5,
+  DGV_REASON_ITER_T      = 6,
+  DGV_REASON_TL_PRODUCT  = 7,
+  DGV_REASON_CENSUS      = 8,
+  DGV_REASON_LEVELS      = 9,
+  DGV_REASON_OUTER       = 10,
+  DGV_REASON_TILE_WIDTH  = 11,
+  DGV_REASON_OVERLAP     = 12,
+  DGV_REASON_ALIGN       = 13,
+  DGV_REASON_SCRATCH     = 14
+};
+
+/* -----------------------------------------------------------------------------
+ * Register offsets (bytes, descriptor window starts at 0x100)
+ * ----------------------------------------------------------------------------- */
+#define DGV_REG_BASE           0x100
+#define DGV_REG_INDEX(offset)  (((offset) - DGV_REG_BASE) / 4)
+#define DGV_REG_JOB_ID         0x100
+#define DGV_REG_FRAME          0x104
+#define DGV_REG_ALGO           0x108
+#define DGV_REG_DISP           0x10C
+#define DGV_REG_COST           0x110
+#define DGV_REG_SMOOTH         0x114
+#define DGV_REG_OUTER          0x118
+#define DGV_REG_TILE01         0x11C
+#define DGV_REG_TILE23         0x120
+#define DGV_REG_TILE4          0x124
+#define DGV_REG_POST           0x128
+#define DGV_REG_LEFT_BASE      0x130
+#define DGV_REG_RIGHT_BASE     0x138
+#define DGV_REG_IMG_STRIDE     0x140
+#define DGV_REG_DISP_BASE      0x148
+#define DGV_REG_DISP_STRIDE    0x150
+#define DGV_REG_CONF_BASE      0x158
+#define DGV_REG_CONF_STRIDE    0x160
+#define DGV_REG_SCRATCH_BASE   0x168
+#define DGV_REG_SCRATCH_SIZE   0x170
+#define DGV_REG_SPATIAL_LUT    0x180
+#define DGV_REG_RANGE_LUT      0x1C0
+
+/* -----------------------------------------------------------------------------
+ * Job descriptor
+ * ----------------------------------------------------------------------------- */
+typedef struct {
+  unsigned job_id;
+  unsigned width;
+  unsigned height;
+  unsigned algorithm;
+  unsigned levels;
+  unsigned half_res;
+  unsigned median_en;
+  unsigned census;
+  unsigned disp_range;
+  unsigned iterations;
+  unsigned w_census;
+  unsigned w_ad;
+  unsigned ad_thresh;
+  unsigned slope;
+  unsigned trunc;
+  unsigned outer[DGV_LEVELS];
+  unsigned tile_width[DGV_LEVELS];
+  unsigned overlap;
+  unsigned uniq_thresh;
+  unsigned conf_scale;
+  uint64_t left_base;
+  uint64_t right_base;
+  uint32_t img_stride;
+  uint64_t disp_base;
+  uint32_t disp_stride;
+  uint64_t conf_base;
+  uint32_t conf_stride;
+  uint64_t scratch_base;
+  uint32_t scratch_size;
+  uint8_t  spatial_lut[4][9];
+  uint8_t  range_lut[32];
+} dgv_desc_t;
+
+void     dgv_desc_decode(const uint32_t regs[DGV_REGS], dgv_desc_t *desc);
+void     dgv_desc_encode(const dgv_desc_t *desc, uint32_t regs[DGV_REGS]);
+int      dgv_desc_check(const dgv_desc_t *desc);
+uint64_t dgv_scratch_size(const dgv_desc_t *desc);
+
+/* Levels the job runs: finest, count, and per level the outer iterations */
+int  dgv_finest_level(const dgv_desc_t *desc);
+int  dgv_level_count(const dgv_desc_t *desc);
+int  dgv_outer_iterations(const dgv_desc_t *desc, int level);
+int  dgv_post_pass(const dgv_desc_t *desc);
+void dgv_level_size(const dgv_desc_t *desc, int level, int *width, int *height);
+int  dgv_tile_height(int level);
+
+/* -----------------------------------------------------------------------------
+ * Tile grid along one axis
+ * ----------------------------------------------------------------------------- */
+typedef struct {
+  int start;
+  int extent;
+  int core_start;
+  int core_end;   /* inclusive */
+} dgv_span_t;
+
+int  dgv_tile_count(int size, int tile, int overlap);
+void dgv_tile_span(int size, int tile, int overlap, int index, dgv_span_t *span);
+
+/* -----------------------------------------------------------------------------
+ * Arithmetic
+ * ----------------------------------------------------------------------------- */
+int      dgv_recip(int disp_range);
+int      dgv_sat16(int64_t value);
+uint64_t dgv_census_code(const uint8_t *image, int width, int height, int x, int y,
+                         unsigned census);
+int      dgv_census_bits(unsigned census);
+int      dgv_cost0(uint64_t code_left, uint64_t code_right, int pixel_left,
+                   int pixel_right, unsigned w_census, unsigned w_ad, unsigned ad_thresh);
+
+/* One node update. msg, out_msg: [edge][d]; zero_mask bit j = incoming edge j is zero */
+void dgv_node_update(int disp_range, int slope, int trunc, int descending,
+                     const int32_t cost[DGV_MAX_DISP],
+                     const int16_t msg[DGV_EDGES][DGV_MAX_DISP],
+                     const int16_t norm[DGV_EDGES], unsigned zero_mask,
+                     int16_t out_msg[DGV_EDGES][DGV_MAX_DISP],
+                     int16_t out_norm[DGV_EDGES], int16_t total[DGV_MAX_DISP]);
+
+void dgv_node_update_double(int disp_range, double slope, double trunc,
+                            const double cost[DGV_MAX_DISP],
+                            const double msg[DGV_EDGES][DGV_MAX_DISP],
+                            const double norm[DGV_EDGES], unsigned zero_mask,
+                            double out_msg[DGV_EDGES][DGV_MAX_DISP],
+                            double out_norm[DGV_EDGES], double total[DGV_MAX_DISP]);
+
+typedef struct {
+  int      best;       /* d* */
+  int      second;     /* B at the second best, |d - d*| >= 2 */
+  int      margin;
+  int      frac;       /* 1/16 disparity, -8..8 */
+  unsigned disp;       /* 12.4, or DGV_DISP_INVALID */
+  unsigned conf;
+  int      seed;
+  double   disp_real;  /* disparity in pixels, negative when invalid */
+} dgv_select_t;
+
+void dgv_select(int disp_range, int conf_scale, int x_full, const int16_t *belief,
+                dgv_select_t *result);
+void dgv_select_double(int disp_range, int conf_scale, int x_full, const double *belief,
+                       dgv_select_t *result);
+
+/* -----------------------------------------------------------------------------
+ * Scenes
+ * ----------------------------------------------------------------------------- */
+typedef struct {
+  int      width;
+  int      height;
+  uint8_t *left;
+  uint8_t *right;
+  int16_t *truth;   /* integer disparity, -1 occluded or undefined */
+} dgv_scene_t;
+
+void dgv_scene_make(dgv_scene_t *scene, unsigned seed, int kind, int width, int height,
+                    int max_disp);
+void dgv_scene_free(dgv_scene_t *scene);
+
+/* -----------------------------------------------------------------------------
+ * Job runs
+ * ----------------------------------------------------------------------------- */
+typedef struct {
+  int       width;
+  int       height;
+  int       disp_range;
+  uint16_t *cost;   /* [y][x][d] */
+} dgv_cost_plane_t;
+
+typedef struct {
+  int       width;
+  int       height;
+  double   *disp;   /* pixels, negative = invalid (double mode) */
+  uint16_t *disp_fixed;
+  uint8_t  *conf;
+  double   *conf_real;
+} dgv_map_t;
+
+typedef struct {
+  dgv_desc_t       desc;
+  int              double_mode;
+  int              finest;
+  int              level_count;
+  dgv_cost_plane_t cost[DGV_LEVELS];
+  uint8_t         *seed[DGV_LEVELS];
+  int              seed_width[DGV_LEVELS];
+  int              seed_height[DGV_LEVELS];
+  dgv_map_t        raw;     /* level f */
+  dgv_map_t        final;   /* full resolution */
+  uint64_t         updates;
+} dgv_run_t;
+
+void dgv_costs_build(const dgv_desc_t *desc, const dgv_scene_t *scene, int top_level,
+                     dgv_cost_plane_t cost[DGV_LEVELS]);
+void dgv_costs_free(dgv_cost_plane_t cost[DGV_LEVELS]);
+void dgv_cost_pyramid_step(const dgv_cost_plane_t *fine, dgv_cost_plane_t *coarse);
+int  dgv_cost_at(const dgv_cost_plane_t *plane, int x, int y, int d);
+
+void dgv_run_job(dgv_run_t *run, const dgv_desc_t *desc, const dgv_scene_t *scene,
+                 int double_mode);
+void dgv_run_free(dgv_run_t *run);
+
+/* -----------------------------------------------------------------------------
+ * One block-based tile sweep (engine tests)
+ * ----------------------------------------------------------------------------- */
+typedef struct {
+  int      x0;
+  int      y0;
+  int      cols;
+  int      rows;
+  int      disp_range;
+  int16_t *belief;     /* [row][col][d] */
+  int16_t *msg;        /* [row][col][edge][d], sent by the node on edge */
+  int16_t *norm;       /* [row][col][edge] */
+  uint64_t updates;
+} dgv_tile_result_t;
+
+void dgv_tile_block(const dgv_desc_t *desc, const dgv_cost_plane_t *cost, int level,
+                    int x0, int y0, int cols, int rows, unsigned side_mask,
+                    dgv_tile_result_t *result);
+void dgv_tile_result_free(dgv_tile_result_t *result);
+
+/* -----------------------------------------------------------------------------
+ * Accuracy against the scene truth
+ * ----------------------------------------------------------------------------- */
+typedef struct {
+  int counted;
+  int within;
+  int invalid;
+} dgv_accuracy_t;
+
+/* disp in 1/16 pixel, DGV_DISP_INVALID for invalid; prints up to max_print misses */
+void dgv_accuracy(const dgv_scene_t *scene, const uint32_t *disp, int tolerance_x16,
+                  int max_print, dgv_accuracy_t *result);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
