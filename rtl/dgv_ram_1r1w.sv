@@ -31,6 +31,8 @@ module dgv_ram_1r1w #(
   localparam int ShapeWidth[Shapes] = '{64, 64, 46};
   localparam int ShapeArea[Shapes] = '{28090, 23408, 10214};
 
+  // Runs at elaboration only, so it is left out of coverage
+  // verilator coverage_off
   function automatic int best_shape();
     int best = 0;
     int best_cost = 0;
@@ -45,6 +47,7 @@ module dgv_ram_1r1w #(
     end
     return best;
   endfunction
+  // verilator coverage_on
 
   localparam int Shape = best_shape();
   localparam int MacroDepth = ShapeDepth[Shape];

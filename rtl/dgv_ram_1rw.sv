@@ -28,6 +28,8 @@ module dgv_ram_1rw #(
   localparam int ShapeWidth[Shapes] = '{256, 256, 32, 64, 39};
   localparam int ShapeArea[Shapes] = '{279300, 155610, 35112, 36115, 338698};
 
+  // Runs at elaboration only, so it is left out of coverage
+  // verilator coverage_off
   function automatic int best_shape();
     int best = 0;
     int best_cost = 0;
@@ -42,6 +44,7 @@ module dgv_ram_1rw #(
     end
     return best;
   endfunction
+  // verilator coverage_on
 
   localparam int Shape = best_shape();
   localparam int MacroDepth = ShapeDepth[Shape];
