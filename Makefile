@@ -84,20 +84,18 @@ coverage:
 # the macros are left out because they are not shipped
 define COVERAGE_REPORT
 /^SF:/ { file = substr($$0, 4); sub(/.*\/rtl\//, "rtl/", file) }
-/^LF:/ { lines_found = substr($$0, 4) }
-/^LH:/ { lines_hit = substr($$0, 4) }
-/^BRF:/ { branches_found = substr($$0, 5) }
-/^BRH:/ { branches_hit = substr($$0, 5) }
+/^DA:/ { split(substr($$0, 4), field, ","); lines++; if (field[2] > 0) lines_hit++ }
+/^BRDA:/ { split(substr($$0, 6), field, ","); branches++; if (field[4] != "-" && field[4] > 0) branches_hit++ }
 /^end_of_record/ {
   if (file ~ /^rtl\// && file !~ /^rtl\/mem\//) {
-    line_share = lines_found ? 100 * lines_hit / lines_found : 100
-    branch_share = branches_found ? 100 * branches_hit / branches_found : 100
+    line_share = lines ? 100 * lines_hit / lines : 100
+    branch_share = branches ? 100 * branches_hit / branches : 100
     mark = (line_share < minimum || branch_share < minimum) ? "  BELOW" : ""
     if (mark != "") low++
     printf "%-40s line %6.1f%%  branch %6.1f%%%s\n", file, line_share, branch_share, mark
     files++
   }
-  lines_found = lines_hit = branches_found = branches_hit = 0
+  lines = lines_hit = branches = branches_hit = 0
 }
 END {
   if (files == 0) { print "coverage: FAILED, no RTL file was measured"; exit 1 }
