@@ -21,7 +21,7 @@ VERILATOR_BUILD = [
     "-O2", "-CFLAGS", "-O2",
     "--x-assign", "unique", "--x-initial", "unique",
 ]
-VERILATOR_COVERAGE = ["--coverage-line", "--coverage-branch"]
+VERILATOR_COVERAGE = ["--coverage-line"]
 
 
 def parse_args():
