@@ -160,7 +160,8 @@ class Build:
             command = VERILATOR_BUILD + (VERILATOR_COVERAGE if self.coverage else [])
             for include in self.c_includes():
                 command += ["-CFLAGS", f"-I{self.root.resolve() / include}"]
-            command += waivers + ["-f", self.filelist, *self.csources,
+            sources = [str(self.c_object(c)) if c.endswith(".c") else c for c in self.csources]
+            command += waivers + ["-f", self.filelist, *sources,
                                   "--top-module", self.top,
                                   "-Mdir", str(self.folder / "obj"), "-o", "../sim",
                                   "-j", str(threads)]
@@ -172,17 +173,35 @@ class Build:
             command += ["--c-include", include]
         return command
 
+    def c_object(self, source):
+        return self.folder / "c" / (Path(source).stem + ".o")
+
+    def c_commands(self):
+        """Verilator compiles .c files as C++, so they are compiled here as C."""
+        if self.sim != "verilator":
+            return []
+        include = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"], text=True,
+                                 capture_output=True).stdout.strip() + "/include/vltstd"
+        return [["cc", "-O2", "-fPIC", f"-I{include}",
+                 *[f"-I{self.root / d}" for d in self.c_includes()],
+                 "-c", source, "-o", str(self.c_object(source))]
+                for source in self.csources if source.endswith(".c")]
+
     def run(self, threads):
         self.folder.mkdir(parents=True, exist_ok=True)
+        (self.folder / "c").mkdir(exist_ok=True)
         start = time.time()
         try:
             flatten(self.root, self.filelist)
-            command = self.command(threads)
+            commands = self.c_commands() + [self.command(threads)]
             with open(self.log, "w") as log:
-                log.write(" ".join(command) + "\n")
-                log.flush()
-                result = subprocess.run(command, cwd=self.root, stdout=log,
-                                        stderr=subprocess.STDOUT)
+                for command in commands:
+                    log.write(" ".join(command) + "\n")
+                    log.flush()
+                    result = subprocess.run(command, cwd=self.root, stdout=log,
+                                            stderr=subprocess.STDOUT)
+                    if result.returncode != 0:
+                        break
             self.ok = result.returncode == 0
         except (FileNotFoundError, OSError) as error:
             self.log.write_text(f"{error}\n")
