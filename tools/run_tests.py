@@ -8,6 +8,7 @@ import concurrent.futures
 import hashlib
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -224,8 +225,11 @@ def test_command(test, build):
         return command + test.plusargs
     command = ["poppy", "sim", "--cache", str(build.folder / "cache"),
                "-f", build.filelist, *build.csources, "--top", build.top,
-               "--seed", str(test.seed), f"--two-state=random:{test.seed}"]
-    for module in design_modules(build.root, build.filelist):
+               "--seed", str(test.seed)]
+    modules = design_modules(build.root, build.filelist)
+    if modules:
+        command.append(f"--two-state=random:{test.seed}")
+    for module in modules:
         command += ["--two-state-module", module]
     for include in build.c_includes():
         command += ["--c-include", include]
@@ -243,12 +247,14 @@ def run_test(test, timeout):
     with open(test.log, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
+        process = subprocess.Popen(command, cwd=build.root, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            result = subprocess.run(command, cwd=build.root, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=timeout,
-                                    start_new_session=True)
-            code = result.returncode
+            code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            # The simulator may have children of its own, so end its whole group
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             code = None
     test.seconds = time.time() - start
     text = Path(test.log).read_text(errors="replace")
