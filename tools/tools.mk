@@ -55,8 +55,12 @@ synth:
 PNR_DIR     := build/pnr/$(TOP)
 PNR_RESULTS := $(CURDIR)/$(PNR_DIR)/results/asap7/$(TOP)/base
 
-# Keep the copied netlist of an earlier call, or the flow redoes every stage
-PNR_KEEP = $(if $(wildcard $(PNR_RESULTS)/1_2_yosys.v),-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc)
+# Keep the copied netlist of an earlier call while synthesis and constraints are
+# unchanged, or the flow redoes every stage
+PNR_CURRENT = $(shell test -f $(PNR_RESULTS)/1_2_yosys.v \
+  && ! test build/synth/$(TOP)/$(TOP).v -nt $(PNR_RESULTS)/1_2_yosys.v \
+  && ! test syn/dgv_top.sdc -nt $(PNR_RESULTS)/1_2_yosys.sdc && echo yes)
+PNR_KEEP = $(if $(PNR_CURRENT),-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc)
 
 pnr:
 	@test -x $(ROUTER_EXE) || { echo "pnr: FAILED, $(ROUTER_EXE) not found"; exit 1; }
@@ -65,6 +69,7 @@ pnr:
 	@test -f $(FILELIST) || { echo "pnr: FAILED, file list $(FILELIST) does not exist"; exit 1; }
 	mkdir -p $(PNR_DIR)
 	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile $(PNR_KEEP) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  PROJECT_ROOT=$(CURDIR) DESIGN_NAME=$(TOP) DESIGN_FILELIST=$(CURDIR)/$(FILELIST) \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR) PROJECT_ROOT=$(CURDIR) DESIGN_NAME=$(TOP) \
+	  DESIGN_FILELIST=$(CURDIR)/$(FILELIST) \
 	  OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(JOBS) FLOW_HOME=$(FLOW_HOME) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/build/synth/$(TOP)/$(TOP).v
