@@ -1,0 +1,391 @@
+==========================================
+Dungarvan-SDE Stereo Depth Engine: Design
+==========================================
+
+1 Design
+========
+
+Dungarvan-SDE computes a disparity map and a confidence map for one rectified 8-bit stereo pair per job.
+Software writes a job descriptor over AXI4-Lite. The register block checks it, queues it and latches it into
+a shadow set when the job starts. The tile and level scheduler walks the job's levels, outer iterations and
+tiles and hands each tile to one of two engines. An engine is a node-plane store and 64 buffer-free
+processing elements (PEs) that sweep a sliding-bipartite window across the tile. Each engine has its own cost
+channel, which computes data costs on the fly from image strips fetched by the read DMA, and its own
+pyramid unit and selection unit. Boundary messages between tiles, coarse-level seeds and raw maps pass through
+a scratch area in system memory. The write DMA stores the maps.
+
+The block diagram below shows the data path of one job.
+
+.. code-block:: text
+
+    AXI4-Lite --> dgv_regs --> dgv_sched --+--> engine 0 --+
+    irq <-------'  (queue,     (levels,    +--> engine 1 --+
+                   shadow,      tiles)                     |
+                   checks)                                 v
+    AXI4 <==> dgv_rdma --> cost channel --> pyramid --> node-plane store <--> 64 PEs --> selection
+         <==> dgv_wdma <-------------------------------------------------------------------'
+
+    engine = dgv_cost + dgv_pyramid + dgv_nodeplane + dgv_msg_array + dgv_select
+
+There is one clock, 400 MHz on ASAP7 at the slow corner, and one synchronous active-low reset. The interface
+(ports, registers, descriptor, memory formats and the outcome of concurrent accesses) is specified in
+doc/interface.rst.
+
+2 Algorithm
+===========
+
+This section is the arithmetic shared by the RTL and the C reference model. The model follows it bit for bit
+in its fixed-point mode. Its double-precision mode runs the same algorithm (costs, schedule, tiles and seeds)
+with real-valued messages, norms, beliefs and subpixel fit and no saturation.
+
+2.1 Data cost
+-------------
+
+A census code is computed in both images over a window of 5x5, 7x7 or 9x7 pixels (columns by rows).
+Pixel coordinates outside the frame are clamped to the nearest edge of the whole frame, never of a tile.
+The code holds one bit per window pixel other than the centre, in raster order (rows ascending, columns
+ascending within a row), the first pixel in bit 0. A bit is 1 when the window pixel is less than the centre
+pixel. The codes are 24, 48 and 62 bits wide.
+
+The level-0 cost of pixel (x, y) at disparity d is defined below.
+
+=====================  ======================================================================
+quantity               definition
+=====================  ======================================================================
+left edge              cost0 = 255 when x − d < 0
+Hamming distance       ham = popcount(CL(x, y) xor CR(x − d, y))
+absolute difference    ad = min(abs(IL(x, y) − IR(x − d, y)), ad_thresh)
+cost                   cost0 = min(255, (w_census · ham + w_ad · ad) >> 2)
+=====================  ======================================================================
+
+2.2 Pyramid
+-----------
+
+Level l + 1 has W(l+1) = ceil(W(l) / 2) columns and Hgt(l+1) = ceil(Hgt(l) / 2) rows. Its cost is the sum of
+the 2x2 block of level-l costs below it, saturated at 32767:
+
+    cost(l+1, x, y, d) = min(32767, cost(l, 2x, 2y, d) + cost(l, 2x+1, 2y, d) + cost(l, 2x, 2y+1, d) + cost(l, 2x+1, 2y+1, d))
+
+At an odd edge the missing column (2x + 1 = W(l)) or row is a copy of the last column or row of level l, so
+every sum has four terms. The replication is applied level by level, which is not the same as clamping
+level-0 coordinates. The largest sums are 1020 at level 1, 4080 at level 2 and 16320 at level 3, so only
+level 4 can saturate. Coarse costs are kept at full width because an 8-bit saturated sum clips every
+disparity of a noisy coarse node to 255, and the lowest-d rule then seeds the finer level towards zero.
+
+Disparities stay in full-resolution units at every level. A half-resolution job uses pyramid level 1 as its
+finest level f. The levels of a job are f to f + N − 1.
+
+2.3 Message update
+------------------
+
+Each node keeps for each of its four edges (0 north, 1 east, 2 south, 3 west) a raw message M_j(d) and a
+normalization term n_j. Every value is 16-bit two's complement, and sat16 clamps an exact result to
+[−32768, 32767]. One update of node p reads the four incoming raw messages and norms and the data cost D(d)
+and writes four outgoing ones, as defined below.
+
+=============  ==========================================================================================
+step           definition
+=============  ==========================================================================================
+incoming       m_j(d) = sat16(M_j(d) − n_j), or 0 for an edge that leaves the image or, in a block-based
+               job, the tile
+total          tw(d) = D(d) + m_0(d) + m_1(d) + m_2(d) + m_3(d), exact (19 bits), total(d) = sat16(tw(d))
+exclusion      h_t(d) = sat16(tw(d) − m_t(d)) for each outgoing edge t
+first pass     f_t(d0) = h_t(d0), f_t(d) = min(h_t(d), sat16(f_t(d_prev) + s)) along the pass direction
+threshold      thr_t = sat16(min over d of h_t(d) + K)
+second pass    b_t(d1) = f_t(d1), b_t(d) = min(f_t(d), sat16(b_t(d_prev) + s)) in the opposite direction
+output         out_t(d) = min(b_t(d), thr_t)
+sum            S_t = sum over d of out_t(d), exact (23 bits)
+norm           n'_t = sat16((S_t · RECIP(L)) >>> 18), RECIP(L) = floor((2^18 + floor(L / 2)) / L)
+=============  ==========================================================================================
+
+The outgoing message on edge t is stored raw as out_t(d) with the norm n'_t, and the reader subtracts the
+norm. The lower envelope does not depend on the pass order, because every add is of a non-negative slope and
+saturates only at the top, so an engine may run alternate updates with the first pass descending. RECIP is a
+constant table for L = 16 to 128 (rtl/dgv_recip_rom.sv, generated by rtl/gen/dgv_recip_gen.py).
+
+2.4 Sweeps
+----------
+
+Nodes are coloured by (x + y) mod 2 in the coordinates of the whole level. A sweep runs T bipartite
+iterations over one tile. Iteration i (1 to T) updates every tile node of colour (i − 1) mod 2, each reading
+the messages that its neighbours sent in earlier iterations. T is even, so a sweep is T / 2 full-plane
+iterations.
+
+At the start of every sweep each interior edge of the tile holds the initial message in both directions with
+a norm of 0 (section 2.6). An edge that crosses the tile border carries zero in a block-based job and at an
+image edge. In tile-based and hierarchical jobs it carries the imported message, which keeps one value for
+the whole sweep.
+
+The belief of a node is total(d) as formed in its last update of the final sweep of its level, which is
+iteration T − 1 for colour 0 and iteration T for colour 1.
+
+2.5 Tiles and outer iterations
+------------------------------
+
+A tile at level l is at most H(l) rows by TW(l) columns. H is 64 at levels 0 and 1, 32 at level 2, 16 at
+level 3 and 8 at level 4. Level 4 exists only in half-resolution jobs. TW(l) is a descriptor field. Tiles
+overlap their neighbours by OV columns and rows, where OV is even and less than half of H(l) and of TW(l) at
+every level the job runs.
+
+Along an axis of size S with tile size Z the tile count is 1 when S ≤ Z and ceil((S − OV) / (Z − OV))
+otherwise. Tile i starts at i · (Z − OV) and spans min(Z, S − start) nodes, so the last tile is always larger
+than OV. The core of a tile is its extent less OV / 2 on each side shared with a neighbour. The cores cover
+the level exactly once, and a tile writes outputs only for its core. For example, 116 rows with H = 64 and
+OV = 8 give two tiles, rows 0 to 63 and 56 to 115, with cores 0 to 59 and 60 to 115.
+
+After its sweep a tile exports, for each side with a neighbour, the messages sent from the node just outside
+the neighbour's edge to the neighbour's edge node, as last sent during the sweep. With OV = 0 the sender is
+the tile's own edge node. Outer iteration k of a tile imports the messages that its neighbours exported in
+iteration k − 1, from the scratch buffer of parity (k − 1) mod 2, and exports to parity k mod 2. Iteration 1
+imports the initial message. Tiles within an iteration are therefore independent.
+
+The three algorithms are defined below.
+
+==============  ====================================================================================
+algorithm       definition
+==============  ====================================================================================
+block-based     one sweep per tile, every tile edge treated as an image edge
+tile-based      K(f) outer iterations of the exchange above
+hierarchical    N levels (1 to 4) from f + N − 1 down to f, level l running K(l) outer iterations
+==============  ====================================================================================
+
+2.6 Seeds
+---------
+
+In a hierarchical job every level below the coarsest is seeded from the level above. The coarse level writes
+its integer winner d* of every node to a seed map. The initial message on edge p → q of the finer level is
+min(s · abs(d − d*(parent(p))), K), with parent(x, y) = (floor(x / 2), floor(y / 2)). It fills the interior
+at every sweep of a seeded level and the imported edges at its first outer iteration. At the coarsest level,
+and in the other algorithms, the initial message is zero. A level starts only after every seed write of the
+level above has its write response.
+
+2.7 Selection
+-------------
+
+Selection works on the belief B(d) of each core node at the final level, as defined below.
+
+=============  ==========================================================================================
+quantity       definition
+=============  ==========================================================================================
+winner         d* = the lowest d of minimum B(d)
+second best    B2 = minimum of B(d) over abs(d − d*) ≥ 2
+confidence     conf = min(255, ((B2 − B(d*)) · conf_scale) >> 4)
+subpixel       den = B(d* − 1) + B(d* + 1) − 2 B(d*), num = B(d* − 1) − B(d* + 1),
+               frac = sign(num) · floor(8 · abs(num) / den), and 0 at d* = 0, d* = L − 1 or den = 0
+disparity      16 · d* + frac, 12.4 unsigned
+invalid        d* > x · 2^f (x is the node's column at level f): disparity 0xFFFF, confidence 0
+seed           d* as an 8-bit integer, written for every core node of a coarse level
+=============  ==========================================================================================
+
+Note that abs(num) ≤ den, so abs(frac) ≤ 8. The quotient is formed by a restoring divider with one
+quotient bit per pipeline stage.
+
+2.8 Post-filter
+---------------
+
+The post-pass runs when the job is at half resolution, has the median enabled, or has a uniqueness
+threshold above zero. It reads the raw maps of level f. A pixel whose confidence is below the uniqueness
+threshold becomes invalid. With the median enabled the output disparity is the fifth smallest value of the
+3x3 window, with coordinates clamped to the map and the invalid code 0xFFFF sorting above every valid value.
+An invalid centre stays invalid, so a window with five or more invalid pixels gives invalid. The confidence
+is the centre's, and 0 for an invalid output.
+
+2.9 Upsampler
+-------------
+
+A half-resolution job is brought back to full size by joint bilateral upsampling with the left image as the
+guide (the second reference document, Section 3.1). Each full-resolution pixel (X, Y) is formed from the 3x3
+window of level-1 pixels around (X >> 1, Y >> 1), with coordinates clamped to the level-1 map. The window
+offset (dx, dy) gives the index k = 3 (dy + 1) + (dx + 1), and the phase is (X and 1) + 2 (Y and 1). The
+weights and the result are defined below.
+
+=============  ==========================================================================================
+quantity       definition
+=============  ==========================================================================================
+guide mean     g(x, y) = (G(2x, 2y) + G(2x+1, 2y) + G(2x, 2y+1) + G(2x+1, 2y+1) + 2) >> 2, coordinates clamped
+range index    r = min(31, abs(G(X, Y) − g(x, y)) >> 3)
+weight         w = spatial_lut(phase, k) · range_lut(r), and 0 for an invalid level-1 pixel
+output         0xFFFF when the weight sum is 0, else floor(sum(w · disparity) / sum(w))
+confidence     that of the centre level-1 pixel, 0 for an invalid output
+=============  ==========================================================================================
+
+The upsampler produces one full-resolution pixel per cycle with a pipelined divider.
+
+3 Units
+=======
+
+Every unit connects through SystemVerilog interfaces with modports. Only dgv_top has flat ports. Shared
+types, widths and encodings are in rtl/dgv_pkg.sv. The units are listed below.
+
+=====================  =========================  ====================================================
+unit                   module                     function
+=====================  =========================  ====================================================
+register block         dgv_regs                   AXI4-Lite slave, descriptor checks, queue of four,
+                                                  shadow set, completion records, interrupt, abort
+scheduler              dgv_sched                  levels, outer iterations, tiles, engine assignment,
+                                                  error and abort path
+read DMA               dgv_rdma                   AXI4 AR and R, 16 bursts in flight, boundary-read
+                                                  hazard hold
+write DMA              dgv_wdma                   AXI4 AW, W and B, writes issued with buffered data
+cost channel           dgv_cost                   pixel buffers, census, Hamming and AD blend
+pyramid unit           dgv_pyramid                coarse-level 2x2 sums
+node-plane store       dgv_nodeplane              message, norm and cost storage, spinning-message
+                                                  addressing, zigzag sequencing
+message array          dgv_msg_array, dgv_pe      64 buffer-free PEs per engine
+selection              dgv_select                 argmin, subpixel fit, confidence, map writes
+engine                 dgv_engine                 one cost channel, pyramid unit, store, message
+                                                  array and selection
+=====================  =========================  ====================================================
+
+RAMs sit behind dgv_ram_1r1w and dgv_ram_1rw, which map arrays above 4096 bits onto the ASAP7 fakeram and
+fakeregfile macros and keep smaller arrays in flops.
+
+4 Engine
+========
+
+4.1 Window and schedule
+-----------------------
+
+PE r always works on local row r of the tile. A step advances the front F by one column pair. Within a step
+the iteration levels run from the front backwards, and level t updates the nodes of colour (t − 1) mod 2 in
+columns F − t and F − t + 1, which form a zigzag of one node per row. Level t of a step depends on level
+t − 1 of the same step, so zigzags run one after another. The sequencer issues only zigzags that hold tile
+nodes, so filling and draining the window costs no PE time. A zigzag at a tile edge that holds one column
+leaves half of the PEs idle.
+
+Every level-1 read is the first access of its slot in the sweep, so level-1 reads return the initial message
+and the store needs no clearing between sweeps.
+
+4.2 Spinning messages and banks
+-------------------------------
+
+With spinning messages each edge of the plane has one slot, which holds the latest message on that edge in
+whichever direction it was sent (the first reference document, Sections III-B and III-C). The slot of every
+edge sits at the position of its colour-0 node. A colour-0 node reads its four slots at its own position
+(centralized phase) and a colour-1 node reads one slot at each of its four neighbours (distributed phase).
+An update writes each outgoing message into the slot that it read on that edge, first the first-pass values
+and then the final ones, so a slot is overwritten only by its own reader. During a step the front writes new
+slots before the back has read its last ones, so the live window is T + 2 columns.
+
+The message banks are split by row and by the parity of floor(x / 2) of the position. The two horizontal
+neighbours of a colour-1 node then fall in different banks, and each bank serves at most one word (the four
+slots of one position at one disparity) per cycle in either phase. In the distributed phase three PEs write
+different slots of one word in the same cycle, and the macros have no write mask, so the store merges them
+with the fourth slot as read at the same disparity. Each bank needs a read and a write every cycle.
+
+Every parity bank holds 256 four-slot words of 16-bit messages, 2 Mbit per engine. Three live column pairs
+split two to one between the two parity banks, and the fuller bank alternates at every step. At L = 128 and
+T = 4 the fuller bank needs two positions of 128 words. A bank of 192 words, which the total of 2H(T + 2)L
+messages suggests, would overflow there.
+
+The cost store holds T + 3 columns, because the cost channel writes the next column pair while the back still
+reads. Its entry is 10 bits wide, which holds levels 0 and 1. At level l ≥ 2 a tile has at most 32 rows, and
+the idle row banks hold the upper bits of the wider coarse costs.
+
+4.3 Processing element
+----------------------
+
+A PE reads four raw messages, their norms and the data cost, and forms total(d) and h_t(d) in a short
+pipeline. The first-pass recursion min(h, previous + s) shares one adder and comparator per edge with the
+second pass and closes in one cycle. The truncation is applied outside the loop on the second pass, which
+also accumulates the message sums. The norm is formed by a pipelined multiply with the reciprocal of L after
+the last disparity. The first-pass values are written back to the message slots and read back for the second
+pass, so the PE holds no L-deep buffer. The store's read of a value written a few cycles earlier would be
+stale, so the PE uses its own copies for the first few second-pass beats.
+
+The next zigzag reads the norms that this one forms, so the zigzag period must be held to 2L + 6 cycles or
+less. The store alternates the pass direction at every zigzag, so that the first values a zigzag reads were
+written longest ago.
+
+4.4 Costs
+---------
+
+For a level-l tile a cost channel covers up to 128 level-0 rows (H(l) · 2^l). It walks the new level-0
+columns of each column pair row by row and evaluates 8 disparities per cycle for each new column (2 columns at
+level 0, 4 at level 1, 8 at level 2). A row of c new columns needs L + c − 1 right-image census codes, so 16
+codes are formed per cycle from a pixel window buffer. The pixel buffers hold rows in chunks of at least 64
+bytes, so image reads are bursts of four beats or more. The pyramid unit accumulates the 2x2 sums and
+writes level-l costs into the cost store ahead of the front.
+
+4.5 Selection
+-------------
+
+Selection keeps a streaming argmin per lane that finds the winner, the second best over abs(d − d*) ≥ 2 and
+the two neighbours of the winner in either pass direction. Finished nodes are queued and processed one per
+cycle by the pipelined divider. Nodes finish two columns at a time, so results are gathered in a
+double-buffered transpose store and written as row chunks with byte strobes.
+
+5 Scheduling and ordering
+=========================
+
+A tile is ready for outer iteration k when every neighbour that it imports from has finished iteration
+k − 1 and the write DMA has received the write responses of those exports. The scheduler starts ready tiles
+on free engines, lowest iteration first and then in raster order. The result never depends on the order,
+because a tile reads only iteration k − 1 data and its own exports go to the other parity. Levels are
+separated by a barrier.
+
+The read DMA holds any read that overlaps a write still in flight until that write's response arrives, so no
+boundary is read back before the write that produced it has completed. An assertion in the DMA's checker
+flags the case.
+
+The correctness invariants are checked as follows.
+
+=====================================================  ====================================================
+invariant                                              check
+=====================================================  ====================================================
+maps bit-identical to the model for every              top-level scoreboard against the C model
+configuration
+no message slot overwritten before its last reader     bound checker on the node-plane store
+every boundary read returns the data last written      memory-model scoreboard and the read DMA's hazard
+                                                       assertion
+=====================================================  ====================================================
+
+6 Error handling
+================
+
+An SLVERR or DECERR response on R or B ends the job with an error status. The scheduler stops issuing tiles,
+both DMAs stop issuing bursts, every outstanding response is collected, and the engines are flushed before
+the next queued job starts. A software abort takes the same path and also empties the queue.
+
+7 Performance
+=============
+
+The PE work of one node update is 2L + 4 element-cycles. The utilization of a job is
+updates · (2L + 4) / (128 · cycles), from the update and cycle counts of its completion record. The
+targets are listed below.
+
+===========================================================  ===========================================
+target                                                       measured by
+===========================================================  ===========================================
+PE utilization of at least 85 % over a hierarchical job at   top-level test on a 256x128 frame, three
+L = 64 on 256x128 frames, at 200 cycles mean read latency    levels of eight full-plane iterations
+1280x800 at 30 frames/s at L = 64                            derived from the cycle count and the clock
+at least 95 % of non-occluded valid pixels within one        scene generator and accuracy check of the
+disparity on the synthetic scenes                            model and of the top-level test
+fixed point more than one disparity from double precision   model comparison of the two modes
+in at most 1 % of pixels
+===========================================================  ===========================================
+
+A cost channel spends ceil(L / 8) cycles on each of the H(l) · 2^l level-0 rows of a step, twice that at
+level 3 and four times at level 4. A step lasts T · (2L + 4) cycles or more.
+
+8 Departures from the reference documents
+=========================================
+
+The design departs from the reference documents where listed below.
+
+================  =====================================  ===========================================
+topic             reference                              this design
+================  =====================================  ===========================================
+seeding           coarse messages are copied             the smoothness cost around the coarse winner
+                                                         seeds the finer level
+outer iterations  raster order                           every tile reads iteration k − 1
+belief            after the last iteration               at each node's last update
+store size        2HTL messages, 1 Mbit                  256 words per parity bank, 2 Mbit, and
+                                                         H(T + 3)L costs
+coarse costs      8-bit sums                             sums saturated at 32767
+================  =====================================  ===========================================
+
+Copying four L-word messages per coarse node would move about 131 MB per frame for level 1 alone at
+1280x800, beyond the port. Reading iteration k − 1 makes results independent of the tile order and keeps
+both engines busy when a level has one tile row.
