@@ -8,18 +8,22 @@ CC     ?= cc
 CFLAGS ?= -std=c99 -Wall -Wextra -Werror -O2
 LDLIBS := -lm
 
-MODEL_SOURCES := dgv_arith.c dgv_cost.c dgv_desc.c
-TESTS         := test_arith
+MODEL_SOURCES := dgv_arith.c dgv_cost.c dgv_desc.c dgv_sweep.c dgv_run.c dgv_post.c \
+                 dgv_scene.c
+TESTS         := test_arith test_job test_dpi
 
 MODEL_OBJECTS := $(addprefix $(BUILD)/,$(MODEL_SOURCES:.c=.o))
 TEST_BINARIES := $(addprefix $(BUILD)/,$(TESTS))
 
-.PHONY: all check clean
+.PHONY: all check accuracy clean
 
 all: $(TEST_BINARIES)
 
-$(BUILD)/%.o: %.c dgv_model.h | $(BUILD)
+$(BUILD)/%.o: %.c dgv_model.h dgv_sweep.h | $(BUILD)
 	$(CC) $(CFLAGS) -c -o $@ $<
+
+$(BUILD)/test_dpi: tests/test_dpi.c tests/test_util.h $(MODEL_OBJECTS) $(BUILD)/dgv_dpi.o
+	$(CC) $(CFLAGS) -I. -o $@ $< $(MODEL_OBJECTS) $(BUILD)/dgv_dpi.o $(LDLIBS)
 
 $(BUILD)/%: tests/%.c tests/test_util.h $(MODEL_OBJECTS) | $(BUILD)
 	$(CC) $(CFLAGS) -I. -o $@ $< $(MODEL_OBJECTS) $(LDLIBS)
@@ -31,10 +35,17 @@ $(BUILD):
 # Self-checks
 # -----------------------------------------------------------------------------
 
-check: $(TEST_BINARIES) $(BUILD)/dgv_dpi.o
+check: $(TEST_BINARIES)
 	@status=0; \
 	for test in $(TEST_BINARIES); do $$test || status=1; done; \
 	exit $$status
+
+# -----------------------------------------------------------------------------
+# Accuracy and fixed-versus-double measurement
+# -----------------------------------------------------------------------------
+
+accuracy: $(BUILD)/accuracy
+	$(BUILD)/accuracy
 
 clean:
 	rm -rf $(BUILD)

@@ -105,7 +105,7 @@ void dgv_node_update(int disp_range, int slope, int trunc, int descending,
                      const int16_t msg[DGV_EDGES][DGV_MAX_DISP],
                      const int16_t norm[DGV_EDGES], unsigned zero_mask,
                      int16_t out_msg[DGV_EDGES][DGV_MAX_DISP],
-                     int16_t out_norm[DGV_EDGES], int16_t total[DGV_MAX_DISP])
+                     int16_t out_norm[DGV_EDGES], int16_t *total)
 {
   int32_t incoming[DGV_EDGES][DGV_MAX_DISP];
   int32_t sum[DGV_MAX_DISP];
@@ -161,7 +161,6 @@ void dgv_node_update(int disp_range, int slope, int trunc, int descending,
     out_norm[t] = (int16_t)dgv_sat16(shift_floor(message_sum * recip, DGV_RECIP_SHIFT));
     for (int e = disp_range; e < DGV_MAX_DISP; e++) out_msg[t][e] = 0;
   }
-  for (int e = disp_range; e < DGV_MAX_DISP; e++) total[e] = 0;
 }
 
 /* -----------------------------------------------------------------------------
@@ -172,7 +171,7 @@ void dgv_node_update_double(int disp_range, double slope, double trunc,
                             const double msg[DGV_EDGES][DGV_MAX_DISP],
                             const double norm[DGV_EDGES], unsigned zero_mask,
                             double out_msg[DGV_EDGES][DGV_MAX_DISP],
-                            double out_norm[DGV_EDGES], double total[DGV_MAX_DISP])
+                            double out_norm[DGV_EDGES], double *total)
 {
   double incoming[DGV_EDGES][DGV_MAX_DISP];
   double h[DGV_MAX_DISP];
@@ -213,7 +212,6 @@ void dgv_node_update_double(int disp_range, double slope, double trunc,
     out_norm[t] = message_sum / disp_range;
     for (int e = disp_range; e < DGV_MAX_DISP; e++) out_msg[t][e] = 0.0;
   }
-  for (int e = disp_range; e < DGV_MAX_DISP; e++) total[e] = 0.0;
 }
 
 /* -----------------------------------------------------------------------------

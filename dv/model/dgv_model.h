@@ -156,14 +156,14 @@ void dgv_node_update(int disp_range, int slope, int trunc, int descending,
                      const int16_t msg[DGV_EDGES][DGV_MAX_DISP],
                      const int16_t norm[DGV_EDGES], unsigned zero_mask,
                      int16_t out_msg[DGV_EDGES][DGV_MAX_DISP],
-                     int16_t out_norm[DGV_EDGES], int16_t total[DGV_MAX_DISP]);
+                     int16_t out_norm[DGV_EDGES], int16_t *total);
 
 void dgv_node_update_double(int disp_range, double slope, double trunc,
                             const double cost[DGV_MAX_DISP],
                             const double msg[DGV_EDGES][DGV_MAX_DISP],
                             const double norm[DGV_EDGES], unsigned zero_mask,
                             double out_msg[DGV_EDGES][DGV_MAX_DISP],
-                            double out_norm[DGV_EDGES], double total[DGV_MAX_DISP]);
+                            double out_norm[DGV_EDGES], double *total);
 
 typedef struct {
   int      best;       /* d* */
@@ -209,9 +209,9 @@ typedef struct {
 typedef struct {
   int       width;
   int       height;
-  double   *disp;   /* pixels, negative = invalid (double mode) */
-  uint16_t *disp_fixed;
+  uint16_t *disp;        /* 12.4 code or DGV_DISP_INVALID */
   uint8_t  *conf;
+  double   *disp_real;   /* pixels, negative when invalid */
   double   *conf_real;
 } dgv_map_t;
 
@@ -234,6 +234,16 @@ void dgv_costs_build(const dgv_desc_t *desc, const dgv_scene_t *scene, int top_l
 void dgv_costs_free(dgv_cost_plane_t cost[DGV_LEVELS]);
 void dgv_cost_pyramid_step(const dgv_cost_plane_t *fine, dgv_cost_plane_t *coarse);
 int  dgv_cost_at(const dgv_cost_plane_t *plane, int x, int y, int d);
+
+void dgv_map_alloc(dgv_map_t *map, int width, int height);
+void dgv_map_copy(const dgv_map_t *source, dgv_map_t *target);
+void dgv_map_free(dgv_map_t *map);
+void dgv_postfilter(const dgv_desc_t *desc, int double_mode, const dgv_map_t *raw,
+                    dgv_map_t *out);
+void dgv_upsample(const dgv_desc_t *desc, const dgv_scene_t *scene, int double_mode,
+                  const dgv_map_t *low, dgv_map_t *out);
+void dgv_post_run(const dgv_desc_t *desc, const dgv_scene_t *scene, int double_mode,
+                  const dgv_map_t *raw, dgv_map_t *final);
 
 void dgv_run_job(dgv_run_t *run, const dgv_desc_t *desc, const dgv_scene_t *scene,
                  int double_mode);

@@ -1,0 +1,158 @@
+/* =============================================================================
+ * accuracy.c  Accuracy and fixed-versus-double measurement
+ * ============================================================================= */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "dgv_model.h"
+
+/* -----------------------------------------------------------------------------
+ * Targets
+ * ----------------------------------------------------------------------------- */
+#define ACCURACY_TARGET_PER_MILLE  950   /* within one disparity, non-occluded pixels */
+#define SPLIT_LIMIT_PER_MILLE      10    /* fixed and double more than one apart */
+#define MISSES_PRINTED             10
+
+typedef struct {
+  const char *name;
+  unsigned    algorithm;
+  unsigned    levels;
+  unsigned    outer;
+  unsigned    tile_width[DGV_LEVELS];
+} job_t;
+
+static const job_t jobs[] = {
+    {"block", DGV_ALGO_BLOCK, 1, 1, {64, 64, 64, 64, 64}},
+    {"tile", DGV_ALGO_TILE, 1, 4, {64, 64, 64, 64, 64}},
+    {"hierarchical", DGV_ALGO_HIER, 3, 2, {256, 64, 32, 32, 32}},
+};
+
+static void base_desc(dgv_desc_t *desc, int width, int height, const job_t *job)
+{
+  memset(desc, 0, sizeof(*desc));
+  desc->width = (unsigned)width;
+  desc->height = (unsigned)height;
+  desc->algorithm = job->algorithm;
+  desc->levels = job->levels;
+  desc->census = DGV_CENSUS_7X7;
+  desc->disp_range = 64;
+  desc->iterations = 8;
+  desc->w_census = 8;
+  desc->w_ad = 2;
+  desc->ad_thresh = 30;
+  desc->slope = 8;
+  desc->trunc = 48;
+  desc->overlap = 8;
+  desc->conf_scale = 16;
+  for (int level = 0; level < DGV_LEVELS; level++) {
+    desc->outer[level] = job->outer;
+    desc->tile_width[level] = job->tile_width[level];
+  }
+  desc->img_stride = (uint32_t)((width + 15) & ~15);
+  desc->disp_stride = (uint32_t)((2 * width + 15) & ~15);
+  desc->conf_stride = desc->img_stride;
+  desc->scratch_size = (uint32_t)dgv_scratch_size(desc);
+}
+
+static void disp_codes(const dgv_map_t *map, uint32_t *codes)
+{
+  for (size_t i = 0; i < (size_t)map->width * map->height; i++) codes[i] = map->disp[i];
+}
+
+/* Pixels where fixed and double differ by more than one disparity */
+static int split_pixels(const dgv_map_t *fixed, const dgv_map_t *real)
+{
+  int count = 0;
+  for (size_t i = 0; i < (size_t)fixed->width * fixed->height; i++) {
+    int fixed_invalid = fixed->disp[i] == DGV_DISP_INVALID;
+    int real_invalid = real->disp_real[i] < 0.0;
+    if (fixed_invalid != real_invalid) {
+      count++;
+      continue;
+    }
+    if (fixed_invalid) continue;
+    double difference = fixed->disp[i] / 16.0 - real->disp_real[i];
+    if (difference > 1.0 || difference < -1.0) count++;
+  }
+  return count;
+}
+
+int main(int argc, char **argv)
+{
+  int width = 256;
+  int height = 128;
+  int seeds = 2;
+  int failed = 0;
+  int passed = 0;
+
+  if (argc > 1) seeds = atoi(argv[1]);
+  printf("scene %dx%d, L 64, T 8, census 7x7, s 8, K 48, %d seeds per scene kind\n", width,
+         height, seeds);
+
+  for (size_t j = 0; j < sizeof(jobs) / sizeof(jobs[0]); j++) {
+    for (int kind = DGV_SCENE_RANDOM_DOT; kind <= DGV_SCENE_TEXTURED; kind++) {
+      for (int seed = 1; seed <= seeds; seed++) {
+        dgv_scene_t scene;
+        dgv_desc_t desc;
+        dgv_run_t fixed;
+        dgv_run_t real;
+        dgv_accuracy_t accuracy;
+        dgv_accuracy_t accuracy_real;
+        uint32_t *codes = (uint32_t *)calloc((size_t)width * height, sizeof(uint32_t));
+
+        dgv_scene_make(&scene, (unsigned)seed, kind, width, height, 64);
+        base_desc(&desc, width, height, &jobs[j]);
+        if (dgv_desc_check(&desc) != DGV_REASON_NONE) {
+          printf("%s: descriptor rejected with reason %d\n", jobs[j].name, dgv_desc_check(&desc));
+          failed++;
+          continue;
+        }
+        printf("-- %s, %s scene, seed %d\n", jobs[j].name,
+               kind == DGV_SCENE_RANDOM_DOT ? "random-dot" : "textured", seed);
+        dgv_run_job(&fixed, &desc, &scene, 0);
+        dgv_run_job(&real, &desc, &scene, 1);
+
+        /* accuracy of both modes */
+        disp_codes(&fixed.final, codes);
+        dgv_accuracy(&scene, codes, 16, MISSES_PRINTED, &accuracy);
+        disp_codes(&real.final, codes);
+        dgv_accuracy(&scene, codes, 16, 0, &accuracy_real);
+        int per_mille = (int)((int64_t)accuracy.within * 1000 / accuracy.counted);
+        int per_mille_real = (int)((int64_t)accuracy_real.within * 1000 / accuracy_real.counted);
+        int split = split_pixels(&fixed.final, &real.final);
+        int split_per_mille = (int)((int64_t)split * 1000 / (width * height));
+        int pixels = width * height;
+
+        printf("%s %s seed %d: fixed %d/%d within 1 (%.2f %%, %d invalid), double %.2f %%, "
+               "split %d of %d (%.3f %%), %llu updates\n",
+               jobs[j].name, kind == DGV_SCENE_RANDOM_DOT ? "random-dot" : "textured", seed,
+               accuracy.within, accuracy.counted, per_mille / 10.0, accuracy.invalid,
+               per_mille_real / 10.0, split, pixels, 100.0 * split / pixels,
+               (unsigned long long)fixed.updates);
+
+        /* targets */
+        if (per_mille >= ACCURACY_TARGET_PER_MILLE) {
+          passed++;
+        } else {
+          printf("ACCURACY MISSED: %.1f %% below 95 %%\n", per_mille / 10.0);
+          failed++;
+        }
+        if (split_per_mille <= SPLIT_LIMIT_PER_MILLE && split * 100 <= pixels) {
+          passed++;
+        } else {
+          printf("FIXED VS DOUBLE MISSED: %.3f %% above 1 %%\n", 100.0 * split / pixels);
+          failed++;
+        }
+
+        free(codes);
+        dgv_run_free(&fixed);
+        dgv_run_free(&real);
+        dgv_scene_free(&scene);
+      }
+    }
+  }
+  printf("accuracy: %d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
