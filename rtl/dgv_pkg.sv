@@ -268,15 +268,15 @@ package dgv_pkg;
   // Processing element timing (owned by the PE; the store is written against it)
   // ---------------------------------------------------------------------------
   // In-beat to out-beat latency of the message outputs
-  localparam int PeMsgLatency    = 4;
+  localparam int PeMsgLatency    = 3;
   // Second-pass beats whose message input the PE replaces by its own copy
-  localparam int PeBypassBeats   = 6;
+  localparam int PeBypassBeats   = 4;
   // Last second-pass in-beat to norm_valid
-  localparam int PeNormLatency   = 6;
+  localparam int PeNormLatency   = 4;
   // Cycles after the first beat at which the incoming norms are sampled
   localparam int PeNormSkew      = 0;
   // In-beat to belief-beat latency
-  localparam int PeBeliefLatency = 4;
+  localparam int PeBeliefLatency = 2;
 
   // Node information that travels with a zigzag to the selection unit
   typedef struct packed {
