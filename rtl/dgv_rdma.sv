@@ -1,0 +1,327 @@
+// =============================================================================
+// dgv_rdma.sv
+// Read DMA: client arbitration, AR issue, R routing
+// =============================================================================
+
+module dgv_rdma
+  import dgv_pkg::*;
+#(
+    parameter int NumClients = 2
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+          dgv_rd_if.dma          client[NumClients],
+          dgv_axi_if.read_master axi,
+          dgv_dma_ctrl_if.dma    ctrl,
+          dgv_hazard_if.reader   hazard
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes and AXI constants
+  // ---------------------------------------------------------------------------
+  localparam int TagWidth = client[0].TagWidth;
+  localparam int ClientWidth = (NumClients > 1) ? $clog2(NumClients) : 1;
+  localparam int Slots = MaxReadsInFlight;
+  localparam int SlotWidth = $clog2(Slots);
+  localparam int LenWidth = $clog2(MaxBurstBeats);
+  localparam int WriteSlots = hazard.WriteSlots;
+  localparam int PageShift = hazard.PageShift;
+  localparam int BeatShift = hazard.BeatShift;
+  localparam int PageWidth = hazard.PageWidth;
+  localparam int BeatIndexWidth = hazard.BeatIndexWidth;
+  localparam int PendingDepth = 2;
+
+  localparam logic [2:0] AxiSizeBeat = 3'(BeatShift);
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [3:0] AxiCacheModifiable = 4'b0011;
+
+  typedef struct packed {
+    logic [PageWidth-1:0]      page;
+    logic [BeatIndexWidth-1:0] first;
+    logic [BeatIndexWidth-1:0] last;
+    logic [LenWidth-1:0]       len;
+    logic [ClientWidth-1:0]    client;
+    logic [TagWidth-1:0]       tag;
+  } request_t;
+
+  // ---------------------------------------------------------------------------
+  // Client arbitration
+  // ---------------------------------------------------------------------------
+  logic     [NumClients-1:0] request_valid;
+  request_t [NumClients-1:0] request_info;
+  logic     [NumClients-1:0] grant;
+  logic                      accept;
+  logic                      accepted;
+  request_t                  granted;
+  request_t                  pending_in;
+  logic                      pending_full;
+
+  for (genvar index = 0; index < NumClients; index++) begin : g_client_request
+    logic [LenWidth:0] beats;
+    logic              unused_offset;
+
+    // Requests are 16-byte aligned
+    assign unused_offset = ^client[index].req_addr[BeatShift-1:0];
+    assign beats = client[index].req_beats;
+    assign request_valid[index] = client[index].req_valid;
+    assign request_info[index] = '{
+            page: client[index].req_addr[AddrWidth-1:PageShift],
+            first: client[index].req_addr[PageShift-1:BeatShift],
+            last: '0,
+            len: LenWidth'(beats - 1'b1),
+            client: ClientWidth'(index),
+            tag: client[index].req_tag
+        };
+    assign client[index].req_ready = grant[index] && accept;
+  end
+
+  dgv_arb_rr #(
+      .NumRequests(NumClients)
+  ) u_arbiter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(request_valid),
+      .advance(accept),
+      .grant  (grant)
+  );
+
+  // Stop holds every client off, and a full queue waits for the AR side
+  assign accept   = !ctrl.stop && !pending_full;
+  assign accepted = accept && (request_valid != '0);
+
+  always_comb begin
+    granted = '0;
+    for (int index = 0; index < NumClients; index++) begin
+      if (grant[index]) begin
+        granted = granted | request_info[index];
+      end
+    end
+  end
+
+  always_comb begin
+    pending_in      = granted;
+    pending_in.last = granted.first + BeatIndexWidth'(granted.len);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Requests waiting for AR
+  // ---------------------------------------------------------------------------
+  request_t head;
+  logic     pending_empty;
+  logic     ar_load;
+
+  dgv_fifo #(
+      .Width($bits(request_t)),
+      .Depth(PendingDepth)
+  ) u_pending (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (accepted),
+      .push_data(pending_in),
+      .pop      (ar_load),
+      .pop_data (head),
+      .empty    (pending_empty),
+      .full     (pending_full)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Boundary-read hazard
+  // ---------------------------------------------------------------------------
+  // A read that overlaps a write the write DMA holds waits for its B response.
+  logic [WriteSlots-1:0] write_overlap;
+  logic                  hazard_hold;
+
+  for (genvar slot = 0; slot < WriteSlots; slot++) begin : g_hazard
+    assign write_overlap[slot] = hazard.write_valid[slot]
+        && (hazard.write_page[slot] == head.page)
+        && (head.first <= hazard.write_last[slot])
+        && (hazard.write_first[slot] <= head.last);
+  end
+
+  assign hazard_hold = (write_overlap != '0);
+
+  // The hold covers every write the table holds, issued or not
+  logic unused_issued;
+
+  assign unused_issued = ^hazard.write_issued;
+
+  // ---------------------------------------------------------------------------
+  // Slot allocation and AR issue
+  // ---------------------------------------------------------------------------
+  logic [         Slots-1:0] slot_busy;
+  logic [         Slots-1:0] slot_free;
+  logic [         Slots-1:0] free_onehot;
+  logic [     SlotWidth-1:0] free_index;
+  logic [         Slots-1:0] slot_release;
+  logic [   ClientWidth-1:0] slot_client  [Slots];
+  logic [      TagWidth-1:0] slot_tag     [Slots];
+  logic                      ar_valid_q;
+  logic [     PageWidth-1:0] ar_page_q;
+  logic [BeatIndexWidth-1:0] ar_first_q;
+  logic [BeatIndexWidth-1:0] ar_last_q;
+  logic [      LenWidth-1:0] ar_len_q;
+  logic [     SlotWidth-1:0] ar_id_q;
+
+  assign slot_free   = ~slot_busy;
+  assign free_onehot = slot_free & (~slot_free + 1'b1);
+
+  always_comb begin
+    free_index = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (free_onehot[slot]) begin
+        free_index = SlotWidth'(slot);
+      end
+    end
+  end
+
+  assign ar_load = !pending_empty && !ctrl.stop && !hazard_hold && (slot_free != '0)
+      && (!ar_valid_q || axi.arready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_q <= 1'b1;
+    end else if (axi.arready) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      ar_page_q  <= head.page;
+      ar_first_q <= head.first;
+      ar_last_q  <= head.last;
+      ar_len_q   <= head.len;
+      ar_id_q    <= free_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy <= '0;
+    end else begin
+      slot_busy <= (slot_busy | (ar_load ? free_onehot : '0)) & ~slot_release;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      slot_client[free_index] <= head.client;
+      slot_tag[free_index]    <= head.tag;
+    end
+  end
+
+  // AR channel
+  assign axi.arvalid       = ar_valid_q && rst_n;
+  assign axi.arid          = ar_id_q;
+  assign axi.araddr        = {ar_page_q, ar_first_q, BeatShift'(0)};
+  assign axi.arlen         = AxiLenWidth'(ar_len_q);
+  assign axi.arsize        = AxiSizeBeat;
+  assign axi.arburst       = AxiBurstIncr;
+  assign axi.arlock        = 1'b0;
+  assign axi.arcache       = AxiCacheModifiable;
+  assign axi.arprot        = 3'b000;
+
+  // Pending read for the write DMA's issue check
+  assign hazard.read_valid = ar_valid_q;
+  assign hazard.read_page  = ar_page_q;
+  assign hazard.read_first = ar_first_q;
+  assign hazard.read_last  = ar_last_q;
+
+  // ---------------------------------------------------------------------------
+  // R input register
+  // ---------------------------------------------------------------------------
+  // Clients reserve room for whole bursts, so R is never back-pressured.
+  logic                    r_valid_q;
+  logic [   SlotWidth-1:0] r_id_q;
+  logic [AxiDataWidth-1:0] r_data_q;
+  logic                    r_error_q;
+  logic                    unused_rresp;
+  logic                    r_last_q;
+
+  assign axi.rready   = rst_n;
+  assign unused_rresp = axi.rresp[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= axi.rvalid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (axi.rvalid) begin
+      r_id_q <= axi.rid;
+      r_data_q <= axi.rdata;
+      r_error_q <= axi.rresp[1];
+      r_last_q <= axi.rlast;
+    end
+  end
+
+  // The last beat frees its slot
+  always_comb begin
+    slot_release = '0;
+    if (r_valid_q && r_last_q) begin
+      slot_release[r_id_q] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Client data
+  // ---------------------------------------------------------------------------
+  logic [  NumClients-1:0] out_valid_q;
+  logic [AxiDataWidth-1:0] out_data_q;
+  logic                    out_last_q;
+  logic [    TagWidth-1:0] out_tag_q;
+  logic [ ClientWidth-1:0] r_client;
+
+  assign r_client = slot_client[r_id_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q <= '0;
+    end else begin
+      for (int index = 0; index < NumClients; index++) begin
+        out_valid_q[index] <= r_valid_q && (r_client == ClientWidth'(index));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid_q) begin
+      out_data_q <= r_data_q;
+      out_last_q <= r_last_q;
+      out_tag_q  <= slot_tag[r_id_q];
+    end
+  end
+
+  for (genvar index = 0; index < NumClients; index++) begin : g_client_data
+    assign client[index].data_valid = out_valid_q[index];
+    assign client[index].data       = out_data_q;
+    assign client[index].data_last  = out_last_q;
+    assign client[index].data_tag   = out_tag_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error and idle
+  // ---------------------------------------------------------------------------
+  // SLVERR and DECERR both have bit 1 set; the beat is still delivered.
+  logic error_q;
+  logic idle_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_q <= 1'b0;
+      idle_q  <= 1'b1;
+    end else begin
+      error_q <= r_valid_q && r_error_q;
+      idle_q  <= (slot_busy == '0) && !ar_load && !r_valid_q && (out_valid_q == '0);
+    end
+  end
+
+  assign ctrl.error = error_q;
+  assign ctrl.idle  = idle_q;
+
+endmodule

@@ -1,0 +1,258 @@
+// =============================================================================
+// dgv_rdma_checker.sv
+// Assertions of the read DMA
+// =============================================================================
+
+module dgv_rdma_checker
+  import dgv_pkg::*;
+#(
+    parameter int NumClients = 2,
+    parameter int Slots = 16
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+          dgv_rd_if.dma                      client     [NumClients],
+          dgv_axi_if.read_master             axi,
+          dgv_dma_ctrl_if.dma                ctrl,
+          dgv_hazard_if.reader               hazard,
+    input logic                              ar_load,
+    input logic                              hazard_hold,
+    input logic                  [Slots-1:0] slot_busy
+);
+
+  localparam int WriteSlots = hazard.WriteSlots;
+  localparam int PageShift = hazard.PageShift;
+  localparam int BeatShift = hazard.BeatShift;
+  localparam int BeatIndexWidth = hazard.BeatIndexWidth;
+  localparam int PageBeats = 1 << BeatIndexWidth;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // Attempts start once every sampled value is from out of reset, because the
+  // reset input may change at the same clock edge as the sampling
+  logic settled;
+
+  always_ff @(posedge clk) begin
+    settled <= rst_n;
+  end
+
+  default disable iff (!rst_n || !settled);
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  a_reset_arvalid :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !axi.arvalid)
+  else $error("arvalid high in reset");
+
+  a_reset_rready :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !axi.rready)
+  else $error("rready high in reset");
+
+  a_rready_high :
+  assert property (axi.rready)
+  else $error("rready low out of reset");
+
+  // ---------------------------------------------------------------------------
+  // Client requests
+  // ---------------------------------------------------------------------------
+  for (genvar index = 0; index < NumClients; index++) begin : g_client
+    logic [BeatIndexWidth:0] end_beat;
+
+    assign end_beat = {1'b0, client[index].req_addr[PageShift-1:BeatShift]}
+        + (BeatIndexWidth + 1)'(client[index].req_beats);
+
+    a_request_aligned :
+    assert property (client[index].req_valid |-> client[index].req_addr[BeatShift-1:0] == '0)
+    else $error("client %0d request address %h not 16-byte aligned", index, client[index].req_addr);
+
+    a_request_beats :
+    assert property (client[index].req_valid
+        |-> client[index].req_beats inside {[1 : MaxBurstBeats]})
+    else $error("client %0d request of %0d beats", index, client[index].req_beats);
+
+    a_request_page :
+    assert property (client[index].req_valid |-> end_beat <= (BeatIndexWidth + 1)'(PageBeats))
+    else $error("client %0d request at %h crosses 4 KB", index, client[index].req_addr);
+
+    a_request_stable :
+    assert property (client[index].req_valid && !client[index].req_ready
+        |=> client[index].req_valid && $stable(
+        client[index].req_addr
+    ) && $stable(
+        client[index].req_beats
+    ) && $stable(
+        client[index].req_tag
+    ))
+    else $error("client %0d request changed before it was taken", index);
+
+    a_stop_holds_clients :
+    assert property (ctrl.stop |-> !client[index].req_ready)
+    else $error("client %0d request taken during stop", index);
+  end
+
+  // ---------------------------------------------------------------------------
+  // AR channel
+  // ---------------------------------------------------------------------------
+  logic [BeatIndexWidth:0] ar_end_beat;
+  logic                    ar_new;
+
+  assign ar_end_beat = {1'b0, axi.araddr[PageShift-1:BeatShift]}
+      + (BeatIndexWidth + 1)'(axi.arlen) + 1'b1;
+
+  a_ar_stable :
+  assert property (axi.arvalid && !axi.arready |=> axi.arvalid && $stable(
+      axi.arid
+  ) && $stable(
+      axi.araddr
+  ) && $stable(
+      axi.arlen
+  ))
+  else $error("AR payload changed or valid dropped before arready");
+
+  a_ar_fields :
+  assert property (axi.arvalid
+      |-> axi.araddr[BeatShift-1:0] == '0 && int'(axi.arlen) < MaxBurstBeats
+      && axi.arsize == 3'(BeatShift) && axi.arburst == 2'b01 && axi.arcache == 4'b0011
+      && axi.arprot == 3'b000 && !axi.arlock)
+  else $error("illegal AR fields: addr %h len %0d", axi.araddr, axi.arlen);
+
+  a_ar_page :
+  assert property (axi.arvalid |-> ar_end_beat <= (BeatIndexWidth + 1)'(PageBeats))
+  else $error("AR at %h len %0d crosses 4 KB", axi.araddr, axi.arlen);
+
+  // A new AR was loaded in the previous cycle
+  assign ar_new = axi.arvalid && !$past(axi.arvalid && !axi.arready);
+
+  a_stop_blocks_ar :
+  assert property (ar_new |-> !$past(ctrl.stop))
+  else $error("AR loaded while stop was high");
+
+  // ---------------------------------------------------------------------------
+  // Bursts in flight
+  // ---------------------------------------------------------------------------
+  logic [Slots-1:0] outstanding;
+  logic [      4:0] burst_len   [Slots];
+  logic [      4:0] burst_beats [Slots];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      if (axi.arvalid && axi.arready) begin
+        outstanding[axi.arid] <= 1'b1;
+        burst_len[axi.arid]   <= 5'(axi.arlen) + 5'd1;
+        burst_beats[axi.arid] <= '0;
+      end
+      if (axi.rvalid && axi.rready) begin
+        burst_beats[axi.rid] <= burst_beats[axi.rid] + 5'd1;
+        if (axi.rlast) begin
+          outstanding[axi.rid] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_ar_id_free :
+  assert property (axi.arvalid |-> !outstanding[axi.arid])
+  else $error("AR ID %0d reused while its burst is outstanding", axi.arid);
+
+  a_r_id_known :
+  assert property (axi.rvalid |-> outstanding[axi.rid])
+  else $error("R beat for ID %0d with no burst outstanding", axi.rid);
+
+  a_r_last :
+  assert property (axi.rvalid |-> axi.rlast == (burst_beats[axi.rid] + 5'd1 == burst_len[axi.rid]))
+  else
+    $error("rlast of ID %0d at beat %0d of %0d", axi.rid, burst_beats[axi.rid], burst_len[axi.rid]);
+
+  a_slots_match :
+  assert property (((outstanding | slot_busy) & ~slot_busy) == '0)
+  else $error("a burst is outstanding on a slot the DMA marks free");
+
+  // ---------------------------------------------------------------------------
+  // Boundary-read hazard
+  // ---------------------------------------------------------------------------
+  // No read goes out while it overlaps a write whose AW is up and whose B has
+  // not come back.
+  logic [    WriteSlots-1:0] ar_overlap;
+  logic [BeatIndexWidth-1:0] ar_first;
+  logic [BeatIndexWidth-1:0] ar_last;
+
+  assign ar_first = axi.araddr[PageShift-1:BeatShift];
+  assign ar_last  = ar_first + BeatIndexWidth'(axi.arlen);
+
+  for (genvar slot = 0; slot < WriteSlots; slot++) begin : g_hazard
+    assign ar_overlap[slot] = hazard.write_valid[slot] && hazard.write_issued[slot]
+        && (hazard.write_page[slot] == axi.araddr[AddrWidth-1:PageShift])
+        && (ar_first <= hazard.write_last[slot])
+        && (hazard.write_first[slot] <= ar_last);
+  end
+
+  a_read_after_write :
+  assert property (axi.arvalid |-> ar_overlap == '0)
+  else
+    $error("read at %h len %0d issued while it overlaps a write in flight", axi.araddr, axi.arlen);
+
+  a_hold_respected :
+  assert property (ar_load |-> !hazard_hold)
+  else $error("AR loaded while the hazard check holds it");
+
+  // ---------------------------------------------------------------------------
+  // R routing, error and idle
+  // ---------------------------------------------------------------------------
+  logic [NumClients-1:0] data_valid;
+
+  for (genvar index = 0; index < NumClients; index++) begin : g_data
+    assign data_valid[index] = client[index].data_valid;
+
+    a_data_copy :
+    assert property (client[index].data_valid |-> client[index].data == $past(
+        axi.rdata, 2
+    ) && client[index].data_last == $past(
+        axi.rlast, 2
+    ))
+    else $error("client %0d beat differs from the R beat two cycles earlier", index);
+  end
+
+  a_data_onehot :
+  assert property ($onehot0(data_valid))
+  else $error("one R beat delivered to several clients");
+
+  a_beat_delivered :
+  assert property (axi.rvalid && axi.rready |-> ##2 data_valid != '0)
+  else $error("R beat not delivered to a client");
+
+  a_beat_source :
+  assert property (data_valid != '0 |-> $past(axi.rvalid && axi.rready, 2))
+  else $error("client beat without an R beat");
+
+  a_error_raised :
+  assert property (axi.rvalid && axi.rready && axi.rresp[1] |-> ##2 ctrl.error)
+  else $error("error response on R not reported");
+
+  a_error_source :
+  assert property (ctrl.error |-> $past(axi.rvalid && axi.rready && axi.rresp[1], 2))
+  else $error("error reported without an error response");
+
+  a_idle :
+  assert property (ctrl.idle |-> outstanding == '0 && !axi.arvalid && data_valid == '0)
+  else $error("idle while a burst is outstanding");
+
+endmodule
+
+bind dgv_rdma dgv_rdma_checker #(
+    .NumClients(NumClients),
+    .Slots(Slots)
+) u_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .client     (client),
+    .axi        (axi),
+    .ctrl       (ctrl),
+    .hazard     (hazard),
+    .ar_load    (ar_load),
+    .hazard_hold(hazard_hold),
+    .slot_busy  (slot_busy)
+);
