@@ -2,3 +2,4 @@ rtl/dgv_fifo_checker.sv
 rtl/dgv_arb_rr_checker.sv
 rtl/dgv_rdma_checker.sv
 rtl/dgv_wdma_checker.sv
+rtl/dgv_pe_checker.sv

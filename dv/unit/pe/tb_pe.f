@@ -1,0 +1,3 @@
+-f dv/unit/pe/pe_rtl.f
+rtl/dgv_pe_checker.sv
+dv/unit/pe/tb_pe.sv
