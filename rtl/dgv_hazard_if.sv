@@ -18,9 +18,9 @@ interface dgv_hazard_if;
   // ---------------------------------------------------------------------------
   // Writes held by the write DMA
   // ---------------------------------------------------------------------------
-  // An entry is valid from the cycle after the write is chosen for AW until the
-  // cycle after its B response. issued is set once its AW valid is raised.
-  // A range is a 4 KB page and the first and last 16-byte beat inside it.
+  // An entry is valid from the cycle after the write is chosen for AW until two
+  // cycles after its B response is taken. issued is set once its AW valid is
+  // raised. A range is a 4 KB page and the first and last 16-byte beat in it.
   logic [    WriteSlots-1:0]                     write_valid;
   logic [    WriteSlots-1:0]                     write_issued;
   logic [    WriteSlots-1:0][     PageWidth-1:0] write_page;

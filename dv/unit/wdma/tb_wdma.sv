@@ -372,9 +372,16 @@ module tb_wdma;
     run(2000);
     drain();
 
+    // Slow client data: W must still run without gaps inside a burst
+    $display("phase: slow data");
+    read_percent = 0;
+    memory_timing(100, 100, 4, 8);
+    set_writes(1'b1, 60, 0, MaxBurstBeats, 1'b0, 15);
+    run(3000 * scale);
+    drain();
+
     // W rate with full bursts
     $display("phase: W rate");
-    read_percent = 0;
     memory_timing(100, 100, 4, 8);
     set_writes(1'b1, 100, 0, MaxBurstBeats, 1'b1, 100);
     run(500);
