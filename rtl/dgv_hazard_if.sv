@@ -9,7 +9,7 @@ interface dgv_hazard_if;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int WriteSlots = 16;
+  localparam int WriteSlots = MaxWritesInFlight;
   localparam int PageShift = 12;
   localparam int BeatShift = $clog2(BeatBytes);
   localparam int PageWidth = AddrWidth - PageShift;

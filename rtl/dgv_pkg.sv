@@ -20,6 +20,7 @@ package dgv_pkg;
   localparam int AxilDataWidth  = 32;
   localparam int MaxBurstBeats  = 16;
   localparam int MaxReadsInFlight = 16;
+  localparam int MaxWritesInFlight = 16;
   localparam int BeatBytes      = AxiDataWidth / 8;
 
   // ---------------------------------------------------------------------------
