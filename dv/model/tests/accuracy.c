@@ -62,9 +62,10 @@ static void disp_codes(const dgv_map_t *map, uint32_t *codes)
 }
 
 /* Pixels where fixed and double differ by more than one disparity */
-static int split_pixels(const dgv_map_t *fixed, const dgv_map_t *real)
+static int split_pixels(const dgv_map_t *fixed, const dgv_map_t *real, double *largest)
 {
   int count = 0;
+  *largest = 0.0;
   for (size_t i = 0; i < (size_t)fixed->width * fixed->height; i++) {
     int fixed_invalid = fixed->disp[i] == DGV_DISP_INVALID;
     int real_invalid = real->disp_real[i] < 0.0;
@@ -74,7 +75,9 @@ static int split_pixels(const dgv_map_t *fixed, const dgv_map_t *real)
     }
     if (fixed_invalid) continue;
     double difference = fixed->disp[i] / 16.0 - real->disp_real[i];
-    if (difference > 1.0 || difference < -1.0) count++;
+    if (difference < 0.0) difference = -difference;
+    if (difference > *largest) *largest = difference;
+    if (difference > 1.0) count++;
   }
   return count;
 }
@@ -120,23 +123,23 @@ int main(int argc, char **argv)
         disp_codes(&real.final, codes);
         dgv_accuracy(&scene, codes, 16, 0, &accuracy_real);
         int per_mille = (int)((int64_t)accuracy.within * 1000 / accuracy.counted);
-        int per_mille_real = (int)((int64_t)accuracy_real.within * 1000 / accuracy_real.counted);
-        int split = split_pixels(&fixed.final, &real.final);
+        double largest;
+        int split = split_pixels(&fixed.final, &real.final, &largest);
         int split_per_mille = (int)((int64_t)split * 1000 / (width * height));
         int pixels = width * height;
 
         printf("%s %s seed %d: fixed %d/%d within 1 (%.2f %%, %d invalid), double %.2f %%, "
-               "split %d of %d (%.3f %%), %llu updates\n",
+               "apart %d of %d (%.3f %%, largest %.4f), %llu updates\n",
                jobs[j].name, kind == DGV_SCENE_RANDOM_DOT ? "random-dot" : "textured", seed,
-               accuracy.within, accuracy.counted, per_mille / 10.0, accuracy.invalid,
-               per_mille_real / 10.0, split, pixels, 100.0 * split / pixels,
-               (unsigned long long)fixed.updates);
+               accuracy.within, accuracy.counted, 100.0 * accuracy.within / accuracy.counted,
+               accuracy.invalid, 100.0 * accuracy_real.within / accuracy_real.counted, split,
+               pixels, 100.0 * split / pixels, largest, (unsigned long long)fixed.updates);
 
         /* targets */
         if (per_mille >= ACCURACY_TARGET_PER_MILLE) {
           passed++;
         } else {
-          printf("ACCURACY MISSED: %.1f %% below 95 %%\n", per_mille / 10.0);
+          printf("ACCURACY MISSED: %.2f %% below 95 %%\n", 100.0 * accuracy.within / accuracy.counted);
           failed++;
         }
         if (split_per_mille <= SPLIT_LIMIT_PER_MILLE && split * 100 <= pixels) {

@@ -1,0 +1,1 @@
+dv/model/tests/tb_model.sv

@@ -1,0 +1,23 @@
+-f rtl/mem_models.f
+rtl/dgv_pkg.sv
+rtl/dgv_np_pkg.sv
+rtl/dgv_tile_if.sv
+rtl/dgv_cost_if.sv
+rtl/dgv_pe_if.sv
+rtl/dgv_belief_if.sv
+rtl/dgv_wr_if.sv
+rtl/dgv_ram_1r1w.sv
+rtl/dgv_ram_1rw.sv
+rtl/dgv_fifo.sv
+rtl/dgv_np_addr.sv
+rtl/dgv_np_cost.sv
+rtl/dgv_np_msgmem.sv
+rtl/dgv_np_norm.sv
+rtl/dgv_np_seq.sv
+rtl/dgv_nodeplane.sv
+rtl/dgv_recip_rom.sv
+rtl/dgv_pe.sv
+rtl/dgv_msg_array.sv
+rtl/dgv_div_iter.sv
+rtl/dgv_select.sv
+dv/unit/engine/tb_engine.sv

@@ -1,0 +1,1127 @@
+// =============================================================================
+// tb_engine.sv  Engine datapath testbench: node-plane store, PEs, selection
+// =============================================================================
+
+// The testbench plays the scheduler and the cost channel of one engine and
+// the write DMA of its selection unit. Every node update seen between the
+// store and the PEs is checked against the reference model on its own inputs,
+// every input against the messages that the neighbours last sent, and each
+// tile's final beliefs, messages and written maps against the model's sweep.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off DECLFILENAME */
+module tb_engine;
+  import dgv_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function void dgv_dpi_scene(
+    input int seed,
+    input int kind,
+    input int width,
+    input int height,
+    input int max_disp
+  );
+  import "DPI-C" function void dgv_dpi_tile(
+    input int regs[128],
+    input int level,
+    input int x0,
+    input int y0,
+    input int cols,
+    input int rows,
+    input int side_mask
+  );
+  import "DPI-C" function int dgv_dpi_tile_belief(input int x, input int y, input int d);
+  import "DPI-C" function int dgv_dpi_tile_msg(
+    input int x,
+    input int y,
+    input int edge_index,
+    input int d
+  );
+  import "DPI-C" function int dgv_dpi_tile_norm(input int x, input int y, input int edge_index);
+  import "DPI-C" function int dgv_dpi_cost(input int level, input int x, input int y, input int d);
+  import "DPI-C" function void dgv_dpi_node_update(
+    input int disp_range,
+    input int slope,
+    input int trunc,
+    input int descending,
+    input int cost[128],
+    input int msg[512],
+    input int norm[4],
+    input int zero_mask,
+    output int out_msg[512],
+    output int out_norm[4],
+    output int total[128]
+  );
+  import "DPI-C" function void dgv_dpi_select(
+    input int disp_range,
+    input int conf_scale,
+    input int x_full,
+    input int belief[128],
+    output int disp,
+    output int conf,
+    output int seed
+  );
+
+  localparam int ModelDisp      = 128;
+  localparam int MaxErrorsShown = 30;
+  localparam int SceneWidth     = 256;
+  localparam int SceneHeight    = 128;
+  localparam int Overlap        = 4;
+  localparam longint DispBase    = 'h1_0000;
+  localparam longint ConfBase    = 'h8_0000;
+  localparam longint ScratchBase = 'h10_0000;
+  localparam longint MapStride   = 512;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and watchdog
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   watchdog_cycles;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.25ns clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 3_000_000;
+    wait (cycle >= watchdog_cycles);
+    $fatal(1, "watchdog: %0d cycles", watchdog_cycles);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Units under test
+  // ---------------------------------------------------------------------------
+  dgv_tile_if tile_store ();
+  dgv_tile_if tile_select ();
+  dgv_cost_if #(.Columns(2)) cost_bus ();
+  dgv_pe_if pe ();
+  dgv_belief_if belief_bus ();
+  dgv_wr_if map_wr ();
+
+  dgv_nodeplane u_nodeplane (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .tile   (tile_store),
+      .cost_in(cost_bus),
+      .pe     (pe)
+  );
+
+  dgv_msg_array u_msg_array (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .pe    (pe),
+      .belief(belief_bus)
+  );
+
+  dgv_select u_select (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tile  (tile_select),
+      .belief(belief_bus),
+      .map_wr(map_wr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Errors
+  // ---------------------------------------------------------------------------
+  int    errors;
+  string tile_name;
+
+  // Mismatches are listed, and the tile ends with $fatal when any was seen
+  function automatic void fail(string text);
+    if (errors < MaxErrorsShown) $display("ERROR: %s: %s", tile_name, text);
+    errors++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tile configuration
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    string     name;
+    int        seed;
+    int        kind;
+    int        level;
+    int        disp_range;
+    int        iterations;
+    int        slope;
+    int        trunc;
+    int        census;
+    int        w_census;
+    int        w_ad;
+    int        ad_thresh;
+    int        conf_scale;
+    int        x0;
+    int        y0;
+    int        cols;
+    int        rows;
+  } tile_cfg_t;
+
+  tile_cfg_t        cfg;
+  int               level_width;
+  int               level_height;
+  int               core_x0;
+  int               core_x1;
+  int               core_y0;
+  int               core_y1;
+  int               half_res;
+  out_kind_e        out_kind;
+  int               regs           [128];
+  job_desc_t        desc;
+  tile_cmd_t        cmd;
+
+  function automatic int level_size(int size, int level);
+    for (int l = 0; l < level; l++) size = (size + 1) / 2;
+    return size;
+  endfunction
+
+  function automatic int round_up(int value, int unit);
+    return (value + unit - 1) / unit * unit;
+  endfunction
+
+  // Register image of decisions' descriptor layout, block-based
+  task automatic build_regs();
+    int outer;
+    for (int i = 0; i < 128; i++) regs[i] = 0;
+    regs[('h104-'h100)/4] = (SceneHeight << 16) | SceneWidth;
+    regs[('h108-'h100)/4] = (1 << 4) | (half_res << 8) | (cfg.census << 12);
+    regs[('h10C-'h100)/4] = (cfg.iterations << 8) | cfg.disp_range;
+    regs[('h110-'h100)/4] = (cfg.ad_thresh << 8) | (cfg.w_ad << 4) | cfg.w_census;
+    regs[('h114-'h100)/4] = (cfg.trunc << 16) | cfg.slope;
+    outer = 0;
+    for (int l = 0; l < NumLevels; l++) outer |= 1 << (4 * l);
+    regs[('h118-'h100)/4] = outer;
+    regs[('h11C-'h100)/4] = (64 << 16) | 64;
+    regs[('h120-'h100)/4] = (64 << 16) | 64;
+    regs[('h124-'h100)/4] = (Overlap << 16) | 64;
+    regs[('h128-'h100)/4] = cfg.conf_scale << 8;
+    regs[('h140-'h100)/4] = SceneWidth;
+    regs[('h148-'h100)/4] = int'(DispBase);
+    regs[('h150-'h100)/4] = int'(MapStride);
+    regs[('h158-'h100)/4] = int'(ConfBase);
+    regs[('h160-'h100)/4] = int'(MapStride);
+    regs[('h168-'h100)/4] = int'(ScratchBase);
+    regs[('h170-'h100)/4] = 32'h0100_0000;
+  endtask
+
+  task automatic build_desc();
+    desc             = '0;
+    desc.job_id      = 16'h0E01;
+    desc.width       = XWidth'(SceneWidth);
+    desc.height      = YWidth'(SceneHeight);
+    desc.algorithm   = AlgoBlock;
+    desc.levels      = 3'd1;
+    desc.half_res    = half_res[0];
+    desc.census      = census_e'(cfg.census);
+    desc.disp_range  = DispCntWidth'(cfg.disp_range);
+    desc.iterations  = IterWidth'(cfg.iterations);
+    desc.w_census    = WeightWidth'(cfg.w_census);
+    desc.w_ad        = WeightWidth'(cfg.w_ad);
+    desc.ad_thresh   = PixelWidth'(cfg.ad_thresh);
+    desc.slope       = SlopeWidth'(cfg.slope);
+    desc.trunc       = TruncWidth'(cfg.trunc);
+    for (int l = 0; l < NumLevels; l++) begin
+      desc.outer[l]      = OuterWidth'(1);
+      desc.tile_width[l] = XWidth'(64);
+    end
+    desc.overlap      = OverlapWidth'(Overlap);
+    desc.conf_scale   = ConfWidth'(cfg.conf_scale);
+    desc.img_stride   = StrideWidth'(SceneWidth);
+    desc.disp_base    = addr_t'(DispBase);
+    desc.disp_stride  = StrideWidth'(MapStride);
+    desc.conf_base    = addr_t'(ConfBase);
+    desc.conf_stride  = StrideWidth'(MapStride);
+    desc.scratch_base = addr_t'(ScratchBase);
+    desc.scratch_size = ScratchSizeWidth'(32'h0100_0000);
+  endtask
+
+  // Core: the tile less OV/2 on every side that is not an image edge
+  task automatic build_cmd();
+    core_x0 = cfg.x0 + ((cfg.x0 > 0) ? Overlap / 2 : 0);
+    core_x1 = cfg.x0 + cfg.cols - 1 - ((cfg.x0 + cfg.cols < level_width) ? Overlap / 2 : 0);
+    core_y0 = cfg.y0 + ((cfg.y0 > 0) ? Overlap / 2 : 0);
+    core_y1 = cfg.y0 + cfg.rows - 1 - ((cfg.y0 + cfg.rows < level_height) ? Overlap / 2 : 0);
+    cmd              = '0;
+    cmd.level        = LevelWidth'(cfg.level);
+    cmd.x0           = XWidth'(cfg.x0);
+    cmd.y0           = YWidth'(cfg.y0);
+    cmd.cols         = XWidth'(cfg.cols);
+    cmd.rows         = (RowWidth + 1)'(cfg.rows);
+    cmd.core_x0      = XWidth'(core_x0);
+    cmd.core_x1      = XWidth'(core_x1);
+    cmd.core_y0      = YWidth'(core_y0);
+    cmd.core_y1      = YWidth'(core_y1);
+    cmd.level_width  = XWidth'(level_width);
+    cmd.level_height = YWidth'(level_height);
+    for (int side = 0; side < NumEdges; side++) cmd.side[side] = SideZero;
+    cmd.seeded       = 1'b0;
+    cmd.outer_iter   = OuterWidth'(1);
+    cmd.out_kind     = out_kind;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Per-tile state: costs, update history, final beliefs
+  // ---------------------------------------------------------------------------
+  int              updates_per_node;
+  int              tile_cost      [];
+  int              started        [];
+  int              hist_done      [];
+  shortint         hist_msg       [];
+  shortint         hist_norm      [];
+  shortint         final_belief   [];
+  int              final_count    [];
+  int              zigzag_starts;
+  int              previous_start;
+  int              period_count   [int];
+  logic            cost_gaps;
+  logic            skip_zero_out;
+
+  function automatic int node_index(int x, int y);
+    return (y - cfg.y0) * cfg.cols + (x - cfg.x0);
+  endfunction
+
+  function automatic logic in_tile(int x, int y);
+    return x >= cfg.x0 && x < cfg.x0 + cfg.cols && y >= cfg.y0 && y < cfg.y0 + cfg.rows;
+  endfunction
+
+  function automatic logic leaves_tile(int x, int y, int j);
+    return !in_tile(x + ((j == 1) ? 1 : (j == 3) ? -1 : 0), y + ((j == 2) ? 1 : (j == 0) ? -1 : 0));
+  endfunction
+
+  function automatic int hist_slot(int node, int update);
+    return node * updates_per_node + (update - 1);
+  endfunction
+
+  function automatic int sat16(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return int'(value);
+  endfunction
+
+  task automatic clear_tile_state();
+    int nodes;
+    nodes            = cfg.cols * cfg.rows;
+    updates_per_node = cfg.iterations / 2;
+    tile_cost        = new[nodes * cfg.disp_range];
+    started          = new[nodes];
+    hist_done        = new[nodes * updates_per_node];
+    hist_msg         = new[nodes * updates_per_node * NumEdges * cfg.disp_range];
+    hist_norm        = new[nodes * updates_per_node * NumEdges];
+    final_belief     = new[nodes * cfg.disp_range];
+    final_count      = new[nodes];
+    zigzag_starts    = 0;
+    period_count.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Zigzags seen between the store and the PEs
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  class zigzag_c;
+    int               start_cycle;
+    int               descending;
+    int               disp_range;
+    int               slope;
+    int               trunc;
+    node_info_t       info;
+    logic [NumPe-1:0] lanes;
+    int               x        [NumPe];
+    int               y        [NumPe];
+    int               update   [NumPe];
+    int               zero     [NumPe];
+    int               cost     [NumPe][ModelDisp];
+    int               msg      [NumPe][NumEdges*ModelDisp];
+    int               norm     [NumPe][NumEdges];
+    int               belief   [NumPe][ModelDisp];
+    int               out_msg  [NumPe][NumEdges*ModelDisp];
+    int               out_norm [NumPe][NumEdges];
+    int               in_beats;
+    int               belief_beats;
+    int               out_beats;
+  endclass
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  zigzag_c in_zigzag;
+  zigzag_c belief_queue[$];
+  zigzag_c msg_queue   [$];
+  zigzag_c norm_queue  [$];
+  int      norm_sample_cycle;
+
+  // Expected effective incoming message of a node from its neighbour
+  function automatic int expected_incoming(int x, int y, int colour, int update, int j, int d);
+    int nx;
+    int ny;
+    int other;
+    int slot;
+    int opposite;
+    nx = x + ((j == 1) ? 1 : (j == 3) ? -1 : 0);
+    ny = y + ((j == 2) ? 1 : (j == 0) ? -1 : 0);
+    if (!in_tile(nx, ny)) return 0;
+    other = colour + update - 1;
+    if (other == 0) return 0;
+    slot = hist_slot(node_index(nx, ny), other);
+    if (hist_done[slot] == 0) return -100000;
+    opposite = (j + 2) % NumEdges;
+    return sat16(longint'(hist_msg[(slot * NumEdges + opposite) * cfg.disp_range + d])
+                 - longint'(hist_norm[slot * NumEdges + opposite]));
+  endfunction
+
+  task automatic complete_zigzag(zigzag_c z);
+    int expect_msg  [NumEdges*ModelDisp];
+    int expect_norm [NumEdges];
+    int expect_total[ModelDisp];
+    int L;
+    L = z.disp_range;
+    if (z.in_beats != L || z.belief_beats != L || z.out_beats != L) begin
+      fail($sformatf("zigzag from cycle %0d: %0d in-beats, %0d belief beats, %0d final beats, L %0d",
+                     z.start_cycle, z.in_beats, z.belief_beats, z.out_beats, L));
+    end
+    for (int lane = 0; lane < NumPe; lane++) begin
+      int node;
+      int colour;
+      int slot;
+      if (!z.lanes[lane]) continue;
+      node   = node_index(z.x[lane], z.y[lane]);
+      colour = (z.x[lane] + z.y[lane]) % 2;
+
+      // Inputs against what the neighbours last sent
+      for (int j = 0; j < NumEdges; j++) begin
+        for (int d = 0; d < L; d++) begin
+          int got;
+          int want;
+          got  = (z.zero[lane] >> j) % 2 != 0 ? 0
+               : sat16(longint'(z.msg[lane][j*ModelDisp+d]) - longint'(z.norm[lane][j]));
+          want = expected_incoming(z.x[lane], z.y[lane], colour, z.update[lane], j, d);
+          if (want == -100000) begin
+            fail($sformatf("node (%0d, %0d) update %0d reads edge %0d before the neighbour's update",
+                           z.x[lane], z.y[lane], z.update[lane], j));
+            break;
+          end
+          if (got != want) begin
+            fail($sformatf("node (%0d, %0d) update %0d edge %0d d %0d: incoming %0d (raw %0d, norm %0d, zero %0b), expected %0d",
+                           z.x[lane], z.y[lane], z.update[lane], j, d, got,
+                           z.msg[lane][j*ModelDisp+d], z.norm[lane][j], z.zero[lane], want));
+            break;
+          end
+        end
+      end
+
+      // Outputs against the model on the same inputs
+      dgv_dpi_node_update(L, z.slope, z.trunc, z.descending, z.cost[lane], z.msg[lane],
+                          z.norm[lane], z.zero[lane], expect_msg, expect_norm, expect_total);
+      for (int d = 0; d < L; d++) begin
+        if (z.belief[lane][d] != expect_total[d]) begin
+          fail($sformatf("node (%0d, %0d) update %0d d %0d: belief %0d, expected %0d", z.x[lane],
+                         z.y[lane], z.update[lane], d, z.belief[lane][d], expect_total[d]));
+          break;
+        end
+      end
+      for (int j = 0; j < NumEdges; j++) begin
+        if (skip_zero_out && (z.zero[lane] >> j) % 2 != 0) continue;
+        if (z.out_norm[lane][j] != expect_norm[j]) begin
+          fail($sformatf("node (%0d, %0d) update %0d edge %0d: norm %0d, expected %0d", z.x[lane],
+                         z.y[lane], z.update[lane], j, z.out_norm[lane][j], expect_norm[j]));
+        end
+        for (int d = 0; d < L; d++) begin
+          if (z.out_msg[lane][j*ModelDisp+d] != expect_msg[j*ModelDisp+d]) begin
+            fail($sformatf("node (%0d, %0d) update %0d edge %0d d %0d: message %0d, expected %0d",
+                           z.x[lane], z.y[lane], z.update[lane], j, d,
+                           z.out_msg[lane][j*ModelDisp+d], expect_msg[j*ModelDisp+d]));
+            break;
+          end
+        end
+      end
+
+      // History of what the node sent
+      slot = hist_slot(node, z.update[lane]);
+      hist_done[slot] = 1;
+      for (int j = 0; j < NumEdges; j++) begin
+        hist_norm[slot*NumEdges+j] = shortint'(z.out_norm[lane][j]);
+        for (int d = 0; d < L; d++) begin
+          hist_msg[(slot*NumEdges+j)*L+d] = shortint'(z.out_msg[lane][j*ModelDisp+d]);
+        end
+      end
+
+      // Belief of the node's last update
+      if (z.info.final_node[lane] != (z.update[lane] == updates_per_node)) begin
+        fail($sformatf("node (%0d, %0d) update %0d of %0d: final_node %0b", z.x[lane], z.y[lane],
+                       z.update[lane], updates_per_node, z.info.final_node[lane]));
+      end
+      if (z.info.final_node[lane]) begin
+        final_count[node]++;
+        for (int d = 0; d < L; d++) final_belief[node*L+d] = shortint'(z.belief[lane][d]);
+      end
+    end
+  endtask
+
+  task automatic start_zigzag();
+    zigzag_c z;
+    z             = new();
+    z.start_cycle = cycle;
+    z.descending  = int'(pe.descending);
+    z.disp_range  = int'(pe.disp_range);
+    z.slope       = int'(pe.slope);
+    z.trunc       = int'(pe.trunc);
+    z.info        = pe.info;
+    z.lanes       = pe.lane_valid;
+    if (z.disp_range != cfg.disp_range || z.slope != cfg.slope || z.trunc != cfg.trunc) begin
+      fail($sformatf("zigzag in cycle %0d: L %0d s %0d K %0d, expected %0d %0d %0d", cycle,
+                     z.disp_range, z.slope, z.trunc, cfg.disp_range, cfg.slope, cfg.trunc));
+      z.disp_range = cfg.disp_range;
+    end
+    if (int'(pe.info.level) != cfg.level) fail($sformatf("zigzag level %0d", pe.info.level));
+    for (int lane = 0; lane < NumPe; lane++) begin
+      int node;
+      z.x[lane]    = int'(pe.info.x_left) + int'(pe.info.col_odd[lane]);
+      z.y[lane]    = int'(pe.info.y0) + lane;
+      z.zero[lane] = int'(pe.edge_zero[lane]);
+      if (!z.lanes[lane]) continue;
+      if (!in_tile(z.x[lane], z.y[lane])) begin
+        fail($sformatf("zigzag in cycle %0d lane %0d: node (%0d, %0d) outside the tile", cycle, lane,
+                       z.x[lane], z.y[lane]));
+        z.lanes[lane] = 1'b0;
+        continue;
+      end
+      node = node_index(z.x[lane], z.y[lane]);
+      started[node]++;
+      z.update[lane] = started[node];
+      if (started[node] > updates_per_node) begin
+        fail($sformatf("node (%0d, %0d) updated %0d times", z.x[lane], z.y[lane], started[node]));
+        z.lanes[lane] = 1'b0;
+      end
+    end
+
+    // Period between successive zigzags of the tile
+    if (zigzag_starts > 0) begin
+      int period;
+      period = cycle - previous_start;
+      if (period_count.exists(period)) period_count[period]++;
+      else period_count[period] = 1;
+    end
+    zigzag_starts++;
+    previous_start = cycle;
+
+    in_zigzag = z;
+    norm_sample_cycle = cycle + PeNormSkew;
+    belief_queue.push_back(z);
+    msg_queue.push_back(z);
+    norm_queue.push_back(z);
+  endtask
+
+  // One block so that a zigzag's completion is handled before the next one's
+  // inputs in the same cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // New norms complete the oldest zigzag
+      if (pe.norm_valid) begin
+        if (norm_queue.size() == 0) begin
+          fail($sformatf("norm_valid without a zigzag in cycle %0d", cycle));
+        end else begin
+          zigzag_c z;
+          z = norm_queue.pop_front();
+          for (int lane = 0; lane < NumPe; lane++)
+            for (int j = 0; j < NumEdges; j++) z.out_norm[lane][j] = int'($signed(pe.out_norm[lane][j]));
+          complete_zigzag(z);
+        end
+      end
+
+      // Second-pass write-back: the outgoing messages
+      if (pe.out_valid && pe.out_second) begin
+        if (msg_queue.size() == 0) begin
+          fail($sformatf("write-back beat without a zigzag in cycle %0d", cycle));
+        end else begin
+          zigzag_c z;
+          z = msg_queue[0];
+          if ((pe.out_lane_valid & z.lanes) != z.lanes)
+            fail($sformatf("write-back lanes %h, zigzag lanes %h", pe.out_lane_valid, z.lanes));
+          for (int lane = 0; lane < NumPe; lane++)
+            for (int j = 0; j < NumEdges; j++)
+              z.out_msg[lane][j*ModelDisp+int'(pe.out_d)] = int'($signed(pe.out_msg[lane][j]));
+          z.out_beats++;
+          if (z.out_beats == z.disp_range) void'(msg_queue.pop_front());
+        end
+      end
+
+      // Beliefs, one per first-pass beat
+      if (belief_bus.valid) begin
+        if (belief_queue.size() == 0) begin
+          fail($sformatf("belief beat without a zigzag in cycle %0d", cycle));
+        end else begin
+          zigzag_c z;
+          z = belief_queue[0];
+          if (z.belief_beats == 0 && (!belief_bus.first || belief_bus.info !== z.info))
+            fail($sformatf("first belief beat in cycle %0d lacks first or the zigzag's info", cycle));
+          for (int lane = 0; lane < NumPe; lane++)
+            z.belief[lane][int'(belief_bus.d)] = int'($signed(belief_bus.belief[lane]));
+          z.belief_beats++;
+          if (z.belief_beats == z.disp_range) begin
+            if (!belief_bus.last) fail($sformatf("last belief beat in cycle %0d lacks last", cycle));
+            void'(belief_queue.pop_front());
+          end
+        end
+      end
+
+      // First-pass in-beats: costs and incoming messages
+      if (pe.valid && !pe.second) begin
+        if (pe.first) start_zigzag();
+        if (in_zigzag == null) begin
+          fail($sformatf("first-pass beat without first in cycle %0d", cycle));
+        end else begin
+          int d;
+          d = int'(pe.d);
+          for (int lane = 0; lane < NumPe; lane++) begin
+            if (!in_zigzag.lanes[lane]) continue;
+            in_zigzag.cost[lane][d] = int'(pe.cost[lane]);
+            for (int j = 0; j < NumEdges; j++)
+              in_zigzag.msg[lane][j*ModelDisp+d] = int'($signed(pe.msg[lane][j]));
+            if (d < cfg.disp_range && int'(pe.cost[lane])
+                != tile_cost[node_index(in_zigzag.x[lane], in_zigzag.y[lane]) * cfg.disp_range + d]) begin
+              fail($sformatf("node (%0d, %0d) d %0d: cost %0d at the PE, expected %0d",
+                             in_zigzag.x[lane], in_zigzag.y[lane], d, pe.cost[lane],
+                             tile_cost[node_index(in_zigzag.x[lane], in_zigzag.y[lane]) * cfg.disp_range + d]));
+            end
+          end
+          in_zigzag.in_beats++;
+        end
+      end
+      if (in_zigzag != null && cycle == norm_sample_cycle) begin
+        for (int lane = 0; lane < NumPe; lane++)
+          for (int j = 0; j < NumEdges; j++) in_zigzag.norm[lane][j] = int'($signed(pe.norm[lane][j]));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cost channel
+  // ---------------------------------------------------------------------------
+  // Column pairs from the tile's first column, each row by row, each row by
+  // groups of eight disparities; col is the level column of the pair's first.
+  int cost_beats_sent;
+
+  task automatic drive_costs();
+    int pairs;
+    int groups;
+    pairs  = (cfg.cols + 1) / 2;
+    groups = (cfg.disp_range + CostLanes - 1) / CostLanes;
+    for (int pair = 0; pair < pairs; pair++) begin
+      for (int row = 0; row < cfg.rows; row++) begin
+        for (int group = 0; group < groups; group++) begin
+          int count;
+          count = (cfg.cols - 2 * pair >= 2) ? 2 : 1;
+          while (cost_gaps && $urandom_range(0, 3) == 0) begin
+            cost_bus.valid <= 1'b0;
+            @(negedge clk);
+          end
+          cost_bus.valid     <= 1'b1;
+          cost_bus.level     <= LevelWidth'(cfg.level);
+          cost_bus.row       <= (RowWidth + 1)'(row);
+          cost_bus.col       <= XWidth'(cfg.x0 + 2 * pair);
+          cost_bus.col_count <= 2'(count);
+          cost_bus.d_base    <= DispIdxWidth'(group * CostLanes);
+          cost_bus.last      <= pair == pairs - 1 && row == cfg.rows - 1 && group == groups - 1;
+          for (int column = 0; column < 2; column++) begin
+            for (int lane = 0; lane < CostLanes; lane++) begin
+              int d;
+              d = group * CostLanes + lane;
+              if (column < count && d < cfg.disp_range) begin
+                cost_bus.cost[column][lane] <= CostWidth'(
+                    tile_cost[(row * cfg.cols + 2 * pair + column) * cfg.disp_range + d]);
+              end else begin
+                cost_bus.cost[column][lane] <= CostWidth'($urandom);
+              end
+            end
+          end
+          @(posedge clk);
+          while (!cost_bus.ready) @(posedge clk);
+          cost_beats_sent++;
+          @(negedge clk);
+        end
+      end
+    end
+    cost_bus.valid <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Write DMA and memory model of the selection unit's map writes
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint addr;
+    int     beats;
+    int     tag;
+    int     received;
+  } write_req_t;
+
+  typedef struct {
+    int due;
+    int tag;
+  } write_done_t;
+
+  logic [7:0]  memory      [longint];
+  write_req_t  write_queue [$];
+  write_done_t done_queue  [$];
+  int          writes_open;
+
+  always @(posedge clk) begin
+    if (rst_n && map_wr.req_valid && map_wr.req_ready) begin
+      write_req_t request;
+      request.addr     = longint'(map_wr.req_addr);
+      request.beats    = int'(map_wr.req_beats);
+      request.tag      = int'(map_wr.req_tag);
+      request.received = 0;
+      if (request.addr % 16 != 0 || request.beats < 1 || request.beats > 16
+          || request.addr / 4096 != (request.addr + 16 * request.beats - 1) / 4096) begin
+        fail($sformatf("write request %h, %0d beats", request.addr, request.beats));
+      end
+      write_queue.push_back(request);
+      writes_open++;
+    end
+    if (rst_n && map_wr.data_valid && map_wr.data_ready) begin
+      if (write_queue.size() == 0) begin
+        fail($sformatf("write data without a request in cycle %0d", cycle));
+      end else begin
+        longint base;
+        base = write_queue[0].addr + 16 * write_queue[0].received;
+        for (int b = 0; b < AxiStrbWidth; b++) begin
+          if (map_wr.strb[b]) memory[base+longint'(b)] = map_wr.data[8*b+:8];
+        end
+        write_queue[0].received++;
+        if (map_wr.data_last != (write_queue[0].received == write_queue[0].beats)) begin
+          fail($sformatf("data_last %0b on beat %0d of %0d", map_wr.data_last,
+                         write_queue[0].received, write_queue[0].beats));
+        end
+        if (write_queue[0].received == write_queue[0].beats) begin
+          done_queue.push_back('{cycle + $urandom_range(2, 20), write_queue[0].tag});
+          void'(write_queue.pop_front());
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    map_wr.req_ready  <= rst_n && $urandom_range(0, 3) != 0;
+    map_wr.data_ready <= rst_n && write_queue.size() > 0 && $urandom_range(0, 3) != 0;
+    map_wr.done_valid <= 1'b0;
+    if (rst_n && done_queue.size() > 0 && done_queue[0].due <= cycle) begin
+      map_wr.done_valid <= 1'b1;
+      map_wr.done_tag   <= 8'(done_queue[0].tag);
+      void'(done_queue.pop_front());
+      writes_open--;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scheduler side
+  // ---------------------------------------------------------------------------
+  int store_done;
+  int select_done;
+  int store_updates;
+
+  always @(posedge clk) begin
+    if (rst_n && tile_store.done) begin
+      store_done++;
+      store_updates = int'(tile_store.updates);
+    end
+    if (rst_n && tile_select.done) select_done++;
+  end
+
+  task automatic issue_command();
+    logic store_taken;
+    logic select_taken;
+    tile_store.cmd        <= cmd;
+    tile_store.desc       <= desc;
+    tile_store.cmd_valid  <= 1'b1;
+    tile_select.cmd       <= cmd;
+    tile_select.desc      <= desc;
+    tile_select.cmd_valid <= 1'b1;
+    store_taken  = 1'b0;
+    select_taken = 1'b0;
+    while (!store_taken || !select_taken) begin
+      @(posedge clk);
+      if (tile_store.cmd_valid && tile_store.cmd_ready) store_taken = 1'b1;
+      if (tile_select.cmd_valid && tile_select.cmd_ready) select_taken = 1'b1;
+      @(negedge clk);
+      if (store_taken) tile_store.cmd_valid <= 1'b0;
+      if (select_taken) tile_select.cmd_valid <= 1'b0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // End-of-tile checks
+  // ---------------------------------------------------------------------------
+  function automatic longint disp_address(int x, int y);
+    longint row;
+    row = longint'(y);
+    if (out_kind == OutRaw) return ScratchBase + row * longint'(round_up(2 * level_width, 16)) + longint'(2 * x);
+    return DispBase + row * MapStride + longint'(2 * x);
+  endfunction
+
+  function automatic longint conf_address(int x, int y);
+    longint row;
+    longint region;
+    row = longint'(y);
+    if (out_kind == OutRaw) begin
+      region = longint'(round_up(round_up(2 * level_width, 16) * level_height, 4096));
+      return ScratchBase + region + row * longint'(round_up(level_width, 16)) + longint'(x);
+    end
+    return ConfBase + row * MapStride + longint'(x);
+  endfunction
+
+  task automatic check_tile();
+    int         L;
+    int         shown;
+    logic [7:0] expected[longint];
+    L = cfg.disp_range;
+
+    // Every node updated T/2 times, with one final belief
+    shown = 0;
+    for (int y = cfg.y0; y < cfg.y0 + cfg.rows; y++) begin
+      for (int x = cfg.x0; x < cfg.x0 + cfg.cols; x++) begin
+        int node;
+        node = node_index(x, y);
+        if (started[node] != updates_per_node || final_count[node] != 1) begin
+          if (shown++ < 5)
+            fail($sformatf("node (%0d, %0d): %0d updates and %0d final beliefs, expected %0d and 1",
+                           x, y, started[node], final_count[node], updates_per_node));
+        end
+      end
+    end
+
+    // Final beliefs and messages against the model's sweep
+    shown = 0;
+    for (int y = cfg.y0; y < cfg.y0 + cfg.rows && shown < 5; y++) begin
+      for (int x = cfg.x0; x < cfg.x0 + cfg.cols && shown < 5; x++) begin
+        int node;
+        int slot;
+        node = node_index(x, y);
+        slot = hist_slot(node, updates_per_node);
+        for (int d = 0; d < L; d++) begin
+          if (final_belief[node*L+d] != shortint'(dgv_dpi_tile_belief(x, y, d))) begin
+            fail($sformatf("final belief (%0d, %0d) d %0d: got %0d, expected %0d", x, y, d,
+                           final_belief[node*L+d], dgv_dpi_tile_belief(x, y, d)));
+            shown++;
+            break;
+          end
+        end
+        if (hist_done[slot] == 0) continue;
+        for (int j = 0; j < NumEdges; j++) begin
+          if (skip_zero_out && leaves_tile(x, y, j)) continue;
+          if (hist_norm[slot*NumEdges+j] != shortint'(dgv_dpi_tile_norm(x, y, j))) begin
+            fail($sformatf("final norm (%0d, %0d) edge %0d: got %0d, expected %0d", x, y, j,
+                           hist_norm[slot*NumEdges+j], dgv_dpi_tile_norm(x, y, j)));
+            shown++;
+          end
+          for (int d = 0; d < L; d++) begin
+            if (hist_msg[(slot*NumEdges+j)*L+d] != shortint'(dgv_dpi_tile_msg(x, y, j, d))) begin
+              fail($sformatf("final message (%0d, %0d) edge %0d d %0d: got %0d, expected %0d", x,
+                             y, j, d, hist_msg[(slot*NumEdges+j)*L+d], dgv_dpi_tile_msg(x, y, j, d)));
+              shown++;
+              break;
+            end
+          end
+        end
+      end
+    end
+
+    // Selection of the core nodes
+    if (out_kind == OutMaps || out_kind == OutRaw) begin
+      for (int y = core_y0; y <= core_y1; y++) begin
+        for (int x = core_x0; x <= core_x1; x++) begin
+          int values[ModelDisp];
+          int disp;
+          int conf;
+          int seed;
+          for (int d = 0; d < ModelDisp; d++) values[d] = (d < L) ? dgv_dpi_tile_belief(x, y, d) : 0;
+          dgv_dpi_select(L, cfg.conf_scale, x << half_res, values, disp, conf, seed);
+          if (disp < 0 || disp > 'hFFFF || conf < 0 || conf > 255 || seed < 0)
+            fail($sformatf("model selection of (%0d, %0d) out of range", x, y));
+          expected[disp_address(x, y)]     = 8'(disp);
+          expected[disp_address(x, y) + 1] = 8'(disp >> 8);
+          expected[conf_address(x, y)]     = 8'(conf);
+        end
+      end
+    end
+    shown = 0;
+    foreach (memory[address]) begin
+      if (!expected.exists(address)) begin
+        if (shown++ < 5) fail($sformatf("byte %h written outside the core's maps", address));
+      end
+    end
+    shown = 0;
+    for (int y = core_y0; y <= core_y1 && expected.size() > 0; y++) begin
+      for (int x = core_x0; x <= core_x1; x++) begin
+        longint da;
+        longint ca;
+        da = disp_address(x, y);
+        ca = conf_address(x, y);
+        if (!memory.exists(da) || !memory.exists(da + 1) || !memory.exists(ca)) begin
+          if (shown++ < 5) fail($sformatf("selection of (%0d, %0d) not written", x, y));
+        end else if (memory[da] != expected[da] || memory[da+1] != expected[da+1]
+                     || memory[ca] != expected[ca]) begin
+          if (shown++ < 5)
+            fail($sformatf("selection of (%0d, %0d): disp %h conf %0d, expected disp %h conf %0d",
+                           x, y, {memory[da+1], memory[da]}, memory[ca], {expected[da+1],
+                           expected[da]}, expected[ca]));
+        end
+      end
+    end
+
+    if (store_updates != cfg.cols * cfg.rows * updates_per_node)
+      fail($sformatf("store reports %0d updates, expected %0d", store_updates,
+                     cfg.cols * cfg.rows * updates_per_node));
+  endtask
+
+  // Zigzag period: every interval between successive first beats of a tile
+
+  task automatic report_period();
+    int limit;
+    int longest;
+    int common;
+    int common_count;
+    int over;
+    limit        = 2 * cfg.disp_range + 6;
+    longest      = 0;
+    common       = 0;
+    common_count = 0;
+    over         = 0;
+    foreach (period_count[period]) begin
+      if (period > longest) longest = period;
+      if (period_count[period] > common_count) begin
+        common       = period;
+        common_count = period_count[period];
+      end
+      if (period > limit) over += period_count[period];
+    end
+    $display("%s: %0d zigzags, period %0d typical, %0d longest, limit 2L + 6 = %0d", tile_name,
+             zigzag_starts, common, longest, limit);
+    if (!cost_gaps && over > 0) begin
+      fail($sformatf("%0d zigzag periods above 2L + 6 = %0d (longest %0d)", over, limit, longest));
+    end
+    if (common > limit) fail($sformatf("typical zigzag period %0d above %0d", common, limit));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One tile
+  // ---------------------------------------------------------------------------
+  task automatic run_tile();
+    int level_rows;
+    int timeout;
+    level_width  = level_size(SceneWidth, cfg.level);
+    level_height = level_size(SceneHeight, cfg.level);
+    level_rows   = TileHeight[cfg.level];
+    half_res     = (cfg.level == 1) ? 1 : 0;
+    out_kind     = (cfg.level == 0) ? OutMaps : (cfg.level == 1) ? OutRaw : OutNone;
+    tile_name    = $sformatf("%s (level %0d, T %0d, L %0d, tile %0d,%0d %0dx%0d, scene %0d seed %0d)",
+                             cfg.name, cfg.level, cfg.iterations, cfg.disp_range, cfg.x0, cfg.y0,
+                             cfg.cols, cfg.rows, cfg.kind, cfg.seed);
+    if (cfg.rows > level_rows || cfg.x0 + cfg.cols > level_width
+        || cfg.y0 + cfg.rows > level_height || cfg.iterations * cfg.disp_range > 512) begin
+      $fatal(1, "%s: not a legal tile", tile_name);
+    end
+
+    // Model
+    build_regs();
+    build_desc();
+    build_cmd();
+    dgv_dpi_scene(cfg.seed, cfg.kind, SceneWidth, SceneHeight, cfg.disp_range);
+    dgv_dpi_tile(regs, cfg.level, cfg.x0, cfg.y0, cfg.cols, cfg.rows, 15);
+    clear_tile_state();
+    for (int y = 0; y < cfg.rows; y++)
+      for (int x = 0; x < cfg.cols; x++)
+        for (int d = 0; d < cfg.disp_range; d++) begin
+          int value;
+          value = dgv_dpi_cost(cfg.level, cfg.x0 + x, cfg.y0 + y, d);
+          if (value < 0) $fatal(1, "%s: no model cost at (%0d, %0d)", tile_name, x, y);
+          tile_cost[(y * cfg.cols + x) * cfg.disp_range + d] = value;
+        end
+    memory.delete();
+    store_done  = 0;
+    select_done = 0;
+    in_zigzag   = null;
+
+    // Run
+    fork
+      issue_command();
+      drive_costs();
+    join
+    timeout = cycle + 2_000_000;
+    while ((store_done == 0 || select_done == 0 || writes_open > 0 || write_queue.size() > 0)
+           && cycle < timeout) begin
+      @(negedge clk);
+    end
+    if (cycle >= timeout) fail("tile not done");
+    repeat (20) @(negedge clk);
+    if (belief_queue.size() != 0 || msg_queue.size() != 0 || norm_queue.size() != 0)
+      fail("zigzags left open at the end of the tile");
+
+    check_tile();
+    report_period();
+    if (errors != 0) $fatal(1, "%s: %0d errors", tile_name, errors);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------------
+  function automatic tile_cfg_t base_cfg(string name, int seed, int kind, int level, int iterations,
+                                         int disp_range);
+    tile_cfg_t c;
+    c.name       = name;
+    c.seed       = seed;
+    c.kind       = kind;
+    c.level      = level;
+    c.iterations = iterations;
+    c.disp_range = disp_range;
+    c.slope      = 8;
+    c.trunc      = 48;
+    c.census     = 1;
+    c.w_census   = 8;
+    c.w_ad       = 2;
+    c.ad_thresh  = 30;
+    c.conf_scale = 16;
+    return c;
+  endfunction
+
+  task automatic run_at(tile_cfg_t c, int x0, int y0, int cols, int rows);
+    cfg      = c;
+    cfg.x0   = x0;
+    cfg.y0   = y0;
+    cfg.cols = cols;
+    cfg.rows = rows;
+    run_tile();
+  endtask
+
+  // Deterministic draws, the same in every simulator
+  longint unsigned draw_state;
+
+  function automatic int draw(int low, int high);
+    draw_state = draw_state * 64'd6364136223846793005 + 64'd1442695040888963407;
+    return low + int'((draw_state >> 33) % 64'(longint'(high) - longint'(low) + 1));
+  endfunction
+
+  task automatic run_random(int count);
+    for (int i = 0; i < count; i++) begin
+      tile_cfg_t c;
+      int        width;
+      int        height;
+      int        iterations;
+      int        disp_range;
+      iterations = 2 * draw(2, 16);
+      disp_range = draw(16, 512 / iterations < 128 ? 512 / iterations : 128);
+      c = base_cfg($sformatf("random %0d", i), draw(1, 1000), draw(0, 3) == 3 ? 3 : draw(0, 1),
+                   draw(0, 2), iterations, disp_range);
+      c.slope      = draw(0, 40);
+      c.trunc      = draw(0, 3) == 0 ? draw(0, 32767) : draw(10, 400);
+      c.census     = draw(0, 2);
+      c.w_census   = draw(0, 15);
+      c.w_ad       = draw(0, 15);
+      c.ad_thresh  = draw(0, 255);
+      c.conf_scale = draw(0, 255);
+      width  = level_size(SceneWidth, c.level);
+      height = level_size(SceneHeight, c.level);
+      c.cols = draw(1, width < 72 ? width : 72);
+      c.rows = draw(1, height < TileHeight[c.level] ? height : TileHeight[c.level]);
+      c.x0   = draw(0, width - c.cols);
+      c.y0   = draw(0, height - c.rows);
+      run_at(c, c.x0, c.y0, c.cols, c.rows);
+    end
+  endtask
+
+  string case_name;
+  int    random_tiles;
+  int    draw_seed;
+
+  initial begin
+    tile_cfg_t c;
+
+    if (!$value$plusargs("case=%s", case_name)) case_name = "t8_l64";
+    if (!$value$plusargs("tiles=%d", random_tiles)) random_tiles = 6;
+    if (!$value$plusargs("tile_seed=%d", draw_seed)) draw_seed = 1;
+    cost_gaps  = $test$plusargs("cost_gaps");
+    // Outgoing messages across a zero edge are never read; this leaves them unchecked
+    skip_zero_out = $test$plusargs("skip_zero_out");
+    draw_state = longint'(draw_seed);
+
+    // Idle scheduler, cost channel and write port
+    tile_store.cmd_valid  = 1'b0;
+    tile_store.cmd        = '0;
+    tile_store.desc       = '0;
+    tile_store.flush      = 1'b0;
+    tile_select.cmd_valid = 1'b0;
+    tile_select.cmd       = '0;
+    tile_select.desc      = '0;
+    tile_select.flush     = 1'b0;
+    cost_bus.valid            = 1'b0;
+    cost_bus.level            = '0;
+    cost_bus.row              = '0;
+    cost_bus.col              = '0;
+    cost_bus.col_count        = '0;
+    cost_bus.d_base           = '0;
+    cost_bus.cost             = '0;
+    cost_bus.last             = 1'b0;
+
+    rst_n = 1'b0;
+    repeat (10) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    case (case_name)
+      "t8_l64": begin
+        c = base_cfg("t8_l64", 1, 0, 0, 8, 64);
+        run_at(c, 40, 16, 64, 64);
+        run_at(c, 192, 64, 64, 64);
+      end
+      "t4_l128": begin
+        c = base_cfg("t4_l128", 2, 1, 0, 4, 128);
+        run_at(c, 0, 0, 48, 64);
+        run_at(c, 150, 70, 40, 58);
+      end
+      "t32_l16": begin
+        c = base_cfg("t32_l16", 3, 0, 0, 32, 16);
+        run_at(c, 20, 0, 32, 64);
+        run_at(c, 224, 100, 32, 28);
+      end
+      "edge": begin
+        c = base_cfg("edge", 4, 0, 0, 8, 32);
+        run_at(c, 100, 10, 3, 20);
+        run_at(c, 255, 0, 1, 64);
+        run_at(c, 0, 120, 7, 8);
+        run_at(c, 17, 33, 5, 1);
+        c = base_cfg("edge level 1", 4, 1, 1, 8, 32);
+        run_at(c, 121, 30, 7, 34);
+      end
+      "flat": begin
+        // Constant images: costs 0 but 255 where x - d < 0
+        c = base_cfg("flat", 5, 2, 0, 8, 64);
+        run_at(c, 0, 0, 64, 64);
+        c = base_cfg("flat level 2", 5, 2, 2, 8, 64);
+        run_at(c, 8, 0, 40, 32);
+      end
+      "max_cost": begin
+        // Noise at full weights: costs near 255 at level 0, 32767 at level 4
+        c = base_cfg("max_cost", 6, 3, 4, 8, 16);
+        c.w_census  = 15;
+        c.w_ad      = 15;
+        c.ad_thresh = 255;
+        c.slope     = 255;
+        c.trunc     = 32767;
+        run_at(c, 0, 0, 16, 8);
+        c.level = 3;
+        c.slope = 0;
+        run_at(c, 2, 0, 30, 16);
+      end
+      "random": run_random(random_tiles);
+      default: $fatal(1, "unknown case %s", case_name);
+    endcase
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+/* verilator lint_on BLKSEQ */
