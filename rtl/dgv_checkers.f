@@ -8,3 +8,5 @@ rtl/dgv_post_rob_checker.sv
 rtl/dgv_post_writer_checker.sv
 rtl/dgv_postfilter_checker.sv
 rtl/dgv_upsample_checker.sv
+rtl/dgv_regs_checker.sv
+rtl/dgv_sched_checker.sv
