@@ -1,0 +1,13 @@
+rtl/dgv_pkg.sv
+rtl/dgv_np_pkg.sv
+rtl/dgv_tile_if.sv
+rtl/dgv_cost_if.sv
+rtl/dgv_pe_if.sv
+rtl/dgv_ram_1r1w.sv
+rtl/dgv_ram_1rw.sv
+rtl/dgv_np_addr.sv
+rtl/dgv_np_seq.sv
+rtl/dgv_np_cost.sv
+rtl/dgv_np_msgmem.sv
+rtl/dgv_np_norm.sv
+rtl/dgv_nodeplane.sv

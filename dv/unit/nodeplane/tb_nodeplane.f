@@ -1,0 +1,7 @@
+-f rtl/mem_models.f
+-f dv/unit/nodeplane/nodeplane_rtl.f
+rtl/dgv_nodeplane_checker.sv
+dv/unit/nodeplane/tb_nodeplane_pkg.sv
+dv/unit/nodeplane/tb_nodeplane_macro.sv
+dv/unit/nodeplane/tb_nodeplane_pe.sv
+dv/unit/nodeplane/tb_nodeplane.sv

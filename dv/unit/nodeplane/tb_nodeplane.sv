@@ -1,0 +1,371 @@
+// =============================================================================
+// tb_nodeplane.sv
+// Unit testbench of the node-plane store
+// =============================================================================
+
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_nodeplane;
+  import dgv_pkg::*;
+  import tb_nodeplane_pkg::*;
+
+  localparam int WatchdogCycles = 4_000_000;
+
+  logic clk;
+  logic rst_n;
+
+  dgv_tile_if tile_if ();
+  dgv_cost_if #(.Columns(2)) cost_if ();
+  dgv_pe_if pe_if ();
+
+  tile_t current;
+  bit    checking;
+  bit    stop_costs;
+  int    stall_percent;
+  int    iterations;
+  int    disp_range;
+  string scenario;
+  int    tiles_run;
+
+  // ---------------------------------------------------------------------------
+  // Design, behavioural PE
+  // ---------------------------------------------------------------------------
+  dgv_nodeplane u_dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .tile   (tile_if),
+      .cost_in(cost_if),
+      .pe     (pe_if)
+  );
+
+  tb_nodeplane_pe u_pe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pe      (pe_if),
+      .tile    (current),
+      .checking(checking)
+  );
+
+  initial begin
+    clk = 0;
+    forever #1.25ns clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cost source: column pairs in order, each row's disparity groups in turn
+  // ---------------------------------------------------------------------------
+  task automatic send_costs(tile_t t);
+    for (int k = 0; k < (t.cols + 1) / 2; k++) begin
+      for (int row = 0; row < t.rows; row++) begin
+        for (int base = 0; base < t.disp_range; base += CostLanes) begin
+          bit ready;
+          while ($urandom_range(
+              99
+          ) < stall_percent) begin
+            @(negedge clk);
+          end
+          if (stop_costs) begin
+            return;
+          end
+          cost_if.valid     = 1'b1;
+          cost_if.level     = LevelWidth'(t.level);
+          cost_if.row       = (RowWidth + 1)'(row);
+          cost_if.col       = XWidth'(t.x0 + 2 * k);
+          cost_if.col_count = (t.cols - 2 * k >= 2) ? 2'd2 : 2'd1;
+          cost_if.d_base    = DispIdxWidth'(base);
+          cost_if.last      = (row == t.rows - 1) && (base + CostLanes >= t.disp_range);
+          for (int c = 0; c < 2; c++) begin
+            for (int lane = 0; lane < CostLanes; lane++) begin
+              if (2 * k + c < t.cols && base + lane < t.disp_range) begin
+                cost_if.cost[c][lane] =
+                    CostWidth'(cost_of(t.level, t.x0 + 2 * k + c, t.y0 + row, base + lane));
+              end else begin
+                cost_if.cost[c][lane] = CostWidth'($urandom);
+              end
+            end
+          end
+          do begin
+            ready = cost_if.ready;
+            @(negedge clk);
+          end while (!ready && !stop_costs);
+          cost_if.valid = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tile command, completion and the sweep's update counts
+  // ---------------------------------------------------------------------------
+  task automatic command(tile_t t);
+    bit ready;
+    tile_if.cmd              = '0;
+    tile_if.cmd.level        = LevelWidth'(t.level);
+    tile_if.cmd.x0           = XWidth'(t.x0);
+    tile_if.cmd.y0           = YWidth'(t.y0);
+    tile_if.cmd.cols         = XWidth'(t.cols);
+    tile_if.cmd.rows         = (RowWidth + 1)'(t.rows);
+    tile_if.cmd.core_x0      = XWidth'(t.core_x0);
+    tile_if.cmd.core_x1      = XWidth'(t.core_x1);
+    tile_if.cmd.core_y0      = YWidth'(t.core_y0);
+    tile_if.cmd.core_y1      = YWidth'(t.core_y1);
+    tile_if.cmd.level_width  = XWidth'(t.x0 + t.cols);
+    tile_if.cmd.level_height = YWidth'(t.y0 + t.rows);
+    tile_if.cmd.side         = {NumEdges{SideZero}};
+    tile_if.cmd.outer_iter   = 1;
+    tile_if.cmd.out_kind     = t.out_kind;
+    tile_if.desc             = '0;
+    tile_if.desc.disp_range  = DispCntWidth'(t.disp_range);
+    tile_if.desc.iterations  = IterWidth'(t.iterations);
+    tile_if.desc.slope       = SlopeWidth'(t.slope);
+    tile_if.desc.trunc       = TruncWidth'(t.trunc);
+    tile_if.cmd_valid        = 1'b1;
+    do begin
+      ready = tile_if.cmd_ready;
+      @(negedge clk);
+    end while (!ready);
+    tile_if.cmd_valid = 1'b0;
+  endtask
+
+  task automatic finish_tile(tile_t t);
+    int expected_total;
+    bit done;
+    int waited;
+    if (t.flush_after > 0) begin
+      repeat (t.flush_after) @(negedge clk);
+      tile_if.flush = 1'b1;
+      stop_costs    = 1;
+      while (!tile_if.idle) begin
+        if (tile_if.done) begin
+          fail("done pulse from a flushed tile");
+        end
+        @(negedge clk);
+      end
+      repeat (3) @(negedge clk);
+      tile_if.flush = 1'b0;
+      $display("tile %0d flushed after %0d cycles", t.id, t.flush_after);
+      return;
+    end
+
+    waited = 0;
+    do begin
+      done = tile_if.done;
+      if (done && int'(tile_if.updates) != update_total) begin
+        fail($sformatf("tile %0d: updates %0d, the PE saw %0d", t.id, tile_if.updates, update_total
+             ));
+      end
+      @(negedge clk);
+      waited++;
+    end while (!done);
+
+    expected_total = t.cols * t.rows * t.iterations / 2;
+    if (update_total != expected_total) begin
+      fail($sformatf("tile %0d: %0d updates, expected %0d", t.id, update_total, expected_total));
+    end
+    for (int x = t.x0; x < t.x0 + t.cols; x++) begin
+      for (int y = t.y0; y < t.y0 + t.rows; y++) begin
+        int key;
+        key = node_key(x, y);
+        if (!updates.exists(key) || updates[key] != t.iterations / 2) begin
+          fail($sformatf(
+               "tile %0d: node (%0d, %0d) updated %0d times",
+               t.id,
+               x,
+               y,
+               updates.exists(
+                   key
+               ) ? updates[key] : 0
+               ));
+        end
+      end
+    end
+  endtask
+
+  function automatic string period_summary(int disp);
+    int low;
+    int high;
+    int steady;
+    int count  [int];
+    int best;
+    low  = 1 << 30;
+    high = 0;
+    foreach (intervals[i]) begin
+      low = (intervals[i] < low) ? intervals[i] : low;
+      high = (intervals[i] > high) ? intervals[i] : high;
+      count[intervals[i]] = count.exists(intervals[i]) ? count[intervals[i]] + 1 : 1;
+    end
+    best   = 0;
+    steady = 0;
+    foreach (count[value]) begin
+      if (count[value] > best) begin
+        best   = count[value];
+        steady = value;
+      end
+    end
+    return $sformatf(
+        "%0d cycles (2L + %0d) in %0d of %0d zigzags, range %0d to %0d",
+        steady,
+        steady - 2 * disp,
+        best,
+        intervals.size(),
+        low,
+        high
+    );
+  endfunction
+
+  task automatic run_tile(tile_t t);
+    current    = t;
+    checking   = (t.flush_after == 0);
+    stop_costs = 0;
+    updates.delete();
+    update_total = 0;
+    intervals.delete();
+    step_intervals.delete();
+    fork
+      send_costs(t);
+      begin
+        command(t);
+        finish_tile(t);
+        stop_costs = 1;
+      end
+    join
+    tiles_run++;
+    $display("tile %0d: level %0d at (%0d, %0d), %0d x %0d, T %0d, L %0d, %0d updates, period %s",
+             t.id, t.level, t.x0, t.y0, t.cols, t.rows, t.iterations, t.disp_range, update_total,
+             period_summary(t.disp_range));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  function automatic tile_t make_tile(int id, int level, int x0, int y0, int cols, int rows);
+    tile_t t;
+    t.id          = id;
+    t.level       = level;
+    t.x0          = x0;
+    t.y0          = y0;
+    t.cols        = cols;
+    t.rows        = rows;
+    t.core_x0     = x0 + ((cols > 4) ? 2 : 0);
+    t.core_x1     = x0 + cols - 1 - ((cols > 6) ? 1 : 0);
+    t.core_y0     = y0 + ((rows > 4) ? 1 : 0);
+    t.core_y1     = y0 + rows - 1 - ((rows > 8) ? 3 : 0);
+    t.out_kind    = out_kind_e'(2'(id % 4));
+    t.disp_range  = disp_range;
+    t.iterations  = iterations;
+    t.slope       = 13 + id;
+    t.trunc       = 900 + id;
+    t.flush_after = 0;
+    return t;
+  endfunction
+
+  tile_t tiles[$];
+
+  task automatic build_scenario();
+    int id;
+    id = 0;
+    if (scenario == "period") begin
+      tiles.push_back(make_tile(id++, 0, 0, 0, 2 * iterations + 24, 64));
+    end else if (scenario == "flush") begin
+      tile_t t;
+      t = make_tile(id++, 0, 0, 0, 20, 64);
+      t.flush_after = 2000;
+      tiles.push_back(t);
+      tiles.push_back(make_tile(id++, 0, 2, 0, 11, 64));
+      t = make_tile(id++, 1, 5, 3, 9, 21);
+      t.flush_after = 150;
+      tiles.push_back(t);
+      tiles.push_back(make_tile(id++, 1, 5, 3, 9, 21));
+    end else begin
+      tiles.push_back(make_tile(id++, 0, 0, 0, 2 * iterations + 7, 64));
+      tiles.push_back(make_tile(id++, 0, 64, 64, iterations - 1, 64));
+      tiles.push_back(make_tile(id++, 1, 7, 13, 9, 37));
+      tiles.push_back(make_tile(id++, 0, 5, 0, 1, 64));
+      tiles.push_back(make_tile(id++, 0, 10, 3, 17, 1));
+      tiles.push_back(make_tile(id++, 1, 3, 8, 1, 1));
+      tiles.push_back(make_tile(id++, 2, 3, 2, 12, 32));
+      tiles.push_back(make_tile(id++, 3, 6, 1, 6, 16));
+      tiles.push_back(make_tile(id++, 4, 1, 1, 5, 8));
+      tiles.push_back(make_tile(id++, 2, 20, 9, 2, 2));
+      tiles.push_back(make_tile(id++, 0, 33, 0, 2, 63));
+      tiles.push_back(make_tile(id++, 3, 0, 0, iterations + 3, 11));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("scenario=%s", scenario)) begin
+      scenario = "mixed";
+    end
+    if (!$value$plusargs("iterations=%d", iterations)) begin
+      iterations = 8;
+    end
+    if (!$value$plusargs("disp=%d", disp_range)) begin
+      disp_range = 64;
+    end
+    if (!$value$plusargs("stall=%d", stall_percent)) begin
+      stall_percent = 0;
+    end
+
+    rst_n             = 1'b0;
+    tile_if.cmd_valid = 1'b0;
+    tile_if.flush     = 1'b0;
+    tile_if.cmd       = '0;
+    tile_if.desc      = '0;
+    cost_if.valid     = 1'b0;
+    cost_if.cost      = '0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    build_scenario();
+    foreach (tiles[i]) begin
+      repeat ($urandom_range(4)) @(negedge clk);
+      run_tile(tiles[i]);
+    end
+
+    // Within a front no zigzag waits for costs, so every interval there is the
+    // store's own period; across fronts the window fill can wait for the cost
+    // channel
+    if (scenario == "period") begin
+      int limit;
+      int waits;
+      limit = 2 * disp_range + 6;
+      foreach (step_intervals[i]) begin
+        if (step_intervals[i] > limit) begin
+          fail($sformatf("zigzag period %0d above 2L + 6 = %0d", step_intervals[i], limit));
+        end
+      end
+      waits = 0;
+      foreach (intervals[i]) begin
+        waits += (intervals[i] > limit);
+      end
+      $display(
+          "period: %0d intervals within a front, all at most %0d; %0d of %0d intervals waited for costs",
+          step_intervals.size(), limit, waits, intervals.size());
+      if (step_intervals.size() < 10) begin
+        fail("too few zigzags to measure the period");
+      end
+    end
+
+    $display("macros: %0d message, %0d cost, %0d norm, %0d other", message_macros, cost_macros,
+             norm_macros, other_macros);
+    repeat (20) @(negedge clk);
+    if (errors != 0 || tiles_run != tiles.size()) begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("TEST FAILED");
+    $fatal(1, "watchdog expired after %0d cycles", WatchdogCycles);
+  end
+
+endmodule

@@ -1,0 +1,602 @@
+// =============================================================================
+// dgv_nodeplane_checker.sv
+// Slot liveness, cost ring and handshake checks of the store
+// =============================================================================
+
+// The checker learns the logical content of every physical word from the PE
+// interface: each bank write in an out-beat cycle belongs to the position that
+// the zigzag's lanes touch in that bank, at out_d. A slot has a pending reader
+// until the colour-1 end has written its final value of iteration T, so a write
+// that gives a word to another position while one of its slots is pending is a
+// lost message. Bank reads are checked two cycles later, at the beat they feed,
+// against the position that beat needs. Cost RAM words are tracked the same way
+// against the first passes still to read each column pair.
+module dgv_nodeplane_checker
+  import dgv_pkg::*;
+  import dgv_np_pkg::*;
+#(
+    parameter int Rows = NumPe
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Tile port
+    input logic      cmd_valid,
+    input logic      cmd_ready,
+    input tile_cmd_t cmd,
+    input job_desc_t desc,
+    input logic      done,
+    input logic      flush,
+    input logic      idle,
+
+    // Cost port
+    input logic                                                  cost_valid,
+    input logic                                                  cost_ready,
+    input logic [      RowWidth:0]                               cost_row,
+    input logic [      XWidth-1:0]                               cost_col,
+    input logic [DispIdxWidth-1:0]                               cost_d_base,
+    input logic [             1:0][CostLanes-1:0][CostWidth-1:0] cost_data,
+
+    // PE port
+    input logic                          valid,
+    input logic                          first,
+    input logic                          last,
+    input logic                          second,
+    input logic       [DispIdxWidth-1:0] d,
+    input logic       [       NumPe-1:0] lane_valid,
+    input node_info_t                    info,
+    input logic                          out_valid,
+    input logic                          out_second,
+    input logic       [DispIdxWidth-1:0] out_d,
+    input logic       [       NumPe-1:0] out_lane_valid,
+    input logic                          norm_valid,
+
+    // Banks
+    input logic [2*Rows-1:0]                           bank_write_en,
+    input logic [2*Rows-1:0][        MsgAddrWidth-1:0] bank_write_addr,
+    input logic [2*Rows-1:0]                           bank_read_en,
+    input logic [2*Rows-1:0][        MsgAddrWidth-1:0] bank_read_addr,
+    input logic [Rows/2-1:0]                           cost_write_en,
+    input logic [Rows/2-1:0][$clog2(CostRamDepth)-1:0] cost_write_addr
+);
+
+  // Bank reads lead the beat they feed by this many cycles, the last cost read
+  // of a beat leads it by CostReadLead, and a cost beat is written the cycle
+  // after it is taken
+  localparam int ReadLead = 2;
+  localparam int CostReadLead = 4;
+  localparam int Banks = 2 * Rows;
+  localparam int NoOwner = -1000000;
+
+  // The slot model below is testbench-style code: blocking updates of arrays
+  // inside one clocked process
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  logic unused_ports;
+
+  assign unused_ports = ^{desc, info};
+
+  default clocking @(posedge clk);
+  endclocking
+
+  logic settled;
+
+  always_ff @(posedge clk) begin
+    settled <= rst_n;
+  end
+
+  default disable iff (!rst_n || !settled);
+
+  // ---------------------------------------------------------------------------
+  // PE timing the store relies on
+  // ---------------------------------------------------------------------------
+  initial begin
+    assert (2 * PeBypassBeats > PeMsgLatency + ReadLead - 1)
+    else $error("second-pass reads after PeBypassBeats would miss first-pass writes");
+    assert (PeNormLatency >= PeMsgLatency)
+    else $error("norms before the last message write-back");
+    assert (MinDisp + PeNormLatency - PeNormSkew > PeMsgLatency + ReadLead)
+    else $error("next zigzag reads a disparity before its write-back");
+    assert (PeNormSkew < 2 * MinDisp)
+    else $error("norm sample point beyond the zigzag");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+  a_cmd_hold :
+  assert property (cmd_valid && !cmd_ready && !flush |=> flush || (cmd_valid && $stable(cmd)))
+  else $error("tile command changed while waiting");
+
+  a_cost_hold :
+  assert property (cost_valid && !cost_ready && !flush |=> flush || (cost_valid && $stable(
+      cost_row
+  ) && $stable(
+      cost_col
+  ) && $stable(
+      cost_d_base
+  ) && $stable(
+      cost_data
+  )))
+  else $error("cost beat changed while waiting");
+
+  a_done_pulse :
+  assert property (done |=> !done)
+  else $error("done longer than one cycle");
+
+  a_idle_quiet :
+  assert property (idle |-> !valid && !cmd_ready == flush)
+  else $error("beats or a closed command port while idle");
+
+  a_beats_whole :
+  assert property (valid && !last |=> valid)
+  else $error("zigzag beats not contiguous");
+
+  a_first_after_last :
+  assert property (valid && last |=> !valid || first)
+  else $error("beat after the last one of a zigzag without first");
+
+  a_second_pass :
+  assert property (valid && second && !last |=> valid && second)
+  else $error("second pass interrupted");
+
+  a_out_latency :
+  assert property (valid |-> ##PeMsgLatency out_valid && out_d == $past(
+      d, PeMsgLatency
+  ) && out_second == $past(
+      second, PeMsgLatency
+  ))
+  else $error("out beat not PeMsgLatency after its beat");
+
+  a_norm_latency :
+  assert property (valid && last |-> ##PeNormLatency norm_valid)
+  else $error("norm_valid not PeNormLatency after the last beat");
+
+  a_norm_only :
+  assert property (norm_valid |-> $past(valid && last, PeNormLatency))
+  else $error("norm_valid without a last beat");
+
+  a_out_lanes :
+  assert property (valid && first |-> ##PeMsgLatency out_lane_valid == $past(
+      lane_valid, PeMsgLatency
+  ))
+  else $error("out_lane_valid differs from lane_valid");
+
+  // ---------------------------------------------------------------------------
+  // Tile and zigzags, from the ports
+  // ---------------------------------------------------------------------------
+  int tile_x0;
+  int tile_y0;
+  int tile_cols;
+  int tile_rows;
+  int tile_level;
+  int tile_iterations;
+  int tile_range;
+  int high_offset;
+  int updates[int];
+
+  typedef struct {
+    int col[Rows];
+    int iter[Rows];
+    bit on[Rows];
+    int colour;
+  } zig_t;
+
+  zig_t in_zig;
+  zig_t out_queue [$];
+  zig_t out_zig;
+  int   in_index;
+  int   out_index;
+
+  function automatic bit in_tile(int c, int r);
+    return (c >= 0) && (c < tile_cols) && (r >= 0) && (r < tile_rows);
+  endfunction
+
+  function automatic int step_x(int j);
+    return (j == int'(EdgeEast)) ? 1 : (j == int'(EdgeWest)) ? -1 : 0;
+  endfunction
+
+  function automatic int step_y(int j);
+    return (j == int'(EdgeSouth)) ? 1 : (j == int'(EdgeNorth)) ? -1 : 0;
+  endfunction
+
+  // Position a zigzag touches in bank (r, p), or NoOwner
+  function automatic int bank_position(zig_t z, int r, int p);
+    int c;
+    c = z.col[r];
+    if (z.colour == 0) begin
+      return (((c >>> 1) & 1) == p) ? c : NoOwner;
+    end
+    return ((((c - 1) >>> 1) & 1) == p) ? c - 1 : c + 1;
+  endfunction
+
+  // Slots of position (c, r) that the zigzag's lanes write
+  function automatic logic [NumEdges-1:0] touched(zig_t z, int c, int r);
+    logic [NumEdges-1:0] slots;
+    slots = '0;
+    for (int j = 0; j < NumEdges; j++) begin
+      int nc;
+      int nr;
+      nc = c + step_x(j);
+      nr = r + step_y(j);
+      if (!in_tile(c, r) || !in_tile(nc, nr)) begin
+        continue;
+      end
+      if (z.colour == 0) begin
+        slots[j] = z.on[r] && (z.col[r] == c);
+      end else begin
+        slots[j] = (nr >= 0) && (nr < Rows) && z.on[nr] && (z.col[nr] == nc);
+      end
+    end
+    return slots;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Physical words
+  // ---------------------------------------------------------------------------
+  int                  owner_col  [     Banks] [ MsgBankDepth];
+  int                  owner_d    [     Banks] [ MsgBankDepth];
+  logic [NumEdges-1:0] pending    [     Banks] [ MsgBankDepth];
+  int                  live_words [     Banks];
+  int                  peak_live;
+  int                  read_owner [ReadLead+1] [        Banks];
+  int                  read_d     [ReadLead+1] [        Banks];
+  bit                  read_seen  [ReadLead+1] [        Banks];
+  int                  cost_owner [      Rows] [CostRingDepth];
+  int                  cost_left  [int];
+  bit                  cost_taken;
+  int                  cost_pair;
+  int                  cost_row_q;
+
+  function automatic void clear_words();
+    for (int b = 0; b < Banks; b++) begin
+      live_words[b] = 0;
+      for (int a = 0; a < MsgBankDepth; a++) begin
+        owner_col[b][a] = NoOwner;
+        pending[b][a]   = '0;
+      end
+    end
+    for (int s = 0; s < Rows; s++) begin
+      for (int a = 0; a < CostRingDepth; a++) begin
+        cost_owner[s][a] = NoOwner;
+      end
+    end
+    cost_left.delete();
+    updates.delete();
+  endfunction
+
+  function automatic int cost_key(int s, int pair);
+    return s * 65536 + pair;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_words();
+      out_queue.delete();
+      in_index   = 0;
+      out_index  = 0;
+      peak_live  = 0;
+      cost_taken = 0;
+    end else begin
+
+      // Bank reads of this cycle, before this cycle's writes land
+      for (int k = ReadLead; k > 0; k--) begin
+        read_owner[k] = read_owner[k-1];
+        read_d[k]     = read_d[k-1];
+        read_seen[k]  = read_seen[k-1];
+      end
+      for (int b = 0; b < Banks; b++) begin
+        read_seen[0][b]  = bank_read_en[b];
+        read_owner[0][b] = owner_col[b][bank_read_addr[b]];
+        read_d[0][b]     = owner_d[b][bank_read_addr[b]];
+      end
+
+      // Tile start
+      if (cmd_valid && cmd_ready) begin
+        tile_x0         = int'(cmd.x0);
+        tile_y0         = int'(cmd.y0);
+        tile_cols       = int'(cmd.cols);
+        tile_rows       = int'(cmd.rows);
+        tile_level      = int'(cmd.level);
+        tile_iterations = int'(desc.iterations);
+        tile_range      = int'(desc.disp_range);
+        high_offset     = (tile_level >= 2) ? TileHeight[tile_level] : 0;
+        clear_words();
+        out_queue.delete();
+        assert (tile_rows <= Rows)
+        else $error("tile of %0d rows on a store of %0d", tile_rows, Rows);
+        for (int j = 0; j < NumEdges; j++) begin
+          assert (cmd.side[j] == SideZero)
+          else $error("side %0d is not SideZero; imports are not built", j);
+        end
+        assert (!cmd.seeded)
+        else $error("seeded tile; seeded initial messages are not built");
+      end
+
+      // Beats presented: a new zigzag, and the reads that fed this beat
+      if (valid) begin
+        if (first) begin
+          int x_left;
+          x_left = int'($signed({1'b0, info.x_left}));
+          if (info.x_left == '1) begin
+            x_left = -1;
+          end
+          in_zig.colour = -1;
+          for (int r = 0; r < Rows; r++) begin
+            int key;
+            in_zig.col[r]  = x_left + int'(info.col_odd[r]) - tile_x0;
+            in_zig.on[r]   = lane_valid[r];
+            in_zig.iter[r] = 0;
+            if (lane_valid[r]) begin
+              key = (in_zig.col[r] + tile_x0) * 4096 + tile_y0 + r;
+              in_zig.colour = (in_zig.col[r] + tile_x0 + tile_y0 + r) % 2;
+              if (!updates.exists(key)) begin
+                updates[key] = 0;
+              end
+              in_zig.iter[r] = 2 * updates[key] + in_zig.colour + 1;
+              updates[key]++;
+            end
+          end
+          out_queue.push_back(in_zig);
+          in_index = 0;
+        end
+        check_reads();
+        if (!second && in_index == tile_range - 1 - CostReadLead) begin
+          release_costs();
+        end
+        in_index++;
+      end
+
+      // Out beats and the bank writes of the same cycle
+      if (out_valid) begin
+        if (out_index == 0) begin
+          assert (out_queue.size() != 0)
+          else $fatal(1, "out beat without a zigzag");
+          out_zig = out_queue.pop_front();
+        end
+        check_writes();
+        out_index = (out_index == 2 * tile_range - 1) ? 0 : out_index + 1;
+      end else begin
+        for (int b = 0; b < Banks; b++) begin
+          assert (!bank_write_en[b])
+          else $error("bank %0d written outside an out beat", b);
+        end
+      end
+
+      // Cost ring: a beat is written the cycle after it is taken
+      check_cost_writes();
+      cost_taken = cost_valid && cost_ready && !flush;
+      cost_pair  = (int'(cost_col) - tile_x0) / 2;
+      cost_row_q = int'(cost_row);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Writes
+  // ---------------------------------------------------------------------------
+  task automatic check_writes();
+    for (int b = 0; b < Banks; b++) begin
+      int r;
+      int p;
+      int c;
+      int a;
+      bit was_live;
+      logic [NumEdges-1:0] slots;
+      if (!bank_write_en[b]) begin
+        continue;
+      end
+      r = b / 2;
+      p = b % 2;
+      a = int'(bank_write_addr[b]);
+      c = (out_zig.on[r] || out_zig.colour == 1) ? bank_position(out_zig, r, p) : NoOwner;
+      slots = (c == NoOwner) ? '0 : touched(out_zig, c, r);
+      assert (slots != '0)
+      else $error("bank %0d written at %0d with no slot of the zigzag", b, a);
+      if (slots == '0) begin
+        continue;
+      end
+
+      was_live = (pending[b][a] != '0);
+      if (owner_col[b][a] != c || owner_d[b][a] != int'(out_d)) begin
+        assert (!was_live)
+        else
+          $error(
+              "bank %0d word %0d: position %0d d %0d overwritten by position %0d d %0d while slots %b still have readers",
+              b,
+              a,
+              owner_col[b][a],
+              owner_d[b][a],
+              c,
+              out_d,
+              pending[b][a]
+          );
+        owner_col[b][a] = c;
+        owner_d[b][a]   = int'(out_d);
+        pending[b][a]   = '0;
+      end
+
+      // The final value of iteration T from the colour-1 end has no reader left
+      for (int j = 0; j < NumEdges; j++) begin
+        if (slots[j]) begin
+          int writer;
+          writer = (out_zig.colour == 0) ? r : r + step_y(j);
+          pending[b][a][j] = !(out_second && out_zig.colour == 1
+                               && out_zig.iter[writer] == tile_iterations);
+        end
+      end
+      live_words[b] += int'(pending[b][a] != '0) - int'(was_live);
+      if (live_words[b] > peak_live) begin
+        peak_live = live_words[b];
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reads: the word that fed each slot a valid lane uses
+  // ---------------------------------------------------------------------------
+  task automatic check_reads();
+    zig_t z;
+    z = in_zig;
+    if (z.colour == 0 && !second && z.iter[first_on(z)] == 1) begin
+      return;
+    end
+
+    // The first second-pass beats may read ahead of their own first-pass write;
+    // the PE replaces them
+    if (second && in_index - tile_range < PeBypassBeats) begin
+      return;
+    end
+    for (int b = 0; b < Banks; b++) begin
+      int r;
+      int p;
+      int c;
+      r = b / 2;
+      p = b % 2;
+      c = (z.on[r] || z.colour == 1) ? bank_position(z, r, p) : NoOwner;
+      if (c == NoOwner || touched(z, c, r) == '0) begin
+        continue;
+      end
+      assert (read_seen[ReadLead][b])
+      else $error("bank %0d not read for position %0d d %0d", b, c, d);
+      assert (read_owner[ReadLead][b] == c && read_d[ReadLead][b] == int'(d))
+      else
+        $error(
+            "bank %0d read position %0d d %0d for position %0d d %0d",
+            b,
+            read_owner[ReadLead][b],
+            read_d[ReadLead][b],
+            c,
+            d
+        );
+    end
+  endtask
+
+  function automatic int first_on(zig_t z);
+    for (int r = 0; r < Rows; r++) begin
+      if (z.on[r]) begin
+        return r;
+      end
+    end
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cost ring
+  // ---------------------------------------------------------------------------
+  function automatic int pair_columns(int pair);
+    return (2 * pair + 1 < tile_cols) ? 2 : 1;
+  endfunction
+
+  task automatic check_cost_writes();
+    for (int g = 0; g < Rows / 2; g++) begin
+      int s;
+      int ring;
+      int pair;
+      int key;
+      if (!cost_write_en[g]) begin
+        continue;
+      end
+      s    = 2 * g + int'(cost_write_addr[g][CostRingWidth]);
+      ring = int'(cost_write_addr[g][CostRingWidth-1:0]);
+      assert (cost_taken)
+      else $error("cost RAM %0d written without a cost beat", g);
+      assert (s == cost_row_q || s == cost_row_q + high_offset)
+      else $error("cost beat of row %0d written to row %0d", cost_row_q, s);
+      pair = cost_pair;
+      if (cost_owner[s][ring] != NoOwner && cost_owner[s][ring] != pair) begin
+        key = cost_key(s, cost_owner[s][ring]);
+        assert (!cost_left.exists(key) || cost_left[key] == 0)
+        else
+          $error(
+              "cost row %0d word %0d: pair %0d overwritten by pair %0d with %0d reads left",
+              s,
+              ring,
+              cost_owner[s][ring],
+              pair,
+              cost_left[key]
+          );
+      end
+      cost_owner[s][ring] = pair;
+      key = cost_key(s, pair);
+      if (!cost_left.exists(key)) begin
+        cost_left[key] = pair_columns(pair) * tile_iterations / 2;
+      end
+    end
+  endtask
+
+  // Every lane of a zigzag has read its costs once the first pass is this close
+  // to its end
+  task automatic release_costs();
+    zig_t z;
+    z = in_zig;
+    for (int r = 0; r < Rows; r++) begin
+      if (z.on[r]) begin
+        for (int h = 0; h < 2; h++) begin
+          int s;
+          int key;
+          s = r + h * high_offset;
+          if (h == 1 && high_offset == 0) begin
+            continue;
+          end
+          key = cost_key(s, z.col[r] / 2);
+          assert (cost_left.exists(key) && cost_left[key] > 0)
+          else
+            $error(
+                "cost of row %0d pair %0d read more often than its nodes update", s, z.col[r] / 2
+            );
+          if (cost_left.exists(key)) begin
+            cost_left[key]--;
+          end
+        end
+      end
+    end
+  endtask
+
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on BLKSEQ */
+
+  final begin
+    $display("nodeplane checker: peak live message words in one bank %0d of %0d", peak_live,
+             MsgBankDepth);
+  end
+
+endmodule
+
+bind dgv_nodeplane dgv_nodeplane_checker #(
+    .Rows(Rows)
+) u_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cmd_valid      (tile.cmd_valid),
+    .cmd_ready      (tile.cmd_ready),
+    .cmd            (tile.cmd),
+    .desc           (tile.desc),
+    .done           (tile.done),
+    .flush          (tile.flush),
+    .idle           (tile.idle),
+    .cost_valid     (cost_in.valid),
+    .cost_ready     (cost_in.ready),
+    .cost_row       (cost_in.row),
+    .cost_col       (cost_in.col),
+    .cost_d_base    (cost_in.d_base),
+    .cost_data      (cost_in.cost),
+    .valid          (pe.valid),
+    .first          (pe.first),
+    .last           (pe.last),
+    .second         (pe.second),
+    .d              (pe.d),
+    .lane_valid     (pe.lane_valid),
+    .info           (pe.info),
+    .out_valid      (pe.out_valid),
+    .out_second     (pe.out_second),
+    .out_d          (pe.out_d),
+    .out_lane_valid (pe.out_lane_valid),
+    .norm_valid     (pe.norm_valid),
+    .bank_write_en  (bank_write_en),
+    .bank_write_addr(bank_write_addr),
+    .bank_read_en   (bank_read_en),
+    .bank_read_addr (bank_read_addr),
+    .cost_write_en  (cost_write_en),
+    .cost_write_addr(cost_write_addr)
+);

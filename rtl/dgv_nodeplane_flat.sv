@@ -1,0 +1,116 @@
+// =============================================================================
+// dgv_nodeplane_flat.sv
+// Node-plane store with flat ports for unit builds
+// =============================================================================
+
+module dgv_nodeplane_flat
+  import dgv_pkg::*;
+#(
+    parameter int Rows = NumPe
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Tile port
+    input  logic                       cmd_valid,
+    output logic                       cmd_ready,
+    input  tile_cmd_t                  cmd,
+    input  job_desc_t                  desc,
+    output logic                       done,
+    output logic      [CountWidth-1:0] updates,
+    input  logic                       flush,
+    output logic                       idle,
+
+    // Costs
+    input  logic                                                  in_valid,
+    output logic                                                  in_ready,
+    input  logic [  LevelWidth-1:0]                               in_level,
+    input  logic [      RowWidth:0]                               in_row,
+    input  logic [      XWidth-1:0]                               in_col,
+    input  logic [             1:0]                               in_col_count,
+    input  logic [DispIdxWidth-1:0]                               in_d_base,
+    input  logic [             1:0][CostLanes-1:0][CostWidth-1:0] in_cost,
+    input  logic                                                  in_last,
+
+    // Processing elements
+    output logic                                                        pe_valid,
+    output logic                                                        pe_first,
+    output logic                                                        pe_last,
+    output logic                                                        pe_second,
+    output logic                                                        pe_descending,
+    output logic       [DispIdxWidth-1:0]                               pe_d,
+    output logic       [DispCntWidth-1:0]                               pe_disp_range,
+    output logic       [  SlopeWidth-1:0]                               pe_slope,
+    output logic       [  TruncWidth-1:0]                               pe_trunc,
+    output logic       [       NumPe-1:0]                               pe_lane_valid,
+    output logic       [       NumPe-1:0][ NumEdges-1:0]                pe_edge_zero,
+    output logic       [       NumPe-1:0][CostWidth-1:0]                pe_cost,
+    output logic       [       NumPe-1:0][ NumEdges-1:0][ MsgWidth-1:0] pe_msg,
+    output logic       [       NumPe-1:0][ NumEdges-1:0][NormWidth-1:0] pe_norm,
+    output node_info_t                                                  pe_info,
+    input  logic                                                        pe_out_valid,
+    input  logic                                                        pe_out_second,
+    input  logic       [DispIdxWidth-1:0]                               pe_out_d,
+    input  logic       [       NumPe-1:0]                               pe_out_lane_valid,
+    input  logic       [       NumPe-1:0][ NumEdges-1:0][ MsgWidth-1:0] pe_out_msg,
+    input  logic                                                        pe_norm_valid,
+    input  logic       [       NumPe-1:0][ NumEdges-1:0][NormWidth-1:0] pe_out_norm
+);
+
+  dgv_tile_if tile ();
+  dgv_cost_if #(.Columns(2)) cost_in ();
+  dgv_pe_if pe ();
+
+  assign tile.cmd_valid    = cmd_valid;
+  assign cmd_ready         = tile.cmd_ready;
+  assign tile.cmd          = cmd;
+  assign tile.desc         = desc;
+  assign done              = tile.done;
+  assign updates           = tile.updates;
+  assign tile.flush        = flush;
+  assign idle              = tile.idle;
+
+  assign cost_in.valid     = in_valid;
+  assign in_ready          = cost_in.ready;
+  assign cost_in.level     = in_level;
+  assign cost_in.row       = in_row;
+  assign cost_in.col       = in_col;
+  assign cost_in.col_count = in_col_count;
+  assign cost_in.d_base    = in_d_base;
+  assign cost_in.cost      = in_cost;
+  assign cost_in.last      = in_last;
+
+  assign pe_valid          = pe.valid;
+  assign pe_first          = pe.first;
+  assign pe_last           = pe.last;
+  assign pe_second         = pe.second;
+  assign pe_descending     = pe.descending;
+  assign pe_d              = pe.d;
+  assign pe_disp_range     = pe.disp_range;
+  assign pe_slope          = pe.slope;
+  assign pe_trunc          = pe.trunc;
+  assign pe_lane_valid     = pe.lane_valid;
+  assign pe_edge_zero      = pe.edge_zero;
+  assign pe_cost           = pe.cost;
+  assign pe_msg            = pe.msg;
+  assign pe_norm           = pe.norm;
+  assign pe_info           = pe.info;
+  assign pe.out_valid      = pe_out_valid;
+  assign pe.out_second     = pe_out_second;
+  assign pe.out_d          = pe_out_d;
+  assign pe.out_lane_valid = pe_out_lane_valid;
+  assign pe.out_msg        = pe_out_msg;
+  assign pe.norm_valid     = pe_norm_valid;
+  assign pe.out_norm       = pe_out_norm;
+
+  dgv_nodeplane #(
+      .Rows(Rows)
+  ) u_nodeplane (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .tile   (tile),
+      .cost_in(cost_in),
+      .pe     (pe)
+  );
+
+endmodule

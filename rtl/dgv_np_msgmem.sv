@@ -1,0 +1,275 @@
+// =============================================================================
+// dgv_np_msgmem.sv
+// Message banks: row and floor(x/2) parity, spinning slots
+// =============================================================================
+
+module dgv_np_msgmem
+  import dgv_pkg::*;
+  import dgv_np_pkg::*;
+#(
+    parameter int Rows = NumPe
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input np_tile_t tile,
+
+    // Reads, stages 2 to 4
+    input  np_beat_t                                         beat_s2,
+    input  np_beat_t                                         beat_s4,
+    input  np_zig_t                                          zig_s2,
+    input  np_zig_t                                          zig_s4,
+    output logic     [NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] lane_msg,
+
+    // Write-back
+    input np_beat_t                                         beat_write,
+    input np_zig_t                                          zig_write,
+    input logic     [NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] out_msg,
+
+    // Bank ports, for the checker
+    output logic [2*Rows-1:0]                   bank_write_en,
+    output logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_write_addr,
+    output logic [2*Rows-1:0]                   bank_read_en,
+    output logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_read_addr
+);
+
+  localparam int Banks = 2 * Rows;
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{rst_n, tile, beat_s2, beat_s4, zig_s2, zig_s4, beat_write, zig_write};
+
+  typedef logic [NumEdges-1:0][MsgWidth-1:0] word_t;
+
+  // Slots of one row that a distributed zigzag reads but does not write: three
+  // of the word with one slot written (north, south and the outer east or west
+  // slot) and the outer slot of the word with three
+  typedef struct packed {
+    logic [MsgWidth-1:0] inner;
+    logic [MsgWidth-1:0] outer;
+    logic [MsgWidth-1:0] south;
+    logic [MsgWidth-1:0] north;
+  } keep_t;
+
+  function automatic logic lane_odd(input int r, input logic parity);
+    return (r % 2 == 1) ^ parity;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Bank addresses (stage 2) and reads (stage 3)
+  // ---------------------------------------------------------------------------
+  // Every bank of one kind (row parity, floor(x/2) parity) holds the same
+  // position in a zigzag, so one registered address per kind drives them all,
+  // and the write-back reuses it.
+  logic [     1:0][1:0][MsgAddrWidth-1:0] kind_addr_s3;
+  logic [     1:0][1:0]                   kind_read_s3;
+  logic [Rows-1:0]                        row_in_tile;
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < 2; q++) begin
+      for (int p = 0; p < 2; p++) begin
+        logic odd;
+        odd = q[0] ^ tile.parity;
+        kind_addr_s3[q][p] <= zig_s2.pos_base[zig_s2.bank_index[odd][p]] + MsgAddrWidth'(beat_s2.d);
+        kind_read_s3[q][p] <= beat_s2.valid && zig_s2.bank_active[odd][p]
+            && !(zig_s2.first_level && !beat_s2.second);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < Rows; r++) begin
+      row_in_tile[r] = ((RowWidth + 1)'(r) < tile.rows);
+    end
+  end
+
+  word_t [Banks-1:0] read_data;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      bank_read_en[b]   = kind_read_s3[(b/2)%2][b%2] && row_in_tile[b/2];
+      bank_read_addr[b] = kind_addr_s3[(b/2)%2][b%2];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane messages (stage 4)
+  // ---------------------------------------------------------------------------
+  // The first pass of level 1 reads the initial message, so the banks are never
+  // cleared between sweeps. Edges that leave the tile present zero.
+  word_t [NumPe-1:0] lane_next;
+  keep_t [ Rows-1:0] keep_next;
+
+  always_comb begin
+    lane_next = '0;
+    keep_next = '0;
+    for (int r = 0; r < Rows; r++) begin
+      logic                 odd;
+      int                   above;
+      int                   below;
+      logic  [  RowWidth:0] row;
+      logic  [NumEdges-1:0] in_tile;
+      word_t                own;
+      word_t                left_word;
+      word_t                right_word;
+
+      odd                = lane_odd(r, tile.parity);
+      above              = (r == 0) ? 0 : r - 1;
+      below              = (r == Rows - 1) ? r : r + 1;
+      row                = (RowWidth + 1)'(r);
+
+      in_tile[EdgeNorth] = (r != 0);
+      in_tile[EdgeEast]  = zig_s4.east_in[odd];
+      in_tile[EdgeSouth] = (row + 1 < tile.rows);
+      in_tile[EdgeWest]  = zig_s4.west_in[odd];
+
+      own                = read_data[2*r+int'(zig_s4.pos_parity[1+odd])];
+      left_word          = read_data[2*r+int'(zig_s4.pos_parity[{1'b0, odd}])];
+      right_word         = read_data[2*r+int'(zig_s4.pos_parity[2+odd])];
+
+      if (zig_s4.centralized) begin
+        lane_next[r] = own;
+      end else begin
+        lane_next[r][EdgeNorth] = read_data[2*above+int'(zig_s4.pos_parity[1+odd])][EdgeSouth];
+        lane_next[r][EdgeEast]  = right_word[EdgeWest];
+        lane_next[r][EdgeSouth] = read_data[2*below+int'(zig_s4.pos_parity[1+odd])][EdgeNorth];
+        lane_next[r][EdgeWest]  = left_word[EdgeEast];
+      end
+
+      for (int j = 0; j < NumEdges; j++) begin
+        if ((zig_s4.first_level && !beat_s4.second) || !zig_s4.col_ok[odd] || (row >= tile.rows)
+            || !in_tile[j]) begin
+          lane_next[r][j] = '0;
+        end
+      end
+
+      if (odd) begin
+        keep_next[r].inner = left_word[EdgeWest];
+        keep_next[r].north = right_word[EdgeNorth];
+        keep_next[r].outer = right_word[EdgeEast];
+        keep_next[r].south = right_word[EdgeSouth];
+      end else begin
+        keep_next[r].north = left_word[EdgeNorth];
+        keep_next[r].outer = left_word[EdgeWest];
+        keep_next[r].south = left_word[EdgeSouth];
+        keep_next[r].inner = right_word[EdgeEast];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_msg <= lane_next;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read-modify-write delay: untouched slots and addresses wait for the out beat
+  // ---------------------------------------------------------------------------
+  keep_t [Rows-1:0]                        keep_line[PeMsgLatency+1];
+  logic  [     1:0][1:0][MsgAddrWidth-1:0] addr_line[PeMsgLatency+2];
+
+  always_ff @(posedge clk) begin
+    keep_line[0] <= keep_next;
+    for (int k = 1; k <= PeMsgLatency; k++) begin
+      keep_line[k] <= keep_line[k-1];
+    end
+    addr_line[0] <= kind_addr_s3;
+    for (int k = 1; k <= PeMsgLatency + 1; k++) begin
+      addr_line[k] <= addr_line[k-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write words
+  // ---------------------------------------------------------------------------
+  // A distributed zigzag writes four slots of each row: three in one word and
+  // one in the other. Several lanes share a word and the macros have no write
+  // mask, so the other slots come back from the read of the same disparity.
+  word_t [Banks-1:0] write_data;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      int                   r;
+      int                   p;
+      int                   above;
+      int                   below;
+      logic                 odd;
+      logic  [  RowWidth:0] row;
+      logic                 lane_ok;
+      logic                 above_ok;
+      logic                 below_ok;
+      logic  [NumEdges-1:0] slot_en;
+      logic  [         1:0] index;
+      keep_t                keep;
+
+      r             = b / 2;
+      p             = b % 2;
+      above         = (r == 0) ? 0 : r - 1;
+      below         = (r == Rows - 1) ? r : r + 1;
+      odd           = lane_odd(r, tile.parity);
+      row           = (RowWidth + 1)'(r);
+      index         = zig_write.bank_index[odd][p];
+      keep          = keep_line[PeMsgLatency][r];
+
+      lane_ok       = (row < tile.rows) && zig_write.col_ok[odd];
+      above_ok      = (r != 0) && zig_write.col_ok[!odd];
+      below_ok      = (row + 1 < tile.rows) && (r != Rows - 1) && zig_write.col_ok[!odd];
+
+      write_data[b] = out_msg[r];
+      slot_en       = '0;
+      if (zig_write.centralized) begin
+        slot_en = {NumEdges{lane_ok && zig_write.bank_active[odd][p]}};
+      end else if (index == 2'(odd)) begin
+        // Word west of the lane's node
+        write_data[b][EdgeEast] = out_msg[r][EdgeWest];
+        slot_en[EdgeEast]       = lane_ok && zig_write.west_in[odd];
+        if (odd) begin
+          write_data[b][EdgeNorth] = out_msg[above][EdgeSouth];
+          write_data[b][EdgeSouth] = out_msg[below][EdgeNorth];
+          write_data[b][EdgeWest]  = keep.inner;
+          slot_en[EdgeNorth]       = above_ok;
+          slot_en[EdgeSouth]       = below_ok;
+        end else begin
+          write_data[b][EdgeNorth] = keep.north;
+          write_data[b][EdgeSouth] = keep.south;
+          write_data[b][EdgeWest]  = keep.outer;
+        end
+      end else begin
+        // Word east of the lane's node
+        write_data[b][EdgeWest] = out_msg[r][EdgeEast];
+        slot_en[EdgeWest]       = lane_ok && zig_write.east_in[odd];
+        if (odd) begin
+          write_data[b][EdgeNorth] = keep.north;
+          write_data[b][EdgeEast]  = keep.outer;
+          write_data[b][EdgeSouth] = keep.south;
+        end else begin
+          write_data[b][EdgeNorth] = out_msg[above][EdgeSouth];
+          write_data[b][EdgeEast]  = keep.inner;
+          write_data[b][EdgeSouth] = out_msg[below][EdgeNorth];
+          slot_en[EdgeNorth]       = above_ok;
+          slot_en[EdgeSouth]       = below_ok;
+        end
+      end
+
+      bank_write_en[b]   = beat_write.valid && (row < tile.rows) && (slot_en != '0);
+      bank_write_addr[b] = addr_line[PeMsgLatency+1][r%2][p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    dgv_ram_1r1w #(
+        .Width(MsgWordWidth),
+        .Depth(MsgBankDepth)
+    ) u_ram (
+        .clk       (clk),
+        .write_en  (bank_write_en[b]),
+        .write_addr(bank_write_addr[b]),
+        .write_data(write_data[b]),
+        .read_en   (bank_read_en[b]),
+        .read_addr (bank_read_addr[b]),
+        .read_data (read_data[b])
+    );
+  end
+
+endmodule

@@ -1,0 +1,232 @@
+// =============================================================================
+// dgv_np_norm.sv
+// Norm store: last zigzag's norms and a per-diagonal ring
+// =============================================================================
+
+// The norms a zigzag (F, t) writes are read by exactly two later zigzags. Half
+// of them (west outputs, and north and south outputs of the lanes whose node is
+// in the left column) go to (F, t + 1), the next zigzag, and are kept in the
+// capture register. The rest go to (F + 2, t + 1), which lies on the same
+// diagonal t - (F - 1) / 2, and wait in a ring of T + 1 entries indexed by it.
+module dgv_np_norm
+  import dgv_pkg::*;
+  import dgv_np_pkg::*;
+#(
+    parameter int Rows = NumPe
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input np_tile_t tile,
+
+    // Norms of the zigzag that just finished
+    input logic                                              norm_valid,
+    input logic [    NumPe-1:0][NumEdges-1:0][NormWidth-1:0] out_norm,
+    input logic [DiagWidth-1:0]                              capture_diag,
+
+    // Prefetch for the next zigzag
+    input  logic    plan_valid,
+    input  np_zig_t plan_zig,
+    input  logic    launch,
+    input  logic    sample,
+    output logic    prefetch_ready,
+
+    // Norms of the presented zigzag
+    input  np_zig_t                                          zig_out,
+    output logic    [NumPe-1:0][NumEdges-1:0][NormWidth-1:0] lane_norm
+);
+
+  localparam int Pairs = Rows / 2;
+  localparam int PairsPerChunk = NormChunkWidth / NormPairWidth;
+  localparam int Chunks = Pairs / PairsPerChunk;
+  localparam int ChunkWidth = (Chunks > 1) ? $clog2(Chunks) : 1;
+  localparam int RingDepth = (MaxIter + 1) * Chunks;
+  localparam int RingAddrWidth = $clog2(RingDepth);
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{tile, plan_zig, zig_out, out_norm};
+
+  typedef struct packed {
+    logic [NormWidth-1:0] south;
+    logic [NormWidth-1:0] north;
+    logic [NormWidth-1:0] east_odd;
+    logic [NormWidth-1:0] east_even;
+  } pair_t;
+
+  // ---------------------------------------------------------------------------
+  // Capture
+  // ---------------------------------------------------------------------------
+  logic [Rows-1:0][NumEdges-1:0][NormWidth-1:0] captured;
+
+  always_ff @(posedge clk) begin
+    if (norm_valid) begin
+      captured <= out_norm[Rows-1:0];
+    end
+  end
+
+  // Deferred half of the capture, by lane pair
+  pair_t [Pairs-1:0] deferred;
+
+  always_comb begin
+    for (int m = 0; m < Pairs; m++) begin
+      int vertical;
+      vertical              = 2 * m + int'(!tile.parity);
+      deferred[m].east_even = captured[2*m][EdgeEast];
+      deferred[m].east_odd  = captured[2*m+1][EdgeEast];
+      deferred[m].north     = captured[vertical][EdgeNorth];
+      deferred[m].south     = captured[vertical][EdgeSouth];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ring writes, one chunk a cycle after each capture
+  // ---------------------------------------------------------------------------
+  logic                  writing;
+  logic [ChunkWidth-1:0] write_chunk;
+  logic [ DiagWidth-1:0] write_diag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writing <= 1'b0;
+    end else if (norm_valid) begin
+      writing     <= 1'b1;
+      write_chunk <= '0;
+      write_diag  <= capture_diag;
+    end else if (writing) begin
+      write_chunk <= write_chunk + 1;
+      if (write_chunk == ChunkWidth'(Chunks - 1)) begin
+        writing <= 1'b0;
+      end
+    end
+  end
+
+  logic [NormChunkWidth-1:0] write_data;
+
+  always_comb begin
+    write_data = '0;
+    for (int k = 0; k < PairsPerChunk; k++) begin
+      write_data[k*NormPairWidth+:NormPairWidth] = deferred[int'(write_chunk)*PairsPerChunk+k];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Prefetch of the next zigzag's ring entry, after the current one has sampled
+  // ---------------------------------------------------------------------------
+  logic                  hold;
+  logic                  requested;
+  logic                  reading;
+  logic                  read_done;
+  logic [ChunkWidth-1:0] read_chunk;
+  logic                  arrived;
+  logic [ChunkWidth-1:0] arrived_chunk;
+  logic                  start_read;
+
+  assign start_read = plan_valid && plan_zig.prefetch && !hold && !requested && !launch;
+  assign prefetch_ready = read_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold      <= 1'b0;
+      requested <= 1'b0;
+      reading   <= 1'b0;
+      read_done <= 1'b0;
+      arrived   <= 1'b0;
+    end else begin
+      if (launch) begin
+        hold <= 1'b1;
+      end else if (sample) begin
+        hold <= 1'b0;
+      end
+      if (launch) begin
+        requested <= 1'b0;
+      end else if (start_read) begin
+        requested <= 1'b1;
+      end
+      if (start_read) begin
+        reading    <= 1'b1;
+        read_chunk <= '0;
+      end else if (reading) begin
+        read_chunk <= read_chunk + 1;
+        if (read_chunk == ChunkWidth'(Chunks - 1)) begin
+          reading <= 1'b0;
+        end
+      end
+      arrived       <= reading;
+      arrived_chunk <= read_chunk;
+      if (launch) begin
+        read_done <= 1'b0;
+      end else if (arrived && (arrived_chunk == ChunkWidth'(Chunks - 1))) begin
+        read_done <= 1'b1;
+      end
+    end
+  end
+
+  logic  [NormChunkWidth-1:0] read_data;
+  pair_t [         Pairs-1:0] prefetched;
+
+  dgv_ram_1r1w #(
+      .Width(NormChunkWidth),
+      .Depth(RingDepth)
+  ) u_ring (
+      .clk       (clk),
+      .write_en  (writing),
+      .write_addr(RingAddrWidth'({write_diag, write_chunk})),
+      .write_data(write_data),
+      .read_en   (reading),
+      .read_addr (RingAddrWidth'({plan_zig.diag, read_chunk})),
+      .read_data (read_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (arrived) begin
+      for (int k = 0; k < PairsPerChunk; k++) begin
+        prefetched[int'(arrived_chunk)*PairsPerChunk+k] <= read_data[k*NormPairWidth+:NormPairWidth];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane norms: held from the zigzag's first beat past its sample point
+  // ---------------------------------------------------------------------------
+  // When the ring entry was written by the zigzag just before (every zigzag
+  // between them held no tile node), it is still in the capture register.
+  always_comb begin
+    lane_norm = '0;
+    for (int r = 0; r < Rows; r++) begin
+      logic                 odd;
+      logic [   RowWidth:0] row;
+      int                   above;
+      int                   below;
+      logic [NormWidth-1:0] west;
+      logic [NormWidth-1:0] north;
+      logic [NormWidth-1:0] south;
+
+      odd   = (r % 2 == 1) ^ tile.parity;
+      row   = (RowWidth + 1)'(r);
+      above = (r == 0) ? 0 : r - 1;
+      below = (r == Rows - 1) ? r : r + 1;
+
+      if (zig_out.norm_bypass) begin
+        west  = captured[r][EdgeEast];
+        north = captured[above][EdgeSouth];
+        south = captured[below][EdgeNorth];
+      end else begin
+        west  = (r % 2 == 1) ? prefetched[r/2].east_odd : prefetched[r/2].east_even;
+        north = prefetched[above/2].south;
+        south = prefetched[below/2].north;
+      end
+      if (odd) begin
+        north = captured[above][EdgeSouth];
+        south = captured[below][EdgeNorth];
+      end
+
+      if (!zig_out.first_level && zig_out.col_ok[odd] && (row < tile.rows)) begin
+        lane_norm[r][EdgeNorth] = (r != 0) ? north : '0;
+        lane_norm[r][EdgeEast]  = zig_out.east_in[odd] ? captured[r][EdgeWest] : '0;
+        lane_norm[r][EdgeSouth] = (row + 1 < tile.rows) ? south : '0;
+        lane_norm[r][EdgeWest]  = zig_out.west_in[odd] ? west : '0;
+      end
+    end
+  end
+
+endmodule

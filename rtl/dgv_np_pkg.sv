@@ -1,0 +1,143 @@
+// =============================================================================
+// dgv_np_pkg.sv
+// Node-plane store internal types and sizes
+// =============================================================================
+
+package dgv_np_pkg;
+  import dgv_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Message banks
+  // ---------------------------------------------------------------------------
+  localparam int MsgBankDepth = 256;
+  localparam int MsgAddrWidth = $clog2(MsgBankDepth);
+  localparam int MsgWordWidth = NumEdges * MsgWidth;
+  localparam int PositionCount = 4;
+
+  // ---------------------------------------------------------------------------
+  // Cost store
+  // ---------------------------------------------------------------------------
+  localparam int CostEntryWidth = 10;
+  localparam int CostHighWidth = CostWidth - CostEntryWidth;
+  localparam int CostColumns = 2;
+  localparam int CostHalfWidth = CostLanes * CostEntryWidth;
+  localparam int CostWordWidth = CostColumns * CostHalfWidth;
+  localparam int CostRingDepth = 64;
+  localparam int CostRingWidth = $clog2(CostRingDepth);
+  localparam int CostRamDepth = 2 * CostRingDepth;
+  localparam int GroupWidth = DispIdxWidth - 3;
+  localparam int GroupCntWidth = GroupWidth + 1;
+  localparam int PairWidth = XWidth;
+
+  // ---------------------------------------------------------------------------
+  // Norm store
+  // ---------------------------------------------------------------------------
+  localparam int NormChunkWidth = 128;
+  localparam int NormPairWidth = 4 * NormWidth;
+  localparam int DiagWidth = $clog2(MaxIter + 1);
+
+  // ---------------------------------------------------------------------------
+  // Sweep geometry
+  // ---------------------------------------------------------------------------
+  // Local columns run from -2 (fill) to cols + T (drain)
+  localparam int ColWidth = XWidth + 2;
+  localparam int FrontWidth = XWidth + 1;
+  localparam int PeriodWidth = DispCntWidth + 2;
+  localparam int LaneCntWidth = RowWidth + 1;
+
+  typedef logic signed [ColWidth-1:0] column_t;
+
+  // ---------------------------------------------------------------------------
+  // Tile constants, fixed for one sweep
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [LevelWidth-1:0]    level;
+    logic [XWidth-1:0]        x0;
+    logic [YWidth-1:0]        y0;
+    logic [XWidth-1:0]        cols;
+    logic [RowWidth:0]        rows;
+    logic [DispCntWidth-1:0]  disp_range;
+    logic [IterWidth-1:0]     iterations;
+    logic [SlopeWidth-1:0]    slope;
+    logic [TruncWidth-1:0]    trunc;
+    logic [NumEdges-1:0][1:0] side;
+    out_kind_e                out_kind;
+    logic [XWidth-1:0]        core_x0;
+    logic [XWidth-1:0]        core_x1;
+    logic [RowWidth:0]        core_row0;
+    logic [RowWidth:0]        core_row1;
+    logic                     parity;
+    logic [GroupCntWidth-1:0] groups;
+    logic                     wide;
+    logic [RowWidth:0]        high_offset;
+    logic [PairWidth-1:0]     pairs;
+    logic [PairWidth-1:0]     ring_pairs;
+    logic [CostRingWidth-1:0] ring_base;
+    logic [FrontWidth-1:0]    last_front;
+    logic [PeriodWidth-1:0]   period;
+  } np_tile_t;
+
+  // ---------------------------------------------------------------------------
+  // One zigzag: level t at front F, columns F - t and F - t + 1
+  // ---------------------------------------------------------------------------
+  // Index o in the two-entry fields is the lane's col_odd value; index i of the
+  // four positions is column F - t - 1 + i.
+  typedef struct packed {
+    column_t                                    left;
+    logic [XWidth-1:0]                          x_left;
+    logic [IterWidth-1:0]                       level;
+    logic                                       centralized;
+    logic                                       first_level;
+    logic                                       final_level;
+    logic [1:0]                                 col_ok;
+    logic [1:0]                                 east_in;
+    logic [1:0]                                 west_in;
+    logic [1:0]                                 core_col;
+    logic [PositionCount-1:0][MsgAddrWidth-1:0] pos_base;
+    logic [PositionCount-1:0]                   pos_parity;
+    logic [1:0][1:0][1:0]                       bank_index;
+    logic [1:0][1:0]                            bank_active;
+    logic [1:0][CostRingWidth-1:0]              pair_base;
+    logic [1:0]                                 col_half;
+    logic [PairWidth-1:0]                       need_pairs;
+    logic                                       step_last;
+    logic [PairWidth-1:0]                       free_pairs;
+    logic [DiagWidth-1:0]                       diag;
+    logic                                       norm_bypass;
+    logic                                       prefetch;
+    logic [LaneCntWidth-1:0]                    lanes;
+    logic                                       descending;
+  } np_zig_t;
+
+  // ---------------------------------------------------------------------------
+  // One beat of the zigzag stream
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                    valid;
+    logic                    first;
+    logic                    last;
+    logic                    second;
+    logic                    descending;
+    logic [DispIdxWidth-1:0] d;
+    logic [DispIdxWidth-1:0] index;
+  } np_beat_t;
+
+  // Ring capacity of the cost store in column pairs for a number of disparity groups
+  function automatic logic [PairWidth-1:0] ring_pairs(input logic [GroupCntWidth-1:0] groups);
+    unique case (groups)
+      5'd2:    return PairWidth'(32);
+      5'd3:    return PairWidth'(21);
+      5'd4:    return PairWidth'(16);
+      5'd5:    return PairWidth'(12);
+      5'd6:    return PairWidth'(10);
+      5'd7:    return PairWidth'(9);
+      5'd8:    return PairWidth'(8);
+      5'd9:    return PairWidth'(7);
+      5'd10:   return PairWidth'(6);
+      5'd11:   return PairWidth'(5);
+      5'd12:   return PairWidth'(5);
+      default: return PairWidth'(4);
+    endcase
+  endfunction
+
+endpackage

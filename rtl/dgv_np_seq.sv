@@ -1,0 +1,554 @@
+// =============================================================================
+// dgv_np_seq.sv
+// Tile control, zigzag sequencer and beat pipeline
+// =============================================================================
+
+module dgv_np_seq
+  import dgv_pkg::*;
+  import dgv_np_pkg::*;
+#(
+    parameter int Rows = NumPe
+) (
+    input logic              clk,
+    input logic              rst_n,
+          dgv_tile_if.engine tile_port,
+
+    // Tile constants
+    output np_tile_t tile,
+    output logic     tile_start,
+    output logic     tile_active,
+    output logic     flushing,
+
+    // Cost ring flow
+    input  logic [PairWidth-1:0] pairs_in,
+    output logic [PairWidth-1:0] pairs_freed,
+
+    // Next zigzag, for the norm prefetch
+    output logic    plan_valid,
+    output np_zig_t plan_zig,
+    output logic    launch,
+    input  logic    prefetch_ready,
+
+    // Cost reads
+    output np_zig_t                             zig_cost,
+    output logic                                fetch_a,
+    output logic                                fetch_b,
+    output logic     [$clog2(CostRamDepth)-1:0] fetch_addr,
+    output np_beat_t                            beat_s2,
+    output np_beat_t                            beat_s3,
+
+    // Message reads
+    output np_zig_t  zig_s2,
+    output np_zig_t  zig_s4,
+    output np_beat_t beat_s4,
+
+    // Presented beat, write-back beat and norm timing
+    output np_beat_t                 beat_out,
+    output np_zig_t                  zig_out,
+    output np_beat_t                 beat_write,
+    output np_zig_t                  zig_write,
+    output logic     [DiagWidth-1:0] capture_diag,
+    output logic                     sample,
+
+    // Per-zigzag fields of the PE beat
+    output logic       [NumPe-1:0]               lane_valid,
+    output logic       [NumPe-1:0][NumEdges-1:0] edge_zero,
+    output node_info_t                           info
+);
+
+  localparam int DrainExtra = 8 + PeNormLatency;
+  localparam int DrainWidth = PeriodWidth + 2;
+
+  typedef enum logic [1:0] {
+    StateIdle,
+    StateRun,
+    StateWait,
+    StateFlush
+  } state_e;
+
+  state_e                       state;
+
+  // ---------------------------------------------------------------------------
+  // Tile constants
+  // ---------------------------------------------------------------------------
+  np_tile_t                     tile_next;
+  logic                         accept;
+  logic     [CostRingWidth-1:0] ring_base;
+
+  assign accept = (state == StateIdle) && tile_port.cmd_valid && !tile_port.flush;
+
+  always_comb begin
+    tile_next = '0;
+    tile_next.level = tile_port.cmd.level;
+    tile_next.x0 = tile_port.cmd.x0;
+    tile_next.y0 = tile_port.cmd.y0;
+    tile_next.cols = tile_port.cmd.cols;
+    tile_next.rows = tile_port.cmd.rows;
+    tile_next.disp_range = tile_port.desc.disp_range;
+    tile_next.iterations = tile_port.desc.iterations;
+    tile_next.slope = tile_port.desc.slope;
+    tile_next.trunc = tile_port.desc.trunc;
+    tile_next.side = tile_port.cmd.side;
+    tile_next.out_kind = tile_port.cmd.out_kind;
+    tile_next.core_x0 = tile_port.cmd.core_x0;
+    tile_next.core_x1 = tile_port.cmd.core_x1;
+    tile_next.core_row0 = (RowWidth + 1)'(tile_port.cmd.core_y0 - tile_port.cmd.y0);
+    tile_next.core_row1 = (RowWidth + 1)'(tile_port.cmd.core_y1 - tile_port.cmd.y0);
+    tile_next.parity = tile_port.cmd.x0[0] ^ tile_port.cmd.y0[0];
+    tile_next.groups = GroupCntWidth'((tile_port.desc.disp_range + 8'd7) >> 3);
+    tile_next.wide = (tile_port.cmd.level >= LevelWidth'(2));
+    tile_next.pairs = PairWidth'(({1'b0, tile_port.cmd.cols} + (XWidth + 1)'(1)) >> 1);
+    tile_next.ring_pairs = ring_pairs(tile_next.groups);
+    tile_next.ring_base = ring_base;
+    tile_next.last_front  = tile_port.cmd.cols[0]
+        ? FrontWidth'(tile_port.cmd.cols) - 2 + FrontWidth'(tile_port.desc.iterations)
+        : FrontWidth'(tile_port.cmd.cols) - 1 + FrontWidth'(tile_port.desc.iterations);
+    tile_next.period      = PeriodWidth'({tile_port.desc.disp_range, 1'b0})
+        + PeriodWidth'((PeNormLatency > PeNormSkew) ? PeNormLatency - PeNormSkew : 0);
+    unique case (tile_port.cmd.level)
+      3'd2:    tile_next.high_offset = (RowWidth + 1)'(TileHeight[2]);
+      3'd3:    tile_next.high_offset = (RowWidth + 1)'(TileHeight[3]);
+      3'd4:    tile_next.high_offset = (RowWidth + 1)'(TileHeight[4]);
+      default: tile_next.high_offset = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      tile <= tile_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Zigzag order: fronts 1, 3, 5 ... and within a front levels from t_lo to t_hi
+  // ---------------------------------------------------------------------------
+  logic        [FrontWidth-1:0] front;
+  logic        [ IterWidth-1:0] level;
+  logic        [ DiagWidth-1:0] diag_base;
+  logic                         prev_valid;
+  logic        [FrontWidth-1:0] prev_front;
+  logic        [ IterWidth-1:0] prev_level;
+  logic                         plan;
+  logic        [ IterWidth-1:0] level_high;
+  logic        [ IterWidth-1:0] next_level_low;
+  logic        [ DiagWidth-1:0] diag;
+  logic                         follows_source;
+  logic                         last_zig;
+  logic signed [FrontWidth+1:0] next_low;
+
+  always_comb begin
+    logic [DiagWidth:0] diag_sum;
+    level_high = (FrontWidth'(tile.iterations) < front + 1) ? tile.iterations : IterWidth'(front + 1);
+    next_low = $signed({2'b00, front}) + 3 - $signed({2'b00, tile.cols});
+    next_level_low = (next_low > 1) ? IterWidth'(next_low) : IterWidth'(1);
+    diag_sum = (DiagWidth + 1)'(diag_base) + (DiagWidth + 1)'(level) - 1;
+    diag       = (diag_sum > (DiagWidth + 1)'(tile.iterations))
+        ? DiagWidth'(diag_sum - (DiagWidth + 1)'(tile.iterations) - (DiagWidth + 1)'(1))
+        : DiagWidth'(diag_sum);
+    follows_source = prev_valid && (prev_front + 2 == front) && (prev_level + 1 == level);
+    last_zig = (front == tile.last_front) && (level == level_high);
+  end
+
+  np_zig_t zig;
+  logic    zig_valid;
+
+  dgv_np_addr u_addr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tile          (tile),
+      .plan          (plan),
+      .front         (front),
+      .level         (level),
+      .level_high    (level_high),
+      .diag          (diag),
+      .follows_source(follows_source),
+      .zig_valid     (zig_valid),
+      .zig           (zig)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Launch
+  // ---------------------------------------------------------------------------
+  logic [PeriodWidth-1:0] wait_count;
+  logic [ DrainWidth-1:0] drain;
+  logic                   descending_next;
+  logic [ CountWidth-1:0] updates;
+
+  assign plan_valid = (state == StateRun) && zig_valid && !plan;
+  assign plan_zig = zig;
+  assign launch = plan_valid && !tile_port.flush && (wait_count == '0)
+      && (pairs_in >= zig.need_pairs) && (prefetch_ready || !zig.prefetch);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state      <= StateIdle;
+      plan       <= 1'b0;
+      wait_count <= '0;
+      drain      <= '0;
+      prev_valid <= 1'b0;
+      ring_base  <= '0;
+    end else begin
+      plan <= accept || (launch && !last_zig);
+      if (wait_count != '0) begin
+        wait_count <= wait_count - 1;
+      end
+      if (drain != '0) begin
+        drain <= drain - 1;
+      end
+
+      unique case (state)
+        StateIdle: begin
+          if (accept) begin
+            state      <= StateRun;
+            prev_valid <= 1'b0;
+          end
+        end
+        StateRun: begin
+          if (tile_port.flush) begin
+            state <= StateFlush;
+          end else if (launch) begin
+            wait_count <= tile.period - 1;
+            drain      <= DrainWidth'({tile.disp_range, 1'b0}) + DrainWidth'(DrainExtra);
+            prev_valid <= 1'b1;
+            if (last_zig) begin
+              state <= StateWait;
+            end
+          end
+        end
+        StateWait: begin
+          if (tile_port.flush) begin
+            state <= StateFlush;
+          end else if (drain == '0) begin
+            state     <= StateIdle;
+            ring_base <= ring_base + CostRingWidth'(tile.pairs * PairWidth'(tile.groups));
+          end
+        end
+        default: begin
+          if (drain == '0) begin
+            state <= StateIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      front           <= FrontWidth'(1);
+      level           <= IterWidth'(1);
+      diag_base       <= '0;
+      descending_next <= 1'b0;
+      updates         <= '0;
+    end else if (launch) begin
+      prev_front      <= front;
+      prev_level      <= level;
+      descending_next <= !descending_next;
+      updates         <= updates + CountWidth'(zig.lanes);
+      if (level != level_high) begin
+        level <= level + 1;
+      end else begin
+        front     <= front + 2;
+        level     <= next_level_low;
+        diag_base <= (diag_base == '0) ? DiagWidth'(tile.iterations) : diag_base - 1;
+      end
+    end
+  end
+
+  assign tile_start          = accept;
+  assign tile_active         = (state == StateRun) || (state == StateWait);
+  assign flushing            = (state == StateFlush) || tile_port.flush;
+
+  // ---------------------------------------------------------------------------
+  // Tile handshake
+  // ---------------------------------------------------------------------------
+  assign tile_port.cmd_ready = (state == StateIdle) && !tile_port.flush;
+  assign tile_port.idle      = (state == StateIdle);
+  assign tile_port.updates   = updates;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tile_port.done <= 1'b0;
+    end else begin
+      tile_port.done <= (state == StateWait) && !tile_port.flush && (drain == '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cost prefetch of the first disparity group, two cycles ahead of the beats
+  // ---------------------------------------------------------------------------
+  logic                  pre_fetch;
+  logic                  pre_load;
+  logic [GroupWidth-1:0] pre_group;
+
+  assign pre_group = descending_next ? GroupWidth'((tile.disp_range - DispCntWidth'(1)) >> 3) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pre_fetch <= 1'b0;
+      pre_load  <= 1'b0;
+    end else begin
+      pre_fetch <= launch;
+      pre_load  <= pre_fetch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (launch) begin
+      zig_cost            <= zig;
+      zig_cost.descending <= descending_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat generator (stage 0)
+  // ---------------------------------------------------------------------------
+  np_beat_t beat_s0;
+  np_zig_t  zig_s0;
+  logic     pass_end;
+
+  assign pass_end = (beat_s0.index == DispIdxWidth'(tile.disp_range - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_s0.valid <= 1'b0;
+    end else if (pre_load) begin
+      beat_s0.valid <= 1'b1;
+    end else if (beat_s0.valid && pass_end && beat_s0.second) begin
+      beat_s0.valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pre_load) begin
+      zig_s0             <= zig_cost;
+      beat_s0.first      <= 1'b1;
+      beat_s0.last       <= 1'b0;
+      beat_s0.second     <= 1'b0;
+      beat_s0.descending <= zig_cost.descending;
+      beat_s0.d          <= zig_cost.descending ? DispIdxWidth'(tile.disp_range - 1) : '0;
+      beat_s0.index      <= '0;
+    end else if (beat_s0.valid) begin
+      beat_s0.first <= 1'b0;
+      if (pass_end) begin
+        beat_s0.second     <= 1'b1;
+        beat_s0.descending <= !beat_s0.descending;
+        beat_s0.index      <= '0;
+      end else begin
+        beat_s0.index <= beat_s0.index + 1;
+        beat_s0.d     <= beat_s0.descending ? beat_s0.d - 1 : beat_s0.d + 1;
+        beat_s0.last  <= beat_s0.second && (beat_s0.index == DispIdxWidth'(tile.disp_range - 2));
+      end
+    end
+  end
+
+  // Later groups of the first pass are fetched on the beat that enters them.
+  // The fetch is decided from the beat before, so that the RAM address leaves a
+  // register: the even row of each cost RAM reads first, the odd row a cycle
+  // later with the same group.
+  logic                  next_change;
+  logic [GroupWidth-1:0] next_group;
+  logic                  fetch_a_next;
+  logic [GroupWidth-1:0] group_a_next;
+  logic [GroupWidth-1:0] group_a;
+
+  assign next_change = beat_s0.valid && !beat_s0.second && !pass_end
+      && (beat_s0.descending ? (beat_s0.d[2:0] == 3'b000) : (beat_s0.d[2:0] == 3'b111));
+  assign next_group = beat_s0.descending ? beat_s0.d[DispIdxWidth-1:3] - 1
+      : beat_s0.d[DispIdxWidth-1:3] + 1;
+  assign fetch_a_next = launch || next_change;
+  assign group_a_next = launch ? pre_group : next_group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_a <= 1'b0;
+      fetch_b <= 1'b0;
+    end else begin
+      fetch_a <= fetch_a_next;
+      fetch_b <= fetch_a;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    group_a <= group_a_next;
+    if (fetch_a_next) begin
+      fetch_addr <= {
+        1'b0,
+        (launch ? zig.pair_base[tile.parity] : zig_cost.pair_base[tile.parity])
+          + CostRingWidth'(group_a_next)
+      };
+    end else begin
+      fetch_addr <= {1'b1, zig_cost.pair_base[!tile.parity] + CostRingWidth'(group_a)};
+    end
+  end
+
+  // Cost columns are released once the last zigzag of a front has read them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pairs_freed <= '0;
+    end else if (accept) begin
+      pairs_freed <= '0;
+    end else if (beat_s0.valid && !beat_s0.second && pass_end && zig_s0.step_last) begin
+      pairs_freed <= zig_s0.free_pairs;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat pipeline (stages 1 to 4) with the zigzag of each stage
+  // ---------------------------------------------------------------------------
+  np_beat_t beat_s1;
+  np_zig_t  zig_s1;
+  np_zig_t  zig_s3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_s1.valid <= 1'b0;
+      beat_s2.valid <= 1'b0;
+      beat_s3.valid <= 1'b0;
+      beat_s4.valid <= 1'b0;
+    end else begin
+      beat_s1.valid <= beat_s0.valid;
+      beat_s2.valid <= beat_s1.valid;
+      beat_s3.valid <= beat_s2.valid;
+      beat_s4.valid <= beat_s3.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_s1[$bits(np_beat_t)-2:0] <= beat_s0[$bits(np_beat_t)-2:0];
+    beat_s2[$bits(np_beat_t)-2:0] <= beat_s1[$bits(np_beat_t)-2:0];
+    beat_s3[$bits(np_beat_t)-2:0] <= beat_s2[$bits(np_beat_t)-2:0];
+    beat_s4[$bits(np_beat_t)-2:0] <= beat_s3[$bits(np_beat_t)-2:0];
+    if (beat_s0.valid && beat_s0.first) begin
+      zig_s1 <= zig_s0;
+    end
+    if (beat_s1.valid && beat_s1.first) begin
+      zig_s2 <= zig_s1;
+    end
+    if (beat_s2.valid && beat_s2.first) begin
+      zig_s3 <= zig_s2;
+    end
+    if (beat_s3.valid && beat_s3.first) begin
+      zig_s4 <= zig_s3;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Presented beat and its per-zigzag fields
+  // ---------------------------------------------------------------------------
+  logic start_s4;
+
+  assign start_s4 = beat_s4.valid && beat_s4.first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_out.valid <= 1'b0;
+    end else begin
+      beat_out.valid <= beat_s4.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_out[$bits(np_beat_t)-2:0] <= beat_s4[$bits(np_beat_t)-2:0];
+    if (start_s4) begin
+      zig_out <= zig_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_valid <= '0;
+    end else if (start_s4) begin
+      for (int r = 0; r < NumPe; r++) begin
+        lane_valid[r] <= (r < Rows) && ((RowWidth + 1)'(r) < tile.rows)
+            && zig_s4.col_ok[r[0] ^ tile.parity];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_s4) begin
+      for (int r = 0; r < NumPe; r++) begin
+        logic                odd;
+        logic [  RowWidth:0] row;
+        logic                valid_lane;
+        logic [NumEdges-1:0] leaves;
+        odd               = r[0] ^ tile.parity;
+        row               = (RowWidth + 1)'(r);
+        valid_lane        = (r < Rows) && (row < tile.rows) && zig_s4.col_ok[odd];
+        leaves[EdgeNorth] = (r == 0);
+        leaves[EdgeEast]  = !zig_s4.east_in[odd];
+        leaves[EdgeSouth] = (row + 1 >= tile.rows);
+        leaves[EdgeWest]  = !zig_s4.west_in[odd];
+        for (int j = 0; j < NumEdges; j++) begin
+          edge_zero[r][j] <= leaves[j] && (tile.side[j] == SideZero);
+        end
+        info.col_odd[r] <= odd;
+        info.final_node[r] <= valid_lane && zig_s4.final_level && zig_s4.core_col[odd]
+            && (row >= tile.core_row0) && (row <= tile.core_row1) && (tile.out_kind != OutNone);
+      end
+      info.level  <= tile.level;
+      info.x_left <= zig_s4.x_left;
+      info.y0     <= tile.y0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Norm sample point and the beat seen again at the message write-back
+  // ---------------------------------------------------------------------------
+  logic [PeNormSkew:0] sample_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sample_line[0] <= 1'b0;
+    end else begin
+      sample_line[0] <= start_s4;
+    end
+  end
+
+  for (genvar k = 1; k <= PeNormSkew; k++) begin : g_sample
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        sample_line[k] <= 1'b0;
+      end else begin
+        sample_line[k] <= sample_line[k-1];
+      end
+    end
+  end
+
+  assign sample = sample_line[PeNormSkew];
+
+  // Entry k holds the presented beat k cycles later
+  np_beat_t write_line[PeMsgLatency+1];
+
+  assign write_line[0] = beat_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 1; k <= PeMsgLatency; k++) begin
+        write_line[k].valid <= 1'b0;
+      end
+    end else begin
+      for (int k = 1; k <= PeMsgLatency; k++) begin
+        write_line[k].valid <= write_line[k-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 1; k <= PeMsgLatency; k++) begin
+      write_line[k][$bits(np_beat_t)-2:0] <= write_line[k-1][$bits(np_beat_t)-2:0];
+    end
+  end
+
+  assign beat_write = write_line[PeMsgLatency];
+
+  always_ff @(posedge clk) begin
+    if (write_line[PeMsgLatency-1].valid && write_line[PeMsgLatency-1].first) begin
+      zig_write <= zig_out;
+    end
+    if (beat_out.valid && beat_out.last) begin
+      capture_diag <= zig_out.diag;
+    end
+  end
+
+endmodule
