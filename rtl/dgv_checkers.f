@@ -11,3 +11,4 @@ rtl/dgv_postfilter_checker.sv
 rtl/dgv_upsample_checker.sv
 rtl/dgv_regs_checker.sv
 rtl/dgv_sched_checker.sv
+rtl/dgv_select_checker.sv

@@ -1,0 +1,2 @@
+-f dv/unit/select/select_rtl.f
+rtl/dgv_select_flat.sv
