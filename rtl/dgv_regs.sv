@@ -13,6 +13,8 @@ module dgv_regs
 );
 
   localparam int DescWords = 56;
+  localparam int DescIndexWidth = 6;
+  localparam int DescSlots = 1 << DescIndexWidth;
   localparam int WordIndexWidth = AxilAddrWidth - 2;
   localparam int QueuePtrWidth = $clog2(QueueDepth);
   localparam int QueueCountWidth = $clog2(QueueDepth + 1);
@@ -29,7 +31,9 @@ module dgv_regs
     return (int'(offset) - int'(RegJobId)) >> 2;
   endfunction
 
-  // Bits that software can write in each descriptor word (0 for a gap)
+  // Bits that software can write in each descriptor word (0 for a gap). The
+  // functions run at elaboration only, so they are left out of coverage.
+  // verilator coverage_off
   function automatic logic [AxilDataWidth-1:0] writable_mask(int index);
     logic [AxilAddrWidth-1:0] offset;
     offset = RegJobId + AxilAddrWidth'(index * 4);
@@ -65,6 +69,20 @@ module dgv_regs
     endcase
   endfunction
 
+  // One entry for every word of the 0x100 to 0x1FF window
+  typedef logic [AxilDataWidth-1:0] mask_table_t[DescSlots];
+
+  function automatic mask_table_t mask_table();
+    mask_table_t table_out;
+    for (int index = 0; index < DescSlots; index++) begin
+      table_out[index] = (index < DescWords) ? writable_mask(index) : '0;
+    end
+    return table_out;
+  endfunction
+  // verilator coverage_on
+
+  localparam mask_table_t WritableMask = mask_table();
+
   // ---------------------------------------------------------------------------
   // Write address and data capture
   // ---------------------------------------------------------------------------
@@ -77,21 +95,23 @@ module dgv_regs
   write_state_e                       write_state;
   logic                               aw_held;
   logic                               w_held;
-  logic         [  AxilAddrWidth-1:0] aw_addr;
+  logic         [ WordIndexWidth-1:0] aw_word;
   logic         [  AxilDataWidth-1:0] w_data;
   logic         [AxilDataWidth/8-1:0] w_strb;
   logic         [  AxilDataWidth-1:0] w_byte_mask;
   logic                               write_go;
   logic         [                1:0] write_resp;
-  logic                               unused_prot;
+  logic                               unused_inputs;
 
-  assign axil.awready = rst_n && !aw_held;
-  assign axil.wready  = rst_n && !w_held;
-  assign axil.bvalid  = rst_n && (write_state == WriteResponse);
-  assign axil.bresp   = write_resp;
+  assign axil.awready  = rst_n && !aw_held;
+  assign axil.wready   = rst_n && !w_held;
+  assign axil.bvalid   = rst_n && (write_state == WriteResponse);
+  assign axil.bresp    = write_resp;
 
-  assign write_go     = (write_state == WriteCollect) && aw_held && w_held;
-  assign unused_prot  = ^{axil.awprot, axil.arprot};
+  assign write_go      = (write_state == WriteCollect) && aw_held && w_held;
+
+  // Protection and byte offset bits are not decoded
+  assign unused_inputs = ^{axil.awprot, axil.arprot, axil.awaddr[1:0], axil.araddr[1:0]};
 
   for (genvar byte_index = 0; byte_index < AxilDataWidth / 8; byte_index++) begin : g_strobe
     assign w_byte_mask[byte_index*8+:8] = {8{w_strb[byte_index]}};
@@ -117,7 +137,7 @@ module dgv_regs
 
   always_ff @(posedge clk) begin
     if (axil.awvalid && axil.awready) begin
-      aw_addr <= axil.awaddr;
+      aw_word <= axil.awaddr[AxilAddrWidth-1:2];
     end
     if (axil.wvalid && axil.wready) begin
       w_data <= axil.wdata;
@@ -130,6 +150,7 @@ module dgv_regs
   // ---------------------------------------------------------------------------
   logic [WordIndexWidth-1:0] write_word;
   logic [ AxilAddrWidth-1:0] write_offset;
+  logic [DescIndexWidth-1:0] write_index;
   logic                      write_desc_area;
   logic                      write_mapped;
   logic                      write_low_byte;
@@ -139,9 +160,10 @@ module dgv_regs
   logic                      int_enable_write;
   logic                      comp_pop_write;
 
-  assign write_word = aw_addr[AxilAddrWidth-1:2];
+  assign write_word = aw_word;
   assign write_offset = {write_word, 2'b00};
-  assign write_desc_area = (aw_addr >= RegJobId) && (aw_addr < RegJobId + AxilAddrWidth'(DescWords * 4));
+  assign write_desc_area = (write_offset[AxilAddrWidth-1:8] == RegJobId[AxilAddrWidth-1:8]);
+  assign write_index = write_offset[DescIndexWidth+1:2];
   assign write_low_byte = w_strb[0];
 
   always_comb begin
@@ -149,7 +171,7 @@ module dgv_regs
       RegId, RegCtrl, RegStatus, RegIntStatus, RegIntEnable, RegRejectCode, RegCompId,
       RegCompCycles, RegCompUpdates, RegCompPop:
       write_mapped = 1'b1;
-      default: write_mapped = write_desc_area && (writable_mask(desc_index(write_offset)) != '0);
+      default: write_mapped = write_desc_area && (WritableMask[write_index] != '0);
     endcase
   end
 
@@ -176,9 +198,9 @@ module dgv_regs
       end
     end else if (write_go && write_desc_area) begin
       for (int index = 0; index < DescWords; index++) begin
-        if (desc_index(write_offset) == index) begin
+        if (write_index == DescIndexWidth'(index)) begin
           desc_word[index] <= ((desc_word[index] & ~w_byte_mask) | (w_data & w_byte_mask))
-              & writable_mask(index);
+              & WritableMask[index];
         end
       end
     end
@@ -517,21 +539,23 @@ module dgv_regs
   // ---------------------------------------------------------------------------
   // Read channel
   // ---------------------------------------------------------------------------
-  logic                     ar_held;
-  logic [AxilAddrWidth-1:0] ar_addr;
-  logic                     read_valid;
-  logic [AxilDataWidth-1:0] read_data;
-  logic [AxilDataWidth-1:0] read_word;
-  logic                     read_mapped;
-  logic                     read_desc_area;
-  logic [AxilAddrWidth-1:0] read_offset;
+  logic                      ar_held;
+  logic [WordIndexWidth-1:0] ar_word;
+  logic                      read_valid;
+  logic [ AxilDataWidth-1:0] read_data;
+  logic [ AxilDataWidth-1:0] read_word;
+  logic                      read_mapped;
+  logic                      read_desc_area;
+  logic [ AxilAddrWidth-1:0] read_offset;
+  logic [DescIndexWidth-1:0] read_index;
 
   assign axil.arready = rst_n && !ar_held && !read_valid;
   assign axil.rvalid = rst_n && read_valid;
   assign axil.rdata = read_data;
 
-  assign read_offset = {ar_addr[AxilAddrWidth-1:2], 2'b00};
-  assign read_desc_area = (ar_addr >= RegJobId) && (ar_addr < RegJobId + AxilAddrWidth'(DescWords * 4));
+  assign read_offset = {ar_word, 2'b00};
+  assign read_desc_area = (read_offset[AxilAddrWidth-1:8] == RegJobId[AxilAddrWidth-1:8]);
+  assign read_index = read_offset[DescIndexWidth+1:2];
 
   always_comb begin
     read_word   = '0;
@@ -567,10 +591,10 @@ module dgv_regs
       end
       RegCompPop:    read_word = '0;
       default: begin
-        read_mapped = read_desc_area && (writable_mask(desc_index(read_offset)) != '0);
+        read_mapped = read_desc_area && (WritableMask[read_index] != '0);
         if (read_mapped) begin
           for (int index = 0; index < DescWords; index++) begin
-            if (desc_index(read_offset) == index) begin
+            if (read_index == DescIndexWidth'(index)) begin
               read_word = desc_word[index];
             end
           end
@@ -597,7 +621,7 @@ module dgv_regs
 
   always_ff @(posedge clk) begin
     if (axil.arvalid && axil.arready) begin
-      ar_addr <= axil.araddr;
+      ar_word <= axil.araddr[AxilAddrWidth-1:2];
     end
     if (ar_held) begin
       read_data  <= read_word;
