@@ -1,0 +1,292 @@
+// =============================================================================
+// dgv_cost_fill.sv
+// Chunk allocation and row reads of one image
+// =============================================================================
+
+// The chunks of a tile are allocated in column order and filled as groups of
+// up to four, each buffer row of a group in one read. The first group holds at
+// least the chunks of the first pair, so the walk can follow its rows as they
+// arrive. Later groups wait for two free slots, which halves the reads in
+// flight for the same latency, unless the walk already needs the next chunk.
+module dgv_cost_fill
+  import dgv_pkg::*;
+  import dgv_cost_pkg::*;
+#(
+    parameter  int Slots       = 7,
+    parameter  bit Right       = 1'b1,
+    localparam int SlotWidth   = $clog2(Slots),
+    localparam int SlotEntries = 1 << SlotWidth
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            flush,
+    input  cost_job_t                       job,
+    // Context to fetch
+    input  logic                            fetch_valid,
+    input  logic                            fetch_new,
+    input  logic                            fetch_index,
+    input  cost_ctx_t                       fetch_ctx,
+    output logic                            start,
+    output logic      [      SlotWidth-1:0] start_slot,
+    output logic                            done,
+    // Slot ring
+    input  logic      [          Slots-1:0] available,
+    input  logic      [          Slots-1:0] chase,
+    output logic                            alloc_valid,
+    output logic      [      SlotWidth-1:0] alloc_slot,
+    output logic      [GroupCountWidth-1:0] alloc_count,
+    output logic                            alloc_ctx,
+    output logic      [     ChunkWidth-1:0] alloc_chunk,
+    output logic      [    BufRowWidth-1:0] alloc_rows,
+    // Walk position: its row limits the rows of a chased slot
+    input  logic                            walk_active,
+    input  logic                            walk_ctx,
+    input  logic      [     ChunkWidth-1:0] walk_high,
+    input  logic      [   TileRowWidth-1:0] walk_row,
+    // Read request
+    output logic                            req_valid,
+    input  logic                            req_grant,
+    output addr_t                           req_addr,
+    output logic      [                4:0] req_beats,
+    output logic      [      SlotWidth-1:0] req_slot,
+    output logic      [GroupCountWidth-1:0] req_count,
+    output logic      [    BufRowWidth-1:0] req_row,
+    output logic      [                3:0] req_first_beat,
+    output logic                            req_row_end
+);
+
+  typedef enum logic [1:0] {
+    FillIdle,
+    FillRun,
+    FillDone
+  } fill_state_e;
+
+  localparam int PageBeatsWidth = 9;
+  localparam int PageBeats = 256;
+  localparam int BeatShift = 4;
+  localparam int RunWidth = 3;
+
+  fill_state_e                       state;
+  logic                              first_group;
+  logic        [     ChunkWidth-1:0] next_chunk;
+  logic        [      SlotWidth-1:0] next_slot;
+  logic                              ctx_index;
+
+  // Fields of the context being fetched, latched when its fill starts
+  logic        [     ChunkWidth-1:0] chunk_last;
+  logic        [GroupCountWidth-1:0] first_group_chunks;
+  logic        [    BufRowWidth-1:0] buf_rows;
+  logic signed [         YWidth+1:0] first_image_row;
+  addr_t                             tile_addr;
+
+  // Group being filled
+  logic                              group_valid;
+  logic        [      SlotWidth-1:0] group_slot;
+  logic        [GroupCountWidth-1:0] group_count;
+  logic        [    SlotEntries-1:0] group_mask;
+  logic        [    SlotEntries-1:0] available_view;
+  logic        [    SlotEntries-1:0] chase_view;
+  logic        [    BufRowWidth-1:0] row;
+  logic signed [         YWidth+1:0] image_row;
+  addr_t                             row_addr;
+  logic        [                4:0] row_beats;
+  logic                              second_part;
+
+  function automatic logic [SlotWidth-1:0] wrap(input logic [SlotWidth:0] slot);
+    return (slot >= (SlotWidth + 1)'(Slots)) ? SlotWidth'(slot - (SlotWidth + 1)'(Slots))
+                                             : SlotWidth'(slot);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Group allocation
+  // ---------------------------------------------------------------------------
+  logic  [       RunWidth-1:0] run;
+  logic  [       ChunkWidth:0] chunks_left;
+  logic  [GroupCountWidth-1:0] want;
+  logic                        urgent;
+  logic                        can_alloc;
+  logic  [           XWidth:0] bytes_left;
+  logic  [                4:0] beats_left;
+  addr_t                       group_addr;
+
+  assign available_view = SlotEntries'(available);
+  assign chase_view     = SlotEntries'(chase);
+
+  always_comb begin
+    run = '0;
+    for (int offset = MaxGroupChunks - 1; offset >= 0; offset--) begin
+      if (offset < Slots) begin
+        if (available_view[wrap(next_slot+(SlotWidth+1)'(offset))]) begin
+          run = run + 1'b1;
+        end else begin
+          run = '0;
+        end
+      end
+    end
+  end
+
+  assign chunks_left = (ChunkWidth + 1)'(chunk_last) - (ChunkWidth + 1)'(next_chunk) + 1'b1;
+
+  always_comb begin
+    want = GroupCountWidth'(MaxGroupChunks);
+    if (chunks_left < (ChunkWidth + 1)'(want)) begin
+      want = GroupCountWidth'(chunks_left);
+    end
+    if (run < RunWidth'(want)) begin
+      want = GroupCountWidth'(run);
+    end
+  end
+
+  assign urgent = walk_active && walk_ctx == ctx_index && next_chunk <= walk_high;
+
+  assign can_alloc = state == FillRun && !group_valid && (ChunkWidth + 1)'(next_chunk)
+                   <= (ChunkWidth + 1)'(chunk_last) && want != '0 && run >= RunWidth'(want)
+                   && (first_group ? want >= first_group_chunks
+                                   : urgent || want > GroupCountWidth'(1)
+                                     || chunks_left == (ChunkWidth + 1)'(1));
+
+  assign alloc_valid = can_alloc;
+  assign alloc_slot = next_slot;
+  assign alloc_count = want;
+  assign alloc_ctx = ctx_index;
+  assign alloc_chunk = next_chunk;
+  assign alloc_rows = buf_rows;
+
+  // Beats of each row of the group, cut at the right image edge
+  assign bytes_left = (XWidth + 1)'(job.width) - (XWidth + 1)'({next_chunk, 6'b0});
+  assign beats_left = (bytes_left >= (XWidth + 1)'(MaxGroupChunks * ChunkBytes)) ? 5'd16
+                    : 5'((bytes_left + (XWidth + 1)'(BeatBytes - 1)) >> BeatShift);
+  assign group_addr = tile_addr + addr_t'({next_chunk, 6'b0});
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  logic row_done;
+  logic last_row;
+  logic advance_image_row;
+
+  assign last_row = row == buf_rows - 1'b1;
+  assign advance_image_row = image_row >= 0 && image_row < $signed(
+      {2'b00, job.height}
+  ) - (YWidth + 2)'(1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || fetch_new) begin
+      state       <= FillIdle;
+      group_valid <= 1'b0;
+      if (!rst_n || flush) begin
+        next_slot <= '0;
+      end
+    end else begin
+      case (state)
+        FillIdle: begin
+          if (fetch_valid) begin
+            state       <= FillRun;
+            first_group <= 1'b1;
+            next_chunk  <= Right ? fetch_ctx.right_first : fetch_ctx.left_first;
+            ctx_index   <= fetch_index;
+          end
+        end
+        FillRun: begin
+          if (can_alloc) begin
+            group_valid <= 1'b1;
+            first_group <= 1'b0;
+            next_chunk  <= next_chunk + ChunkWidth'(want);
+            next_slot   <= wrap(next_slot + (SlotWidth + 1)'(want));
+          end else if (!group_valid && (ChunkWidth + 1)'(next_chunk)
+                       > (ChunkWidth + 1)'(chunk_last)) begin
+            state <= FillDone;
+          end
+          if (row_done && last_row) begin
+            group_valid <= 1'b0;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == FillIdle) begin
+      chunk_last         <= fetch_ctx.chunk_last;
+      first_group_chunks <= Right ? fetch_ctx.right_group : fetch_ctx.left_group;
+      buf_rows           <= fetch_ctx.buf_rows;
+      first_image_row    <= fetch_ctx.first_image_row;
+      tile_addr          <= Right ? fetch_ctx.right_row_addr : fetch_ctx.left_row_addr;
+    end
+  end
+
+  assign start      = state == FillIdle && fetch_valid && !fetch_new;
+  assign start_slot = next_slot;
+  assign done       = state == FillDone;
+
+  always_ff @(posedge clk) begin
+    if (can_alloc) begin
+      group_slot  <= next_slot;
+      group_count <= want;
+      row         <= '0;
+      image_row   <= first_image_row;
+      row_addr    <= group_addr;
+      row_beats   <= (beats_left < {want, 2'b00}) ? beats_left : {want, 2'b00};
+      second_part <= 1'b0;
+    end else if (req_grant) begin
+      if (req_row_end) begin
+        row         <= row + 1'b1;
+        image_row   <= image_row + 1'b1;
+        second_part <= 1'b0;
+        if (advance_image_row) begin
+          row_addr <= row_addr + addr_t'(job.img_stride);
+        end
+      end else begin
+        second_part <= 1'b1;
+      end
+    end
+  end
+
+  assign row_done = req_grant && req_row_end;
+
+  always_comb begin
+    group_mask = '0;
+    for (int offset = 0; offset < MaxGroupChunks; offset++) begin
+      if (offset < int'(group_count)) begin
+        group_mask[wrap(group_slot+(SlotWidth+1)'(offset))] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Requests
+  // ---------------------------------------------------------------------------
+  // A row that crosses a 4 KB page goes out as two reads. While any slot of the
+  // group is chased, a row is read only once the walk has left it.
+  logic [PageBeatsWidth-1:0] page_room;
+  logic [               4:0] first_beats;
+  logic                      split;
+  logic                      bounded;
+
+  assign page_room = PageBeatsWidth'(PageBeats) - PageBeatsWidth'(row_addr[11:BeatShift]);
+  assign split = page_room < PageBeatsWidth'(row_beats);
+  assign first_beats = split ? 5'(page_room) : row_beats;
+  assign bounded = |(chase_view & group_mask);
+
+  assign req_valid = group_valid && state == FillRun
+                   && (!bounded || (row + 1'b1) < BufRowWidth'(walk_row));
+  assign req_addr = second_part ? {row_addr[AddrWidth-1:12] + 1'b1, 12'h000} : row_addr;
+  assign req_beats = second_part ? row_beats - first_beats : first_beats;
+  assign req_slot = group_slot;
+  assign req_count = group_count;
+  assign req_row = row;
+  assign req_first_beat = second_part ? 4'(first_beats) : 4'd0;
+  assign req_row_end = second_part || !split;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{job.disp_range, job.census, job.w_census, job.w_ad, job.ad_thresh,
+                           fetch_ctx.level, fetch_ctx.first_col, fetch_ctx.pair_last,
+                           fetch_ctx.row_last, fetch_ctx.pass_last, fetch_ctx.pass_cols,
+                           Right ? fetch_ctx.left_first : fetch_ctx.right_first,
+                           Right ? fetch_ctx.left_group : fetch_ctx.right_group,
+                           Right ? fetch_ctx.left_row_addr : fetch_ctx.right_row_addr,
+                           job.left_base, job.right_base};
+
+endmodule
