@@ -18,7 +18,6 @@ module dgv_regs
   localparam int WordIndexWidth = AxilAddrWidth - 2;
   localparam int QueuePtrWidth = $clog2(QueueDepth);
   localparam int QueueCountWidth = $clog2(QueueDepth + 1);
-  localparam int CompPtrWidth = $clog2(CompDepth);
   localparam int CompCountWidth = $clog2(CompDepth + 1);
   localparam int LutBits = SpatialEntries * LutWidth + RangeEntries * LutWidth;
   localparam int ParamBits = $bits(job_desc_t) - LutBits;
@@ -341,12 +340,13 @@ module dgv_regs
   logic          [ QueuePtrWidth-1:0] queue_read_ptr;
   logic                               queue_pop;
   logic          [CompCountWidth-1:0] comp_count;
+  logic                               comp_full;
   logic          [     ParamBits-1:0] head_params;
   logic          [       LutBits-1:0] head_luts;
   job_desc_t                          shadow;
 
   assign queue_pop = (shadow_state == ShadowEmpty) && (queue_count != '0)
-      && (comp_count < CompCountWidth'(CompDepth)) && !abort_active;
+      && !comp_full && !abort_active;
 
   // Parameters and LUTs in two arrays to keep each one in flops
   dgv_ram_1r1w #(
@@ -459,44 +459,50 @@ module dgv_regs
   // ---------------------------------------------------------------------------
   // Completion records
   // ---------------------------------------------------------------------------
-  logic                       comp_push;
-  logic                       comp_pop;
-  logic    [CompPtrWidth-1:0] comp_write_ptr;
-  logic    [CompPtrWidth-1:0] comp_read_ptr;
-  logic    [  JobIdWidth-1:0] comp_job_id    [CompDepth];
-  status_e                    comp_status    [CompDepth];
-  logic    [  CountWidth-1:0] comp_cycles    [CompDepth];
-  logic    [  CountWidth-1:0] comp_updates   [CompDepth];
+  typedef struct packed {
+    logic [JobIdWidth-1:0] job_id;
+    status_e               status;
+    logic [CountWidth-1:0] cycles;
+    logic [CountWidth-1:0] updates;
+  } record_t;
+
+  logic    comp_push;
+  logic    comp_pop;
+  logic    comp_empty;
+  record_t comp_record;
+  record_t comp_head;
 
   assign comp_push = job.done_valid && (shadow_state == ShadowRunning);
-  assign comp_pop  = comp_pop_write && (comp_count != '0);
+  assign comp_pop = comp_pop_write && !comp_empty;
+  assign comp_record = '{
+          job_id: shadow.job_id,
+          status: job.done_status,
+          cycles: job.done_cycles,
+          updates: job.done_updates
+      };
 
+  dgv_fifo #(
+      .Width($bits(record_t)),
+      .Depth(CompDepth)
+  ) u_records (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (comp_push),
+      .push_data(comp_record),
+      .pop      (comp_pop),
+      .pop_data (comp_head),
+      .empty    (comp_empty),
+      .full     (comp_full)
+  );
+
+  // Record count for STATUS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      comp_write_ptr <= '0;
-      comp_read_ptr  <= '0;
-      comp_count     <= '0;
-    end else begin
-      if (comp_push) begin
-        comp_write_ptr <= comp_write_ptr + 1'b1;
-      end
-      if (comp_pop) begin
-        comp_read_ptr <= comp_read_ptr + 1'b1;
-      end
-      if (comp_push && !comp_pop) begin
-        comp_count <= comp_count + 1'b1;
-      end else if (comp_pop && !comp_push) begin
-        comp_count <= comp_count - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (comp_push) begin
-      comp_job_id[comp_write_ptr]  <= shadow.job_id;
-      comp_status[comp_write_ptr]  <= job.done_status;
-      comp_cycles[comp_write_ptr]  <= job.done_cycles;
-      comp_updates[comp_write_ptr] <= job.done_updates;
+      comp_count <= '0;
+    end else if (comp_push && !comp_pop) begin
+      comp_count <= comp_count + 1'b1;
+    end else if (comp_pop && !comp_push) begin
+      comp_count <= comp_count - 1'b1;
     end
   end
 
@@ -573,20 +579,20 @@ module dgv_regs
       RegIntEnable:  read_word[IntBits-1:0] = int_enable;
       RegRejectCode: read_word[ReasonWidth-1:0] = reject_code;
       RegCompId: begin
-        if (comp_count != '0) begin
-          read_word[JobIdWidth-1:0] = comp_job_id[comp_read_ptr];
-          read_word[18:16]          = comp_status[comp_read_ptr];
+        if (!comp_empty) begin
+          read_word[JobIdWidth-1:0] = comp_head.job_id;
+          read_word[18:16]          = comp_head.status;
           read_word[31]             = 1'b1;
         end
       end
       RegCompCycles: begin
-        if (comp_count != '0) begin
-          read_word = comp_cycles[comp_read_ptr];
+        if (!comp_empty) begin
+          read_word = comp_head.cycles;
         end
       end
       RegCompUpdates: begin
-        if (comp_count != '0) begin
-          read_word = comp_updates[comp_read_ptr];
+        if (!comp_empty) begin
+          read_word = comp_head.updates;
         end
       end
       RegCompPop:    read_word = '0;

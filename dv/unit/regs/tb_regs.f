@@ -1,5 +1,6 @@
 // The job interface names a signal abort, which Verilator flags as a C++ word
 -Wno-SYMRSVDWORD
 -f dv/unit/regs/regs_rtl.f
+rtl/dgv_fifo_checker.sv
 rtl/dgv_regs_checker.sv
 dv/unit/regs/tb_regs.sv
