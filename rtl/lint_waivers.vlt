@@ -7,3 +7,7 @@
 // The package holds the specification's limits and encodings for every unit,
 // and a build of one unit uses only some of them
 lint_off -rule UNUSEDPARAM -file "*rtl/dgv_pkg.sv"
+
+// abort is the natural name of the job interface's abort request; the word only
+// matters to C++ code, which Verilator renames for itself
+lint_off -rule SYMRSVDWORD -file "*rtl/dgv_job_if.sv" -match "*abort*"

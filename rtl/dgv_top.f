@@ -1,0 +1,52 @@
+rtl/dgv_pkg.sv
+rtl/dgv_np_pkg.sv
+rtl/dgv_cost_pkg.sv
+rtl/dgv_axil_if.sv
+rtl/dgv_axi_if.sv
+rtl/dgv_job_if.sv
+rtl/dgv_tile_if.sv
+rtl/dgv_rd_if.sv
+rtl/dgv_wr_if.sv
+rtl/dgv_dma_ctrl_if.sv
+rtl/dgv_hazard_if.sv
+rtl/dgv_cost_if.sv
+rtl/dgv_pe_if.sv
+rtl/dgv_belief_if.sv
+rtl/dgv_ram_1r1w.sv
+rtl/dgv_ram_1rw.sv
+rtl/dgv_fifo.sv
+rtl/dgv_arb_rr.sv
+rtl/dgv_div_iter.sv
+rtl/dgv_regs_check.sv
+rtl/dgv_regs.sv
+rtl/dgv_sched_grid.sv
+rtl/dgv_sched.sv
+rtl/dgv_rdma.sv
+rtl/dgv_wdma.sv
+rtl/dgv_cost_pixbuf.sv
+rtl/dgv_cost_reads.sv
+rtl/dgv_cost_slots.sv
+rtl/dgv_cost_tile.sv
+rtl/dgv_cost_walk.sv
+rtl/dgv_cost_window.sv
+rtl/dgv_cost_census.sv
+rtl/dgv_cost_blend.sv
+rtl/dgv_cost_fill.sv
+rtl/dgv_cost.sv
+rtl/dgv_pyramid.sv
+rtl/dgv_np_addr.sv
+rtl/dgv_np_cost.sv
+rtl/dgv_np_msgmem.sv
+rtl/dgv_np_norm.sv
+rtl/dgv_np_seq.sv
+rtl/dgv_nodeplane.sv
+rtl/dgv_recip_rom.sv
+rtl/dgv_pe.sv
+rtl/dgv_msg_array.sv
+rtl/dgv_select_track.sv
+rtl/dgv_select_div.sv
+rtl/dgv_select_layout.sv
+rtl/dgv_select_pack.sv
+rtl/dgv_select.sv
+rtl/dgv_engine.sv
+rtl/dgv_top.sv
