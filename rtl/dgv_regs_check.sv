@@ -17,6 +17,9 @@ module dgv_regs_check
 );
 
   localparam int DivWidth = XWidth + 1;
+
+  // Every product operand of a descriptor that passes the earlier checks stays
+  // below 2^18. A wider one sets overflow, which rejects the job with SCRATCH.
   localparam int MulAWidth = 20;
   localparam int MulBWidth = XWidth;
   localparam int MulPWidth = MulAWidth + MulBWidth;
