@@ -1,5 +1,3 @@
-// The job interface names a signal abort, which Verilator flags as a C++ word
--Wno-SYMRSVDWORD
 -f dv/unit/regs/regs_rtl.f
 rtl/dgv_fifo_checker.sv
 rtl/dgv_regs_checker.sv

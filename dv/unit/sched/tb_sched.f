@@ -1,5 +1,3 @@
-// The job interface names a signal abort, which Verilator flags as a C++ word
--Wno-SYMRSVDWORD
 -f dv/unit/sched/sched_rtl.f
 rtl/dgv_sched_checker.sv
 dv/unit/sched/tb_sched_engine.sv
