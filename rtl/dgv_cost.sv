@@ -78,6 +78,7 @@ module dgv_cost
   logic      [ LeftSlotWidth-1:0] ctx_left_base;
   logic                           ctx_pop;
   logic                           tile_busy;
+  logic                           tile_released;
 
   assign fill_done = right_done && left_done;
 
@@ -104,6 +105,7 @@ module dgv_cost
       .walk_right_base (ctx_right_base),
       .walk_left_base  (ctx_left_base),
       .walk_pop        (ctx_pop),
+      .released        (tile_released),
       .busy            (tile_busy)
   );
 
@@ -141,6 +143,8 @@ module dgv_cost
   logic       [      RowBanks-1:0][ LeftWordBanks-1:0][ LeftAddrWidth-1:0] left_read_addr;
   logic       [      RowBanks-1:0][ LeftWordBanks-1:0][ LeftWordWidth-1:0] left_read_data;
   cost_item_t                                                              read_item;
+
+  assign tile_released = release_valid && release_last_pair;
 
   dgv_cost_walk u_walk (
       .clk                   (clk),
@@ -533,14 +537,14 @@ module dgv_cost
   logic                              pop;
   beat_t                             head_beat;
 
-  assign advance = buffer_count != 2'(BufferDepth);
-  assign push    = advance && blend_item.valid;
+  logic                              unused_item;
 
-  logic unused_item;
-  assign unused_item = ^{blend_item.row_bank, blend_item.right_start, blend_item.left_start,
-                        blend_item.right_low_edge, blend_item.right_high_edge,
-                        blend_item.left_low_edge, blend_item.left_high_edge};
+  assign advance = buffer_count != 2'(BufferDepth);
+  assign push = advance && blend_item.valid;
   assign pop = cost_out.valid && cost_out.ready;
+  assign unused_item = ^{blend_item.row_bank, blend_item.right_start, blend_item.left_start,
+                         blend_item.right_low_edge, blend_item.right_high_edge,
+                         blend_item.left_low_edge, blend_item.left_high_edge};
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

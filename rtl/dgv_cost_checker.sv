@@ -50,6 +50,8 @@ module dgv_cost_checker
     input logic  [RightAddrWidth-1:0]                                         right_write_addr,
     input logic  [ LeftAddrWidth-1:0]                                         left_write_addr,
     input logic                                                               release_valid,
+    input logic                                                               ctx_pop,
+    input logic                                                               ctx_draining,
     input logic                                                               walk_fire,
     input logic  [  RowBankWidth-1:0]                                         walk_row_bank,
     input logic                                                               walk_right_ready,
@@ -218,6 +220,10 @@ module dgv_cost_checker
   assert property (walk_fire |-> walk_right_ready && walk_left_ready)
   else $error("item issued before its rows arrived");
 
+  a_one_draining :
+  assert property (ctx_pop |-> !ctx_draining)
+  else $error("a tile finished its walk while the one before it still drains");
+
   a_release_moves :
   assert property (release_valid |-> advance)
   else $error("pair released while its last read is held");
@@ -301,6 +307,8 @@ bind dgv_cost dgv_cost_checker #(
     .right_write_addr(write_right_addr),
     .left_write_addr (write_left_addr),
     .release_valid   (release_valid),
+    .ctx_pop         (ctx_pop),
+    .ctx_draining    (u_tile.draining),
     .walk_fire       (u_walk.fire),
     .walk_row_bank   (walk_row[RowBankWidth-1:0]),
     .walk_right_ready(right_ready),

@@ -68,7 +68,7 @@ module dgv_cost_fill
 
   fill_state_e                       state;
   logic                              first_group;
-  logic        [     ChunkWidth-1:0] next_chunk;
+  logic        [       ChunkWidth:0] next_chunk;
   logic        [      SlotWidth-1:0] next_slot;
   logic                              ctx_index;
 
@@ -125,7 +125,7 @@ module dgv_cost_fill
     end
   end
 
-  assign chunks_left = (ChunkWidth + 1)'(chunk_last) - (ChunkWidth + 1)'(next_chunk) + 1'b1;
+  assign chunks_left = (ChunkWidth + 1)'(chunk_last) - next_chunk + 1'b1;
 
   always_comb begin
     want = GroupCountWidth'(MaxGroupChunks);
@@ -137,9 +137,9 @@ module dgv_cost_fill
     end
   end
 
-  assign urgent = walk_active && walk_ctx == ctx_index && next_chunk <= walk_high;
+  assign urgent = walk_active && walk_ctx == ctx_index && next_chunk <= (ChunkWidth + 1)'(walk_high);
 
-  assign can_alloc = state == FillRun && !group_valid && (ChunkWidth + 1)'(next_chunk)
+  assign can_alloc = state == FillRun && !group_valid && next_chunk
                    <= (ChunkWidth + 1)'(chunk_last) && want != '0 && run >= RunWidth'(want)
                    && (first_group ? want >= first_group_chunks
                                    : urgent || want > GroupCountWidth'(1)
@@ -149,7 +149,7 @@ module dgv_cost_fill
   assign alloc_slot = next_slot;
   assign alloc_count = want;
   assign alloc_ctx = ctx_index;
-  assign alloc_chunk = next_chunk;
+  assign alloc_chunk = ChunkWidth'(next_chunk);
   assign alloc_rows = buf_rows;
 
   // Beats of each row of the group, cut at the right image edge
@@ -183,7 +183,7 @@ module dgv_cost_fill
           if (fetch_valid) begin
             state       <= FillRun;
             first_group <= 1'b1;
-            next_chunk  <= Right ? fetch_ctx.right_first : fetch_ctx.left_first;
+            next_chunk  <= (ChunkWidth + 1)'(Right ? fetch_ctx.right_first : fetch_ctx.left_first);
             ctx_index   <= fetch_index;
           end
         end
@@ -191,9 +191,9 @@ module dgv_cost_fill
           if (can_alloc) begin
             group_valid <= 1'b1;
             first_group <= 1'b0;
-            next_chunk  <= next_chunk + ChunkWidth'(want);
+            next_chunk  <= next_chunk + (ChunkWidth + 1)'(want);
             next_slot   <= wrap(next_slot + (SlotWidth + 1)'(want));
-          end else if (!group_valid && (ChunkWidth + 1)'(next_chunk)
+          end else if (!group_valid && next_chunk
                        > (ChunkWidth + 1)'(chunk_last)) begin
             state <= FillDone;
           end

@@ -7,6 +7,10 @@
 // units have asked for all of its chunks. The newest context is the one being
 // fetched and the oldest the one being walked, so the channel runs ahead into
 // the next tile while the current one drains.
+//
+// A context stays held after its last item is issued, until its last pair is
+// released behind the buffer reads. Its index tags the slots it owns, so it is
+// not given to a new tile before that release has freed them.
 module dgv_cost_tile
   import dgv_pkg::*;
   import dgv_cost_pkg::*;
@@ -33,6 +37,7 @@ module dgv_cost_tile
     output logic      [RightSlotWidth-1:0] walk_right_base,
     output logic      [ LeftSlotWidth-1:0] walk_left_base,
     input  logic                           walk_pop,
+    input  logic                           released,
     output logic                           busy
 );
 
@@ -52,6 +57,8 @@ module dgv_cost_tile
   logic      [   Contexts-1:0][RightSlotWidth-1:0] right_base;
   logic      [   Contexts-1:0][ LeftSlotWidth-1:0] left_base;
   logic                                            head;
+  logic                                            draining;
+  logic                                            oldest;
   logic      [            1:0]                     count;
   logic                                            write_entry;
   logic                                            tail;
@@ -201,7 +208,7 @@ module dgv_cost_tile
   assign product     = addr_t'({product_high, product_low});
 
   assign write_entry = setup_busy && !setup_calc && setup_step == StepWidth'(SetupSteps);
-  assign tail        = head ^ (count == 2'd1);
+  assign tail        = oldest ^ (count == 2'd1);
 
   // ---------------------------------------------------------------------------
   // Context queue
@@ -209,6 +216,7 @@ module dgv_cost_tile
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       head        <= 1'b0;
+      draining    <= 1'b0;
       count       <= '0;
       right_based <= '0;
       left_based  <= '0;
@@ -217,14 +225,13 @@ module dgv_cost_tile
       fetch_new <= write_entry;
       if (walk_pop) begin
         head              <= !head;
+        draining          <= 1'b1;
         right_based[head] <= 1'b0;
         left_based[head]  <= 1'b0;
+      end else if (released) begin
+        draining <= 1'b0;
       end
-      if (write_entry) begin
-        count <= count + 2'd1 - 2'(walk_pop);
-      end else if (walk_pop) begin
-        count <= count - 2'd1;
-      end
+      count <= count + 2'(write_entry) - 2'(released);
       if (right_start) begin
         right_based[fetch_index] <= 1'b1;
       end
@@ -248,11 +255,13 @@ module dgv_cost_tile
     end
   end
 
-  // The newest context is fetched; it is the head when only one is held
-  assign fetch_index     = head ^ (count == 2'd2);
+  // The newest context is fetched, and the walk takes the oldest one that is
+  // not draining
+  assign oldest          = head ^ draining;
+  assign fetch_index     = oldest ^ (count == 2'd2);
   assign fetch_valid     = (count != 2'd0) && !fetch_new;
   assign fetch_ctx       = entries[fetch_index];
-  assign walk_valid      = (count != 2'd0) && right_based[head] && left_based[head];
+  assign walk_valid      = (count > 2'(draining)) && right_based[head] && left_based[head];
   assign walk_index      = head;
   assign walk_ctx        = entries[head];
   assign walk_right_base = right_base[head];
