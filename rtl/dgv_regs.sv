@@ -281,14 +281,17 @@ module dgv_regs
 
   logic                       queue_full;
   logic                       abort_active;
+  logic                       submit_with_abort;
   logic [QueueCountWidth-1:0] queue_count;
 
   assign queue_full = (queue_count == QueueCountWidth'(QueueDepth));
 
+  // A submit in the same write as an abort is rejected even when the abort
+  // has already finished, because the abort is taken first
   always_comb begin
     if (queue_full) begin
       submit_reason = ReasonQueueFull;
-    end else if (abort_active) begin
+    end else if (abort_active || submit_with_abort) begin
       submit_reason = ReasonAborting;
     end else begin
       submit_reason = check_reason;
@@ -300,14 +303,16 @@ module dgv_regs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_state <= WriteCollect;
-      write_resp  <= RespOkay;
+      write_state       <= WriteCollect;
+      write_resp        <= RespOkay;
+      submit_with_abort <= 1'b0;
     end else begin
       unique case (write_state)
         WriteCollect: begin
           if (write_go) begin
-            write_resp  <= write_mapped ? RespOkay : RespSlverr;
-            write_state <= submit_request ? WriteCheck : WriteResponse;
+            write_resp        <= write_mapped ? RespOkay : RespSlverr;
+            write_state       <= submit_request ? WriteCheck : WriteResponse;
+            submit_with_abort <= abort_request;
           end
         end
         WriteCheck: begin

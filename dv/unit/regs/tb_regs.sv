@@ -1048,13 +1048,12 @@ module tb_regs;
     submit(0, 0);
     drain_jobs();
 
-    // Submit and abort in one write while idle
+    // Submit and abort in one write while idle: the abort is taken first
     write_base_job(71);
-    if (dgv_dpi_check_desc(image) == 0) accepted.push_back(image_desc(image));
     write_reg('h008, 32'h3);
-    expect_reg('h018, dgv_dpi_check_desc(image), "submit with an idle abort");
+    expect_reg('h018, 32'(ReasonAborting), "submit with an idle abort");
     drain_jobs();
-    expect_reg('h010, 32'h9, "INT_STATUS after submit with abort");
+    expect_reg('h010, 32'hD, "INT_STATUS after submit with abort");
   endtask
 
   // Reset in the middle of accesses and jobs, then an access in the first cycle
