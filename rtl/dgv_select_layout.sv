@@ -42,6 +42,7 @@ module dgv_select_layout
 
   localparam int FactorWidth = 13;
   localparam int MulWidth = 32;
+  localparam int RowSplit = 20;
   localparam int DivWidth = 13;
   localparam int StepWidth = $clog2(FactorWidth + 1);
   localparam int PageBits = 12;
@@ -69,8 +70,10 @@ module dgv_select_layout
     StateRaw,
     StateRawAdd,
     StateDispRow,
-    StateConfRow,
-    StateFinish,
+    StateDispLow,
+    StateDispHigh,
+    StateConfLow,
+    StateConfHigh,
     StateDone
   } state_e;
 
@@ -219,31 +222,37 @@ module dgv_select_layout
   // ---------------------------------------------------------------------------
   // Tile counts per axis: 1 if the level fits one tile, else
   // ceil((S - OV) / (Z - OV))
-  logic  [CountWidth8-1:0] tiles_x_q;
-  logic  [CountWidth8-1:0] tiles_y_q;
-  addr_t                   total_q;
-  addr_t                   seed_offset_q     [NumLevels];
-  addr_t                   raw_offset_q;
-  addr_t                   raw_conf_offset_q;
-  logic                    cached_q;
-  logic  [   KeyWidth-1:0] key_q;
-  logic  [   KeyWidth-1:0] key;
-  logic                    cache_hit;
-  logic                    fits_x;
-  logic                    fits_y;
-  logic  [   DivWidth-1:0] pitch_x;
-  logic  [   DivWidth-1:0] pitch_y;
-  logic                    busy;
-  logic  [CountWidth8-1:0] tiles_y_now;
-  addr_t                   disp_base;
-  addr_t                   conf_base;
-  addr_t                   base_q;
+  logic  [       CountWidth8-1:0] tiles_x_q;
+  logic  [       CountWidth8-1:0] tiles_y_q;
+  addr_t                          total_q;
+  addr_t                          seed_offset_q     [NumLevels];
+  addr_t                          raw_offset_q;
+  addr_t                          raw_conf_offset_q;
+  logic                           cached_q;
+  logic  [          KeyWidth-1:0] key_q;
+  logic  [          KeyWidth-1:0] key;
+  logic                           cache_hit;
+  logic                           fits_x;
+  logic                           fits_y;
+  logic  [          DivWidth-1:0] pitch_x;
+  logic  [          DivWidth-1:0] pitch_y;
+  logic                           busy;
+  logic  [       CountWidth8-1:0] tiles_y_now;
+  addr_t                          disp_base;
+  addr_t                          conf_base;
+  addr_t                          base_q;
+  logic  [            RowSplit:0] low_sum_q;
+  logic  [AddrWidth-RowSplit-1:0] row_high;
 
   assign fits_x = level_width <= tile_width;
   assign fits_y = XWidth'(level_height) <= tile_height;
   assign pitch_x = DivWidth'(tile_width) - DivWidth'(overlap);
   assign pitch_y = DivWidth'(tile_height) - DivWidth'(overlap);
   assign busy = mul_busy || div_busy;
+
+  // The row address is added in two halves over two cycles
+  assign row_high = base_q[AddrWidth-1:RowSplit] + product_q[AddrWidth-1:RowSplit]
+                  + (AddrWidth - RowSplit)'(low_sum_q[RowSplit]);
   assign tiles_y_now = fits_y ? CountWidth8'(1) : CountWidth8'(quotient_q);
 
   // Job fields the offsets depend on
@@ -309,7 +318,7 @@ module dgv_select_layout
           mul_a     = MulWidth'(addr_t'(disp_stride));
           mul_b     = FactorWidth'(first_row);
         end
-        StateConfRow: begin
+        StateDispHigh: begin
           mul_start = 1'b1;
           mul_a     = MulWidth'(addr_t'(conf_stride));
           mul_b     = FactorWidth'(first_row);
@@ -410,17 +419,21 @@ module dgv_select_layout
           if (out_kind == OutSeed) level_q <= level;
         end
         StateDispRow: begin
-          state_q <= StateConfRow;
+          state_q <= StateDispLow;
           base_q  <= disp_base;
         end
-        StateConfRow: begin
-          state_q  <= StateFinish;
-          disp_row <= base_q + product_q;
+        StateDispLow, StateConfLow: begin
+          state_q <= (state_q == StateDispLow) ? StateDispHigh : StateConfHigh;
+          low_sum_q <= (RowSplit + 1)'(base_q[RowSplit-1:0]) + (RowSplit + 1)'(product_q[RowSplit-1:0]);
+        end
+        StateDispHigh: begin
+          state_q  <= StateConfLow;
+          disp_row <= {row_high, low_sum_q[RowSplit-1:0]};
           base_q   <= conf_base;
         end
-        StateFinish: begin
+        StateConfHigh: begin
           state_q  <= StateDone;
-          conf_row <= base_q + product_q;
+          conf_row <= {row_high, low_sum_q[RowSplit-1:0]};
         end
         default: begin
           state_q <= StateIdle;

@@ -241,13 +241,12 @@ module dgv_select_track
   // Lane results
   // ---------------------------------------------------------------------------
   // One small RAM per lane holds that lane's result in every slot, so a
-  // snapshot writes all lanes at once and a pick reads one.
-  logic    [NumPe-1:0] lane_read;
-  result_t             lane_read_data[NumPe];
+  // snapshot writes all lanes at once. A pick reads the head slot of every
+  // lane and takes its lane a cycle later, which keeps the lane search off
+  // the read enables.
+  result_t lane_read_data[NumPe];
 
   for (genvar lane = 0; lane < NumPe; lane++) begin : g_slot_ram
-    assign lane_read[lane] = pick && pick_lane == LaneWidth'(lane);
-
     dgv_ram_1r1w #(
         .Width($bits(result_t)),
         .Depth(Slots)
@@ -256,7 +255,7 @@ module dgv_select_track
         .write_en  (snapshot_take),
         .write_addr(write_slot_q[SlotWidth-1:0]),
         .write_data(lane_result[lane]),
-        .read_en   (lane_read[lane]),
+        .read_en   (pick),
         .read_addr (head),
         .read_data (lane_read_data[lane])
     );
@@ -278,7 +277,7 @@ module dgv_select_track
   logic                  read_valid_q;
   logic  [LaneWidth-1:0] read_lane_q;
   logic  [   XWidth-1:0] read_x_left_q;
-  logic                  read_odd_q;
+  logic  [    NumPe-1:0] read_col_odd_q;
   logic  [   YWidth-1:0] read_y0_q;
   logic  [          1:0] in_flight_q;
   logic                  node_pop;
@@ -302,16 +301,16 @@ module dgv_select_track
 
   always_ff @(posedge clk) begin
     if (pick) begin
-      read_lane_q   <= pick_lane;
-      read_x_left_q <= slot_x_left[head];
-      read_odd_q    <= slot_col_odd[head][pick_lane];
-      read_y0_q     <= slot_y0[head];
+      read_lane_q    <= pick_lane;
+      read_x_left_q  <= slot_x_left[head];
+      read_col_odd_q <= slot_col_odd[head];
+      read_y0_q      <= slot_y0[head];
     end
   end
 
   always_comb begin
     node_in.result = lane_read_data[read_lane_q];
-    node_in.x      = read_x_left_q + XWidth'(read_odd_q);
+    node_in.x      = read_x_left_q + XWidth'(read_col_odd_q[read_lane_q]);
     node_in.y      = read_y0_q + YWidth'(read_lane_q);
   end
 
