@@ -117,12 +117,8 @@ module dgv_cost_checker
   else $error("read request %h of %0d beats crosses 4 KB", req_addr, req_beats);
 
   a_req_stable :
-  assert property (req_valid && !req_ready |=> req_valid && $stable(
-      req_addr
-  ) && $stable(
-      req_beats
-  ) && $stable(
-      req_tag
+  assert property (req_valid && !req_ready && !flush |=> req_valid && $stable(
+      {req_addr, req_beats, req_tag}
   ))
   else $error("read request changed before it was taken");
 

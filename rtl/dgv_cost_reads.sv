@@ -118,6 +118,13 @@ module dgv_cost_reads
     end
   end
 
+  // A flush withdraws a request that has not been taken, because the read DMA
+  // stops taking requests while the engines flush. Its entry is marked done, so
+  // it retires in order like the others.
+  logic withdraw;
+
+  assign withdraw = flush && rd_req_valid && !rd_req_ready;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_req_valid <= 1'b0;
@@ -126,7 +133,7 @@ module dgv_cost_reads
       if (load) begin
         rd_req_valid <= 1'b1;
         last_right   <= pick_right;
-      end else if (rd_req_ready) begin
+      end else if (rd_req_ready || flush) begin
         rd_req_valid <= 1'b0;
       end
     end
@@ -241,6 +248,9 @@ module dgv_cost_reads
       if (beat_last) begin
         entry_done[beat_tag] <= 1'b1;
       end
+    end
+    if (withdraw) begin
+      entry_done[TableIndexWidth'(rd_req_tag)] <= 1'b1;
     end
     if (flush) begin
       entry_discard <= '1;

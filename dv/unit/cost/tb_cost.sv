@@ -552,13 +552,16 @@ module tb_cost;
   // ---------------------------------------------------------------------------
   // Flush
   // ---------------------------------------------------------------------------
+  // The read DMA stops taking requests for as long as the engines flush
   task automatic flush_units();
     cost_tile.flush    <= 1'b1;
     pyramid_tile.flush <= 1'b1;
+    u_mem.stopped = 1'b1;
     @(posedge clk);
     while (!(cost_tile.idle && pyramid_tile.idle)) @(posedge clk);
     cost_tile.flush    <= 1'b0;
     pyramid_tile.flush <= 1'b0;
+    u_mem.stopped = 1'b0;
     @(posedge clk);
   endtask
 

@@ -17,7 +17,8 @@
 // one per cycle at most, picked at random among the requests whose data is
 // due, so the beats of different requests interleave. Data is never held back
 // by the client. Requests are checked against the port rules and the readable
-// regions set by the testbench.
+// regions set by the testbench. While stopped, as the read DMA is during a
+// flush, no request is taken.
 module tb_cost_mem #(
     parameter int TagWidth = 8
 ) (
@@ -37,6 +38,7 @@ module tb_cost_mem #(
   int           max_in_flight = 16;
   int           ready_percent = 80;
   int           beat_percent = 100;
+  bit           stopped = 1'b0;
   longint       region_base        [MaxRegions];
   longint       region_size        [MaxRegions];
   int           regions = 0;
@@ -85,7 +87,7 @@ module tb_cost_mem #(
     if (!rst_n) begin
       port.req_ready <= 1'b0;
     end else begin
-      port.req_ready <= (pending.size() < max_in_flight - 1) &&
+      port.req_ready <= (pending.size() < max_in_flight - 1) && !stopped &&
           ($urandom_range(99) < ready_percent);
     end
   end
