@@ -50,7 +50,7 @@ module tb_cost;
   );
 
   localparam int TagWidth = 8;
-  localparam int MaxErrorsShown = 2000000;
+  localparam int MaxErrorsShown = 20;
   localparam int Regs = 128;
   localparam int Columns = CostLanes;
 
@@ -206,7 +206,8 @@ module tb_cost;
     u_mem.add_region(left_base, longint'(height - 1) * stride + ((width + 15) / 16) * 16);
     u_mem.add_region(right_base, longint'(height - 1) * stride + ((width + 15) / 16) * 16);
 
-    // Register image of the job, for the model's cost planes
+    // Register image of the job. A one-node block sweep makes the model build its
+    // cost planes up to the highest level tested, which dgv_dpi_cost then reads.
     foreach (regs[index]) regs[index] = 0;
     regs[(RegFrame-RegJobId)/4]  = width | (height << 16);
     regs[(RegAlgo-RegJobId)/4]   = (1 << 4) | (census << 12);
