@@ -9,6 +9,10 @@ interface dgv_dma_ctrl_if;
   // Stop issuing new bursts; outstanding ones are still collected
   logic stop;
 
+  // Drop every accepted request that has not been issued, with its buffered
+  // data; raised only together with stop
+  logic flush;
+
   // An error response (SLVERR or DECERR) was received, one cycle
   logic error;
 
@@ -17,12 +21,14 @@ interface dgv_dma_ctrl_if;
 
   modport sched(
       output stop,
+      output flush,
       input error,
       input idle
   );
 
   modport dma(
       input stop,
+      input flush,
       output error,
       output idle
   );

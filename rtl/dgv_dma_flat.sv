@@ -24,6 +24,7 @@ module dgv_dma_flat
     output logic                                     rd_data_last,
     output logic  [      TagWidth-1:0]               rd_data_tag,
     input  logic                                     rd_stop,
+    input  logic                                     rd_flush,
     output logic                                     rd_error,
     output logic                                     rd_idle,
 
@@ -41,6 +42,7 @@ module dgv_dma_flat
     output logic  [NumWriteClients-1:0]                   wr_done_valid,
     output logic  [       TagWidth-1:0]                   wr_done_tag,
     input  logic                                          wr_stop,
+    input  logic                                          wr_flush,
     output logic                                          wr_error,
     output logic                                          wr_idle,
 
@@ -122,9 +124,11 @@ module dgv_dma_flat
   assign wr_done_tag     = write_port[0].done_tag;
 
   assign read_ctrl.stop  = rd_stop;
+  assign read_ctrl.flush = rd_flush;
   assign rd_error        = read_ctrl.error;
   assign rd_idle         = read_ctrl.idle;
   assign write_ctrl.stop = wr_stop;
+  assign write_ctrl.flush = wr_flush;
   assign wr_error        = write_ctrl.error;
   assign wr_idle         = write_ctrl.idle;
 

@@ -109,13 +109,18 @@ module dgv_rdma
   request_t head;
   logic     pending_empty;
   logic     ar_load;
+  logic     pending_rst_n;
+
+  // The queue is synchronous, so its reset doubles as the flush of requests
+  // that were accepted but never issued
+  assign pending_rst_n = rst_n && !ctrl.flush;
 
   dgv_fifo #(
       .Width($bits(request_t)),
       .Depth(PendingDepth)
   ) u_pending (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (pending_rst_n),
       .push     (accepted),
       .push_data(pending_in),
       .pop      (ar_load),

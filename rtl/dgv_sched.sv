@@ -550,6 +550,8 @@ module dgv_sched
   assign flush        = (state == StateDrain);
   assign rd_ctrl.stop = (state == StateDrain);
   assign wr_ctrl.stop = (state == StateDrain);
+  assign rd_ctrl.flush = (state == StateDrain);
+  assign wr_ctrl.flush = (state == StateDrain);
 
   // Cycles from the start handshake to done, and node updates of every tile,
   // taken from registered engine outputs

@@ -24,9 +24,11 @@ module dgv_sched_flat
     output logic      [NumEngines-1:0]                 engine_flush,
     input  logic      [NumEngines-1:0]                 engine_idle,
     output logic                                       rd_stop,
+    output logic                                       rd_flush,
     input  logic                                       rd_error,
     input  logic                                       rd_idle,
     output logic                                       wr_stop,
+    output logic                                       wr_flush,
     input  logic                                       wr_error,
     input  logic                                       wr_idle
 );
@@ -57,9 +59,11 @@ module dgv_sched_flat
   end
 
   assign rd_stop       = rd_ctrl.stop;
+  assign rd_flush      = rd_ctrl.flush;
   assign rd_ctrl.error = rd_error;
   assign rd_ctrl.idle  = rd_idle;
   assign wr_stop       = wr_ctrl.stop;
+  assign wr_flush      = wr_ctrl.flush;
   assign wr_ctrl.error = wr_error;
   assign wr_ctrl.idle  = wr_idle;
 

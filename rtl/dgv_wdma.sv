@@ -67,6 +67,7 @@ module dgv_wdma
   request_t [NumClients-1:0] request_head;
   beat_t    [NumClients-1:0] beat_head;
   logic     [NumClients-1:0] beat_empty;
+  logic                      buffer_rst_n;
   logic     [NumClients-1:0] beat_pop;
   logic     [NumClients-1:0] grant;
   logic                      select;
@@ -108,7 +109,7 @@ module dgv_wdma
         .Depth(RequestDepth)
     ) u_requests (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (buffer_rst_n),
         .push     (request_push),
         .push_data(request_in),
         .pop      (request_pop),
@@ -126,7 +127,7 @@ module dgv_wdma
         .Depth(BufferBeats)
     ) u_beats (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (buffer_rst_n),
         .push     (beat_push),
         .push_data({client[index].data, client[index].strb}),
         .pop      (beat_pop[index]),
@@ -136,7 +137,7 @@ module dgv_wdma
     );
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!buffer_rst_n) begin
         complete_q <= '0;
       end else if (last_push && !request_pop) begin
         complete_q <= complete_q + 1'b1;
@@ -169,6 +170,12 @@ module dgv_wdma
 
   assign table_full  = (head_q == {~tail_q[SlotWidth], tail_q[SlotWidth-1:0]});
   assign table_empty = (head_q == tail_q);
+
+  // Flush drops the requests that were never selected, with their beats. It
+  // waits for an empty table because selected writes still take their W beats
+  // from the same buffers. The buffers are synchronous, so their reset doubles
+  // as the flush.
+  assign buffer_rst_n = rst_n && !(ctrl.flush && table_empty);
 
   // ---------------------------------------------------------------------------
   // Selection

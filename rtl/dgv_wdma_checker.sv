@@ -77,8 +77,10 @@ module dgv_wdma_checker
     assert property (client[index].req_valid |-> end_beat <= (BeatIndexWidth + 1)'(PageBeats))
     else $error("client %0d request at %h crosses 4 KB", index, client[index].req_addr);
 
+    // A flushed client withdraws a request that stop held off
     a_request_stable :
-    assert property (client[index].req_valid && !client[index].req_ready
+    assert property (disable iff (!rst_n || !settled || ctrl.stop)
+        client[index].req_valid && !client[index].req_ready
         |=> client[index].req_valid && $stable(
         client[index].req_addr
     ) && $stable(
@@ -87,6 +89,10 @@ module dgv_wdma_checker
         client[index].req_tag
     ))
     else $error("client %0d request changed before it was taken", index);
+
+    a_flush_with_stop :
+    assert property (ctrl.flush |-> ctrl.stop)
+    else $error("flush raised without stop");
 
     a_stop_holds_clients :
     assert property (ctrl.stop |-> !client[index].req_ready)

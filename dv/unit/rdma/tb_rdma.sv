@@ -323,6 +323,8 @@ module tb_rdma;
     resets_done        = 0;
     read_ctrl.stop     = 1'b0;
     write_ctrl.stop    = 1'b0;
+    read_ctrl.flush    = 1'b0;
+    write_ctrl.flush   = 1'b0;
     set_reads(1'b1, 60, 5, MaxBurstBeats);
     u_writer.region_base = HazardBase;
     u_writer.region_size = HazardSize;

@@ -136,6 +136,12 @@ module tb_sched;
     end
   end
 
+  // The DMA flush comes only with stop
+  a_flush_with_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_ctrl.flush || wr_ctrl.flush) |-> (rd_ctrl.stop && wr_ctrl.stop))
+  else $error("DMA flush without stop");
+
   // ---------------------------------------------------------------------------
   // Register block stand-in
   // ---------------------------------------------------------------------------

@@ -326,6 +326,7 @@ module tb_wdma;
     resets_done       = 0;
     failures          = 0;
     write_ctrl.stop   = 1'b0;
+    write_ctrl.flush  = 1'b0;
     set_writes(1'b1, 40, 5, MaxBurstBeats, 1'b0, 80);
     memory_timing(70, 80, 1, 60);
     read_percent = 30;
