@@ -67,14 +67,13 @@ module tb_engine;
   localparam int MaxErrorsShown = 30;
   localparam int SceneWidth     = 256;
   localparam int SceneHeight    = 128;
-  localparam int Overlap        = 4;
   localparam longint DispBase    = 'h1_0000;
   localparam longint ConfBase    = 'h8_0000;
   localparam longint ScratchBase = 'h10_0000;
   localparam longint MapStride   = 512;
 
   // ---------------------------------------------------------------------------
-  // Clock, reset and watchdog
+  // Clock and reset
   // ---------------------------------------------------------------------------
   logic clk;
   logic rst_n;
@@ -88,11 +87,6 @@ module tb_engine;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  initial begin
-    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 3_000_000;
-    wait (cycle >= watchdog_cycles);
-    $fatal(1, "watchdog: %0d cycles", watchdog_cycles);
-  end
 
   // ---------------------------------------------------------------------------
   // Units under test
@@ -156,6 +150,7 @@ module tb_engine;
     int        w_ad;
     int        ad_thresh;
     int        conf_scale;
+    int        overlap;
     int        x0;
     int        y0;
     int        cols;
@@ -198,7 +193,7 @@ module tb_engine;
     regs[('h118-'h100)/4] = outer;
     regs[('h11C-'h100)/4] = (64 << 16) | 64;
     regs[('h120-'h100)/4] = (64 << 16) | 64;
-    regs[('h124-'h100)/4] = (Overlap << 16) | 64;
+    regs[('h124-'h100)/4] = (cfg.overlap << 16) | 64;
     regs[('h128-'h100)/4] = cfg.conf_scale << 8;
     regs[('h140-'h100)/4] = SceneWidth;
     regs[('h148-'h100)/4] = int'(DispBase);
@@ -229,7 +224,7 @@ module tb_engine;
       desc.outer[l]      = OuterWidth'(1);
       desc.tile_width[l] = XWidth'(64);
     end
-    desc.overlap      = OverlapWidth'(Overlap);
+    desc.overlap      = OverlapWidth'(cfg.overlap);
     desc.conf_scale   = ConfWidth'(cfg.conf_scale);
     desc.img_stride   = StrideWidth'(SceneWidth);
     desc.disp_base    = addr_t'(DispBase);
@@ -242,10 +237,10 @@ module tb_engine;
 
   // Core: the tile less OV/2 on every side that is not an image edge
   task automatic build_cmd();
-    core_x0 = cfg.x0 + ((cfg.x0 > 0) ? Overlap / 2 : 0);
-    core_x1 = cfg.x0 + cfg.cols - 1 - ((cfg.x0 + cfg.cols < level_width) ? Overlap / 2 : 0);
-    core_y0 = cfg.y0 + ((cfg.y0 > 0) ? Overlap / 2 : 0);
-    core_y1 = cfg.y0 + cfg.rows - 1 - ((cfg.y0 + cfg.rows < level_height) ? Overlap / 2 : 0);
+    core_x0 = cfg.x0 + ((cfg.x0 > 0) ? cfg.overlap / 2 : 0);
+    core_x1 = cfg.x0 + cfg.cols - 1 - ((cfg.x0 + cfg.cols < level_width) ? cfg.overlap / 2 : 0);
+    core_y0 = cfg.y0 + ((cfg.y0 > 0) ? cfg.overlap / 2 : 0);
+    core_y1 = cfg.y0 + cfg.rows - 1 - ((cfg.y0 + cfg.rows < level_height) ? cfg.overlap / 2 : 0);
     cmd              = '0;
     cmd.level        = LevelWidth'(cfg.level);
     cmd.x0           = XWidth'(cfg.x0);
@@ -278,6 +273,9 @@ module tb_engine;
   int              zigzag_starts;
   int              previous_start;
   int              period_count   [int];
+  int              cost_bound_count;
+  int              backpressure_cycles;
+  logic            costs_pending;
   logic            cost_gaps;
   logic            skip_zero_out;
 
@@ -285,12 +283,16 @@ module tb_engine;
     return (y - cfg.y0) * cfg.cols + (x - cfg.x0);
   endfunction
 
-  function automatic logic in_tile(int x, int y);
+  function automatic logic tile_holds(int x, int y);
     return x >= cfg.x0 && x < cfg.x0 + cfg.cols && y >= cfg.y0 && y < cfg.y0 + cfg.rows;
   endfunction
 
+  function automatic logic core_holds(int x, int y);
+    return x >= core_x0 && x <= core_x1 && y >= core_y0 && y <= core_y1;
+  endfunction
+
   function automatic logic leaves_tile(int x, int y, int j);
-    return !in_tile(x + ((j == 1) ? 1 : (j == 3) ? -1 : 0), y + ((j == 2) ? 1 : (j == 0) ? -1 : 0));
+    return !tile_holds(x + ((j == 1) ? 1 : (j == 3) ? -1 : 0), y + ((j == 2) ? 1 : (j == 0) ? -1 : 0));
   endfunction
 
   function automatic int hist_slot(int node, int update);
@@ -315,6 +317,7 @@ module tb_engine;
     final_belief     = new[nodes * cfg.disp_range];
     final_count      = new[nodes];
     zigzag_starts    = 0;
+    cost_bound_count = 0;
     period_count.delete();
   endtask
 
@@ -361,7 +364,7 @@ module tb_engine;
     int opposite;
     nx = x + ((j == 1) ? 1 : (j == 3) ? -1 : 0);
     ny = y + ((j == 2) ? 1 : (j == 0) ? -1 : 0);
-    if (!in_tile(nx, ny)) return 0;
+    if (!tile_holds(nx, ny)) return 0;
     other = colour + update - 1;
     if (other == 0) return 0;
     slot = hist_slot(node_index(nx, ny), other);
@@ -422,7 +425,7 @@ module tb_engine;
         end
       end
       for (int j = 0; j < NumEdges; j++) begin
-        if (skip_zero_out && (z.zero[lane] >> j) % 2 != 0) continue;
+        if (skip_zero_out && leaves_tile(z.x[lane], z.y[lane], j)) continue;
         if (z.out_norm[lane][j] != expect_norm[j]) begin
           fail($sformatf("node (%0d, %0d) update %0d edge %0d: norm %0d, expected %0d", z.x[lane],
                          z.y[lane], z.update[lane], j, z.out_norm[lane][j], expect_norm[j]));
@@ -447,12 +450,15 @@ module tb_engine;
         end
       end
 
-      // Belief of the node's last update
-      if (z.info.final_node[lane] != (z.update[lane] == updates_per_node)) begin
+      // Belief of the node's last update; final_node is required on the core's
+      // last updates when the tile writes outputs, and allowed on the rest
+      if (z.info.final_node[lane] && z.update[lane] != updates_per_node
+          || !z.info.final_node[lane] && z.update[lane] == updates_per_node
+             && core_holds(z.x[lane], z.y[lane]) && out_kind != OutNone) begin
         fail($sformatf("node (%0d, %0d) update %0d of %0d: final_node %0b", z.x[lane], z.y[lane],
                        z.update[lane], updates_per_node, z.info.final_node[lane]));
       end
-      if (z.info.final_node[lane]) begin
+      if (z.update[lane] == updates_per_node) begin
         final_count[node]++;
         for (int d = 0; d < L; d++) final_belief[node*L+d] = shortint'(z.belief[lane][d]);
       end
@@ -477,11 +483,12 @@ module tb_engine;
     if (int'(pe.info.level) != cfg.level) fail($sformatf("zigzag level %0d", pe.info.level));
     for (int lane = 0; lane < NumPe; lane++) begin
       int node;
-      z.x[lane]    = int'(pe.info.x_left) + int'(pe.info.col_odd[lane]);
+      // x_left wraps below column 0 when a zigzag holds only the tile's column 0
+      z.x[lane]    = (int'(pe.info.x_left) + int'(pe.info.col_odd[lane])) % (1 << XWidth);
       z.y[lane]    = int'(pe.info.y0) + lane;
       z.zero[lane] = int'(pe.edge_zero[lane]);
       if (!z.lanes[lane]) continue;
-      if (!in_tile(z.x[lane], z.y[lane])) begin
+      if (!tile_holds(z.x[lane], z.y[lane])) begin
         fail($sformatf("zigzag in cycle %0d lane %0d: node (%0d, %0d) outside the tile", cycle, lane,
                        z.x[lane], z.y[lane]));
         z.lanes[lane] = 1'b0;
@@ -496,15 +503,23 @@ module tb_engine;
       end
     end
 
-    // Period between successive zigzags of the tile
+    // Period between successive zigzags of the tile. A long interval in which
+    // the store took every cost beat offered, with beats still to come, waited
+    // on the cost channel and is counted apart.
     if (zigzag_starts > 0) begin
       int period;
       period = cycle - previous_start;
-      if (period_count.exists(period)) period_count[period]++;
-      else period_count[period] = 1;
+      if (period > 2 * cfg.disp_range + 6 && backpressure_cycles == 0 && costs_pending) begin
+        cost_bound_count++;
+      end else if (period_count.exists(period)) begin
+        period_count[period]++;
+      end else begin
+        period_count[period] = 1;
+      end
     end
     zigzag_starts++;
     previous_start = cycle;
+    backpressure_cycles = 0;
 
     in_zigzag = z;
     norm_sample_cycle = cycle + PeNormSkew;
@@ -517,6 +532,8 @@ module tb_engine;
   // inputs in the same cycle
   always @(posedge clk) begin
     if (rst_n) begin
+      if (cost_bus.valid && !cost_bus.ready) backpressure_cycles++;
+
       // New norms complete the oldest zigzag
       if (pe.norm_valid) begin
         if (norm_queue.size() == 0) begin
@@ -608,6 +625,7 @@ module tb_engine;
     int groups;
     pairs  = (cfg.cols + 1) / 2;
     groups = (cfg.disp_range + CostLanes - 1) / CostLanes;
+    costs_pending = 1'b1;
     for (int pair = 0; pair < pairs; pair++) begin
       for (int row = 0; row < cfg.rows; row++) begin
         for (int group = 0; group < groups; group++) begin
@@ -644,6 +662,7 @@ module tb_engine;
       end
     end
     cost_bus.valid <= 1'b0;
+    costs_pending = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -870,6 +889,13 @@ module tb_engine;
       end
     end
 
+    begin
+      int saturated;
+      saturated = 0;
+      foreach (hist_msg[i]) if (hist_msg[i] == 32767 || hist_msg[i] == -32768) saturated++;
+      if (saturated > 0) $display("%s: %0d saturated message values", tile_name, saturated);
+    end
+
     if (store_updates != cfg.cols * cfg.rows * updates_per_node)
       fail($sformatf("store reports %0d updates, expected %0d", store_updates,
                      cfg.cols * cfg.rows * updates_per_node));
@@ -896,8 +922,8 @@ module tb_engine;
       end
       if (period > limit) over += period_count[period];
     end
-    $display("%s: %0d zigzags, period %0d typical, %0d longest, limit 2L + 6 = %0d", tile_name,
-             zigzag_starts, common, longest, limit);
+    $display("%s: %0d zigzags, period %0d typical, %0d longest, limit 2L + 6 = %0d, %0d waits on costs",
+             tile_name, zigzag_starts, common, longest, limit, cost_bound_count);
     if (!cost_gaps && over > 0) begin
       fail($sformatf("%0d zigzag periods above 2L + 6 = %0d (longest %0d)", over, limit, longest));
     end
@@ -919,7 +945,9 @@ module tb_engine;
                              cfg.name, cfg.level, cfg.iterations, cfg.disp_range, cfg.x0, cfg.y0,
                              cfg.cols, cfg.rows, cfg.kind, cfg.seed);
     if (cfg.rows > level_rows || cfg.x0 + cfg.cols > level_width
-        || cfg.y0 + cfg.rows > level_height || cfg.iterations * cfg.disp_range > 512) begin
+        || cfg.y0 + cfg.rows > level_height || cfg.iterations * cfg.disp_range > 512
+        || (cfg.x0 > 0 || cfg.x0 + cfg.cols < level_width) && cfg.cols <= cfg.overlap
+        || (cfg.y0 > 0 || cfg.y0 + cfg.rows < level_height) && cfg.rows <= cfg.overlap) begin
       $fatal(1, "%s: not a legal tile", tile_name);
     end
 
@@ -944,6 +972,7 @@ module tb_engine;
     in_zigzag   = null;
 
     // Run
+    $display("%s: start in cycle %0d", tile_name, cycle);
     fork
       issue_command();
       drive_costs();
@@ -982,6 +1011,7 @@ module tb_engine;
     c.w_ad       = 2;
     c.ad_thresh  = 30;
     c.conf_scale = 16;
+    c.overlap    = 4;
     return c;
   endfunction
 
@@ -1026,9 +1056,22 @@ module tb_engine;
       c.rows = draw(1, height < TileHeight[c.level] ? height : TileHeight[c.level]);
       c.x0   = draw(0, width - c.cols);
       c.y0   = draw(0, height - c.rows);
+      c.overlap = 2 * draw(0, 3);
+      if (c.cols <= c.overlap || c.rows <= c.overlap) c.overlap = 0;
       run_at(c, c.x0, c.y0, c.cols, c.rows);
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Watchdog and test sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 3_000_000;
+    wait (cycle >= watchdog_cycles);
+    $display("%s: %0d zigzags, %0d cost beats taken, store done %0d, select done %0d, %0d writes open",
+             tile_name, zigzag_starts, cost_beats_sent, store_done, select_done, writes_open);
+    $fatal(1, "watchdog: %0d cycles", watchdog_cycles);
+  end
 
   string case_name;
   int    random_tiles;
@@ -1041,8 +1084,9 @@ module tb_engine;
     if (!$value$plusargs("tiles=%d", random_tiles)) random_tiles = 6;
     if (!$value$plusargs("tile_seed=%d", draw_seed)) draw_seed = 1;
     cost_gaps  = $test$plusargs("cost_gaps");
-    // Outgoing messages across a zero edge are never read; this leaves them unchecked
-    skip_zero_out = $test$plusargs("skip_zero_out");
+    // A message sent across a zero edge has no slot and is never read, so it is
+    // checked only on request
+    skip_zero_out = !$test$plusargs("check_zero_out");
     draw_state = longint'(draw_seed);
 
     // Idle scheduler, cost channel and write port
@@ -1085,13 +1129,17 @@ module tb_engine;
         run_at(c, 224, 100, 32, 28);
       end
       "edge": begin
+        // No overlap, so that tiles of one column or one row are legal last tiles
         c = base_cfg("edge", 4, 0, 0, 8, 32);
+        c.overlap = 0;
         run_at(c, 100, 10, 3, 20);
         run_at(c, 255, 0, 1, 64);
         run_at(c, 0, 120, 7, 8);
         run_at(c, 17, 33, 5, 1);
         c = base_cfg("edge level 1", 4, 1, 1, 8, 32);
         run_at(c, 121, 30, 7, 34);
+        c.overlap = 6;
+        run_at(c, 0, 0, 7, 64);
       end
       "flat": begin
         // Constant images: costs 0 but 255 where x - d < 0
