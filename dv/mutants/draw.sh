@@ -4,7 +4,7 @@
 # =============================================================================
 set -euo pipefail
 
-usage="usage: draw.sh COUNT SEED UNIT [UNIT...]"
+usage="usage: draw.sh COUNT SEED UNIT[=PREFIX] [UNIT[=PREFIX]...]"
 [ $# -ge 3 ] || { echo "$usage"; exit 1; }
 count=$1
 seed=$2
@@ -48,13 +48,16 @@ mutate() {
   ' "$substitution"
 }
 
-# Logic lines of the units: assignments, conditions and case items
+# Logic lines of the units: assignments, conditions and case items. A unit is
+# named by its test suite, and PREFIX picks its files when the names differ.
 candidates() {
-  local unit file
-  for unit in "$@"; do
-    for file in rtl/dgv_"$unit".sv rtl/dgv_"$unit"_*.sv; do
+  local spec unit prefix file
+  for spec in "$@"; do
+    unit=${spec%%=*}
+    prefix=${spec#*=}
+    for file in rtl/dgv_"$prefix".sv rtl/dgv_"$prefix"_*.sv; do
       [ -f "$file" ] || continue
-      case $file in *_checker.sv|*_if.sv) continue ;; esac
+      case $file in *_checker.sv|*_if.sv|*_flat.sv|*_pkg.sv) continue ;; esac
       awk -v unit="$unit" -v file="$file" '
         { text = $0; sub(/\/\/.*/, "", text) }
         text ~ /^[ \t]*$/ { next }
