@@ -20,7 +20,12 @@ module dgv_nodeplane
   // Sequencer
   // ---------------------------------------------------------------------------
   np_tile_t                            tile_const;
-  logic                                tile_start;
+  np_tile_t                            writer_tile;
+  logic                                start;
+  logic                                writer_reset;
+  logic                                writer_next;
+  logic                                promote;
+  logic                                writer_free;
   logic                                tile_active;
   logic                                flushing;
   logic     [           PairWidth-1:0] pairs_in;
@@ -52,9 +57,14 @@ module dgv_nodeplane
       .rst_n         (rst_n),
       .tile_port     (tile),
       .tile          (tile_const),
-      .tile_start    (tile_start),
+      .writer_tile   (writer_tile),
+      .start         (start),
+      .writer_reset  (writer_reset),
+      .writer_next   (writer_next),
+      .promote       (promote),
       .tile_active   (tile_active),
       .flushing      (flushing),
+      .writer_free   (writer_free),
       .pairs_in      (pairs_in),
       .pairs_freed   (pairs_freed),
       .plan_valid    (plan_valid),
@@ -104,9 +114,14 @@ module dgv_nodeplane
       .rst_n         (rst_n),
       .cost_in       (cost_in),
       .tile          (tile_const),
-      .tile_start    (tile_start),
+      .writer_tile   (writer_tile),
+      .start         (start),
+      .writer_reset  (writer_reset),
+      .writer_next   (writer_next),
+      .promote       (promote),
       .tile_active   (tile_active),
       .flushing      (flushing),
+      .writer_free   (writer_free),
       .pairs_in      (pairs_in),
       .pairs_freed   (pairs_freed),
       .zig_cost      (zig_cost),

@@ -126,8 +126,16 @@ module dgv_nodeplane_checker
   else $error("done longer than one cycle");
 
   a_idle_quiet :
-  assert property (idle |-> !valid && !cmd_ready == flush)
-  else $error("beats or a closed command port while idle");
+  assert property (idle |-> !valid)
+  else $error("beats while idle");
+
+  a_idle_ready :
+  assert property (idle && !flush && !$past(flush) |-> cmd_ready)
+  else $error("command port closed while idle");
+
+  a_flush_closed :
+  assert property (flush && $past(flush) |-> !cmd_ready)
+  else $error("command port open during a flush");
 
   a_beats_whole :
   assert property (valid && !last |=> valid)
@@ -164,17 +172,22 @@ module dgv_nodeplane_checker
   else $error("out_lane_valid differs from lane_valid");
 
   // ---------------------------------------------------------------------------
-  // Tile and zigzags, from the ports
+  // Tiles and zigzags, from the ports
   // ---------------------------------------------------------------------------
-  int tile_x0;
-  int tile_y0;
-  int tile_cols;
-  int tile_rows;
-  int tile_level;
-  int tile_iterations;
-  int tile_range;
-  int high_offset;
-  int updates[int];
+  // Cost beats belong to the oldest tile whose costs are still arriving, and
+  // beats to the oldest tile not yet done; the two differ while the cost
+  // channel runs ahead into the next tile.
+  typedef struct {
+    int serial;
+    int x0;
+    int y0;
+    int cols;
+    int rows;
+    int iterations;
+    int range;
+    int high_offset;
+    int pairs;
+  } tile_t;
 
   typedef struct {
     int col[Rows];
@@ -183,14 +196,19 @@ module dgv_nodeplane_checker
     int colour;
   } zig_t;
 
-  zig_t in_zig;
-  zig_t out_queue [$];
-  zig_t out_zig;
-  int   in_index;
-  int   out_index;
+  tile_t sweep_queue[$];
+  tile_t cost_queue [$];
+  tile_t sweep;
+  int    serial;
+  int    updates    [int];
+  zig_t  in_zig;
+  zig_t  out_queue  [$];
+  zig_t  out_zig;
+  int    in_index;
+  int    out_index;
 
   function automatic bit in_tile(int c, int r);
-    return (c >= 0) && (c < tile_cols) && (r >= 0) && (r < tile_rows);
+    return (c >= 0) && (c < sweep.cols) && (r >= 0) && (r < sweep.rows);
   endfunction
 
   function automatic int step_x(int j);
@@ -235,80 +253,122 @@ module dgv_nodeplane_checker
   // ---------------------------------------------------------------------------
   // Physical words
   // ---------------------------------------------------------------------------
-  int                  owner_col  [     Banks] [ MsgBankDepth];
-  int                  owner_d    [     Banks] [ MsgBankDepth];
-  logic [NumEdges-1:0] pending    [     Banks] [ MsgBankDepth];
-  int                  live_words [     Banks];
-  int                  peak_live;
-  int                  read_owner [ReadLead+1] [        Banks];
-  int                  read_d     [ReadLead+1] [        Banks];
-  bit                  read_seen  [ReadLead+1] [        Banks];
-  int                  cost_owner [      Rows] [CostRingDepth];
-  int                  cost_left  [int];
-  bit                  cost_taken;
-  int                  cost_pair;
-  int                  cost_row_q;
+  int                    owner_tile  [     Banks] [ MsgBankDepth];
+  int                    owner_col   [     Banks] [ MsgBankDepth];
+  int                    owner_d     [     Banks] [ MsgBankDepth];
+  logic   [NumEdges-1:0] pending     [     Banks] [ MsgBankDepth];
+  int                    live_words  [     Banks];
+  int                    peak_live;
+  int                    read_tile   [ReadLead+1] [        Banks];
+  int                    read_owner  [ReadLead+1] [        Banks];
+  int                    read_d      [ReadLead+1] [        Banks];
+  bit                    read_seen   [ReadLead+1] [        Banks];
+  longint                cost_owner  [      Rows] [CostRingDepth];
+  int                    cost_left   [longint];
+  int                    cost_pairs;
+  bit                    cost_taken;
+  longint                cost_pair;
+  int                    cost_row_q;
+  int                    cost_offset;
+  int                    cost_reads;
 
-  function automatic void clear_words();
+  function automatic void clear_all();
     for (int b = 0; b < Banks; b++) begin
       live_words[b] = 0;
       for (int a = 0; a < MsgBankDepth; a++) begin
-        owner_col[b][a] = NoOwner;
-        pending[b][a]   = '0;
+        owner_tile[b][a] = NoOwner;
+        pending[b][a]    = '0;
       end
     end
     for (int s = 0; s < Rows; s++) begin
       for (int a = 0; a < CostRingDepth; a++) begin
-        cost_owner[s][a] = NoOwner;
+        cost_owner[s][a] = -1;
       end
     end
     cost_left.delete();
     updates.delete();
+    sweep_queue.delete();
+    cost_queue.delete();
+    out_queue.delete();
+    cost_pairs = 0;
+    in_index   = 0;
+    out_index  = 0;
+    cost_taken = 0;
   endfunction
 
-  function automatic int cost_key(int s, int pair);
-    return s * 65536 + pair;
+  function automatic longint pair_key(int tile_serial, int pair);
+    return longint'(tile_serial) * 65536 + longint'(pair);
+  endfunction
+
+  function automatic longint cost_key(int s, longint pair);
+    return longint'(s) * 64'h1_0000_0000 + pair;
   endfunction
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      clear_words();
-      out_queue.delete();
-      in_index   = 0;
-      out_index  = 0;
-      peak_live  = 0;
-      cost_taken = 0;
+    if (!rst_n || flush) begin
+      clear_all();
+      if (!rst_n) begin
+        peak_live = 0;
+        serial    = 0;
+      end
     end else begin
 
       // Bank reads of this cycle, before this cycle's writes land
       for (int k = ReadLead; k > 0; k--) begin
+        read_tile[k]  = read_tile[k-1];
         read_owner[k] = read_owner[k-1];
         read_d[k]     = read_d[k-1];
         read_seen[k]  = read_seen[k-1];
       end
       for (int b = 0; b < Banks; b++) begin
         read_seen[0][b]  = bank_read_en[b];
+        read_tile[0][b]  = owner_tile[b][bank_read_addr[b]];
         read_owner[0][b] = owner_col[b][bank_read_addr[b]];
         read_d[0][b]     = owner_d[b][bank_read_addr[b]];
       end
 
-      // Tile start
+      // Completion: every slot of the sweep has had its last reader
+      if (done) begin
+        int live;
+        live = 0;
+        foreach (live_words[b]) begin
+          live += live_words[b];
+        end
+        assert (sweep_queue.size() != 0)
+        else $error("done without a tile");
+        assert (live == 0 && out_queue.size() == 0)
+        else $error("tile done with %0d message words still to be read", live);
+        if (sweep_queue.size() != 0) begin
+          void'(sweep_queue.pop_front());
+        end
+        updates.delete();
+        if (sweep_queue.size() != 0) begin
+          sweep = sweep_queue[0];
+        end
+      end
+
+      // New tile
       if (cmd_valid && cmd_ready) begin
-        tile_x0         = int'(cmd.x0);
-        tile_y0         = int'(cmd.y0);
-        tile_cols       = int'(cmd.cols);
-        tile_rows       = int'(cmd.rows);
-        tile_level      = int'(cmd.level);
-        tile_iterations = int'(desc.iterations);
-        tile_range      = int'(desc.disp_range);
-        high_offset     = (tile_level >= 2) ? TileHeight[tile_level] : 0;
-        clear_words();
-        out_queue.delete();
-        assert (tile_rows <= Rows)
-        else $error("tile of %0d rows on a store of %0d", tile_rows, Rows);
+        tile_t t;
+        t.serial      = serial++;
+        t.x0          = int'(cmd.x0);
+        t.y0          = int'(cmd.y0);
+        t.cols        = int'(cmd.cols);
+        t.rows        = int'(cmd.rows);
+        t.iterations  = int'(desc.iterations);
+        t.range       = int'(desc.disp_range);
+        t.high_offset = (int'(cmd.level) >= 2) ? TileHeight[cmd.level] : 0;
+        t.pairs       = (t.cols + 1) / 2;
+        if (sweep_queue.size() == 0) begin
+          sweep = t;
+        end
+        sweep_queue.push_back(t);
+        cost_queue.push_back(t);
+        assert (t.rows <= Rows)
+        else $error("tile of %0d rows on a store of %0d", t.rows, Rows);
         for (int j = 0; j < NumEdges; j++) begin
-          assert (cmd.side[j] == SideZero)
-          else $error("side %0d is not SideZero; imports are not built", j);
+          assert (cmd.side[j] != SideImport)
+          else $error("side %0d imports; imports are not built", j);
         end
         assert (!cmd.seeded)
         else $error("seeded tile; seeded initial messages are not built");
@@ -325,12 +385,12 @@ module dgv_nodeplane_checker
           in_zig.colour = -1;
           for (int r = 0; r < Rows; r++) begin
             int key;
-            in_zig.col[r]  = x_left + int'(info.col_odd[r]) - tile_x0;
+            in_zig.col[r]  = x_left + int'(info.col_odd[r]) - sweep.x0;
             in_zig.on[r]   = lane_valid[r];
             in_zig.iter[r] = 0;
             if (lane_valid[r]) begin
-              key = (in_zig.col[r] + tile_x0) * 4096 + tile_y0 + r;
-              in_zig.colour = (in_zig.col[r] + tile_x0 + tile_y0 + r) % 2;
+              key = (in_zig.col[r] + sweep.x0) * 4096 + sweep.y0 + r;
+              in_zig.colour = (in_zig.col[r] + sweep.x0 + sweep.y0 + r) % 2;
               if (!updates.exists(key)) begin
                 updates[key] = 0;
               end
@@ -342,7 +402,7 @@ module dgv_nodeplane_checker
           in_index = 0;
         end
         check_reads();
-        if (!second && in_index == tile_range - 1 - CostReadLead) begin
+        if (!second && in_index == sweep.range - 1 - CostReadLead) begin
           release_costs();
         end
         in_index++;
@@ -356,7 +416,7 @@ module dgv_nodeplane_checker
           out_zig = out_queue.pop_front();
         end
         check_writes();
-        out_index = (out_index == 2 * tile_range - 1) ? 0 : out_index + 1;
+        out_index = (out_index == 2 * sweep.range - 1) ? 0 : out_index + 1;
       end else begin
         for (int b = 0; b < Banks; b++) begin
           assert (!bank_write_en[b])
@@ -366,9 +426,26 @@ module dgv_nodeplane_checker
 
       // Cost ring: a beat is written the cycle after it is taken
       check_cost_writes();
-      cost_taken = cost_valid && cost_ready && !flush;
-      cost_pair  = (int'(cost_col) - tile_x0) / 2;
-      cost_row_q = int'(cost_row);
+      cost_taken = cost_valid && cost_ready;
+      if (cost_taken) begin
+        tile_t t;
+        assert (cost_queue.size() != 0)
+        else $fatal(1, "cost beat without a tile");
+        t           = cost_queue[0];
+        cost_pair   = pair_key(t.serial, (int'(cost_col) - t.x0) / 2);
+        cost_row_q  = int'(cost_row);
+        cost_offset = t.high_offset;
+        cost_reads  = ((int'(cost_col) - t.x0 + 1 < t.cols) ? 2 : 1) * t.iterations / 2;
+        assert ((int'(cost_col) - t.x0) / 2 == cost_pairs)
+        else $error("cost beat of column %0d out of pair order", cost_col);
+        if (int'(cost_row) == t.rows - 1 && int'(cost_d_base) + CostLanes >= t.range) begin
+          cost_pairs++;
+          if (cost_pairs == t.pairs) begin
+            void'(cost_queue.pop_front());
+            cost_pairs = 0;
+          end
+        end
+      end
     end
   end
 
@@ -398,7 +475,8 @@ module dgv_nodeplane_checker
       end
 
       was_live = (pending[b][a] != '0);
-      if (owner_col[b][a] != c || owner_d[b][a] != int'(out_d)) begin
+      if (owner_tile[b][a] != sweep.serial || owner_col[b][a] != c
+          || owner_d[b][a] != int'(out_d)) begin
         assert (!was_live)
         else
           $error(
@@ -411,9 +489,10 @@ module dgv_nodeplane_checker
               out_d,
               pending[b][a]
           );
-        owner_col[b][a] = c;
-        owner_d[b][a]   = int'(out_d);
-        pending[b][a]   = '0;
+        owner_tile[b][a] = sweep.serial;
+        owner_col[b][a]  = c;
+        owner_d[b][a]    = int'(out_d);
+        pending[b][a]    = '0;
       end
 
       // The final value of iteration T from the colour-1 end has no reader left
@@ -422,7 +501,7 @@ module dgv_nodeplane_checker
           int writer;
           writer = (out_zig.colour == 0) ? r : r + step_y(j);
           pending[b][a][j] = !(out_second && out_zig.colour == 1
-                               && out_zig.iter[writer] == tile_iterations);
+                               && out_zig.iter[writer] == sweep.iterations);
         end
       end
       live_words[b] += int'(pending[b][a] != '0) - int'(was_live);
@@ -444,7 +523,7 @@ module dgv_nodeplane_checker
 
     // The first second-pass beats may read ahead of their own first-pass write;
     // the PE replaces them
-    if (second && in_index - tile_range < PeBypassBeats) begin
+    if (second && in_index - sweep.range < PeBypassBeats) begin
       return;
     end
     for (int b = 0; b < Banks; b++) begin
@@ -459,7 +538,8 @@ module dgv_nodeplane_checker
       end
       assert (read_seen[ReadLead][b])
       else $error("bank %0d not read for position %0d d %0d", b, c, d);
-      assert (read_owner[ReadLead][b] == c && read_d[ReadLead][b] == int'(d))
+      assert (read_tile[ReadLead][b] == sweep.serial && read_owner[ReadLead][b] == c
+              && read_d[ReadLead][b] == int'(d))
       else
         $error(
             "bank %0d read position %0d d %0d for position %0d d %0d",
@@ -484,16 +564,11 @@ module dgv_nodeplane_checker
   // ---------------------------------------------------------------------------
   // Cost ring
   // ---------------------------------------------------------------------------
-  function automatic int pair_columns(int pair);
-    return (2 * pair + 1 < tile_cols) ? 2 : 1;
-  endfunction
-
   task automatic check_cost_writes();
     for (int g = 0; g < Rows / 2; g++) begin
-      int s;
-      int ring;
-      int pair;
-      int key;
+      int     s;
+      int     ring;
+      longint key;
       if (!cost_write_en[g]) begin
         continue;
       end
@@ -501,10 +576,9 @@ module dgv_nodeplane_checker
       ring = int'(cost_write_addr[g][CostRingWidth-1:0]);
       assert (cost_taken)
       else $error("cost RAM %0d written without a cost beat", g);
-      assert (s == cost_row_q || s == cost_row_q + high_offset)
+      assert (s == cost_row_q || s == cost_row_q + cost_offset)
       else $error("cost beat of row %0d written to row %0d", cost_row_q, s);
-      pair = cost_pair;
-      if (cost_owner[s][ring] != NoOwner && cost_owner[s][ring] != pair) begin
+      if (cost_owner[s][ring] >= 0 && cost_owner[s][ring] != cost_pair) begin
         key = cost_key(s, cost_owner[s][ring]);
         assert (!cost_left.exists(key) || cost_left[key] == 0)
         else
@@ -513,14 +587,14 @@ module dgv_nodeplane_checker
               s,
               ring,
               cost_owner[s][ring],
-              pair,
+              cost_pair,
               cost_left[key]
           );
       end
-      cost_owner[s][ring] = pair;
-      key = cost_key(s, pair);
+      cost_owner[s][ring] = cost_pair;
+      key = cost_key(s, cost_pair);
       if (!cost_left.exists(key)) begin
-        cost_left[key] = pair_columns(pair) * tile_iterations / 2;
+        cost_left[key] = cost_reads;
       end
     end
   endtask
@@ -533,18 +607,16 @@ module dgv_nodeplane_checker
     for (int r = 0; r < Rows; r++) begin
       if (z.on[r]) begin
         for (int h = 0; h < 2; h++) begin
-          int s;
-          int key;
-          s = r + h * high_offset;
-          if (h == 1 && high_offset == 0) begin
+          int     s;
+          longint key;
+          s = r + h * sweep.high_offset;
+          if (h == 1 && sweep.high_offset == 0) begin
             continue;
           end
-          key = cost_key(s, z.col[r] / 2);
+          key = cost_key(s, pair_key(sweep.serial, z.col[r] / 2));
           assert (cost_left.exists(key) && cost_left[key] > 0)
           else
-            $error(
-                "cost of row %0d pair %0d read more often than its nodes update", s, z.col[r] / 2
-            );
+            $error("cost of row %0d column %0d read more often than its node updates", s, z.col[r]);
           if (cost_left.exists(key)) begin
             cost_left[key]--;
           end

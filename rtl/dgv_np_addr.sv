@@ -191,6 +191,7 @@ module dgv_np_addr
       zig.prefetch    <= (level_1 != IterWidth'(1)) && !follows_1;
       zig.lanes       <= lanes;
       zig.descending  <= 1'b0;
+      zig.tile_last   <= 1'b0;
     end
   end
 

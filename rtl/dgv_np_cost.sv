@@ -13,11 +13,16 @@ module dgv_np_cost
     input logic            rst_n,
           dgv_cost_if.sink cost_in,
     input np_tile_t        tile,
-    input logic            tile_start,
+    input np_tile_t        writer_tile,
+    input logic            start,
+    input logic            writer_reset,
+    input logic            writer_next,
+    input logic            promote,
     input logic            tile_active,
     input logic            flushing,
 
-    // Ring flow
+    // Ring flow of the swept tile
+    output logic                 writer_free,
     output logic [PairWidth-1:0] pairs_in,
     input  logic [PairWidth-1:0] pairs_freed,
 
@@ -44,52 +49,99 @@ module dgv_np_cost
   // Beat acceptance
   // ---------------------------------------------------------------------------
   // Column pairs arrive in order, every row of a pair before the next pair, so
-  // a beat always belongs to pair number pairs_accepted of the tile.
+  // a beat always belongs to pair number pairs_accepted of the writer's tile.
+  // A pair reserves its ring words with its first beat; the swept tile frees
+  // them one pair a cycle as its fronts pass.
   logic [    PairWidth-1:0] pairs_accepted;
   logic [CostRingWidth-1:0] accept_ring;
+  logic                     pair_open;
+  logic [  CostRingWidth:0] words_used;
+  logic [    PairWidth-1:0] freed;
+  logic [    PairWidth-1:0] done_next;
   logic                     take;
+  logic                     opens;
   logic                     completes;
+  logic                     release_pair;
+  logic                     room;
 
-  assign cost_in.ready = flushing || (tile_active && (pairs_accepted < tile.pairs)
-      && (pairs_accepted - pairs_freed < tile.ring_pairs));
+  assign room = (words_used + (CostRingWidth + 1)'(writer_tile.groups))
+      <= (CostRingWidth + 1)'(CostRingDepth);
+  assign cost_in.ready = flushing || (tile_active && (pairs_accepted < writer_tile.pairs)
+      && (pair_open || room));
+  assign writer_free = (pairs_accepted == writer_tile.pairs);
   assign take = cost_in.valid && cost_in.ready && !flushing;
-  assign completes = ((RowWidth + 1)'(cost_in.row) == tile.rows - 1)
-      && ((DispCntWidth)'(cost_in.d_base) + DispCntWidth'(CostLanes) >= tile.disp_range);
+  assign opens = take && !pair_open;
+  assign completes = ((RowWidth + 1)'(cost_in.row) == writer_tile.rows - 1)
+      && ((DispCntWidth)'(cost_in.d_base) + DispCntWidth'(CostLanes) >= writer_tile.disp_range);
+  assign release_pair = tile_active && (freed != pairs_freed);
 
   logic                                                   write_valid;
+  logic                                                   write_next;
   logic                                                   write_completes;
   logic [       RowWidth:0]                               write_row;
+  logic [       RowWidth:0]                               write_offset;
+  logic                                                   write_wide;
   logic [CostRingWidth-1:0]                               write_ring;
   logic [  CostColumns-1:0][CostLanes-1:0][CostWidth-1:0] write_cost;
+  logic                                                   written;
+  logic                                                   written_next;
+
+  assign written      = write_valid && write_completes && !write_next;
+  assign written_next = write_valid && write_completes && write_next;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flushing) begin
       pairs_accepted <= '0;
       accept_ring    <= '0;
+      pair_open      <= 1'b0;
+      words_used     <= '0;
+      freed          <= '0;
       pairs_in       <= '0;
-      write_valid    <= 1'b0;
-    end else if (tile_start) begin
-      pairs_accepted <= '0;
-      accept_ring    <= '0;
-      pairs_in       <= '0;
+      done_next      <= '0;
       write_valid    <= 1'b0;
     end else begin
       write_valid <= take;
-      if (take && completes) begin
-        pairs_accepted <= pairs_accepted + 1;
-        accept_ring    <= accept_ring + CostRingWidth'(tile.groups);
+      if (writer_reset) begin
+        pairs_accepted <= '0;
+        accept_ring    <= '0;
+        pair_open      <= 1'b0;
+      end else if (take) begin
+        pair_open <= !completes;
+        if (completes) begin
+          pairs_accepted <= pairs_accepted + 1;
+          accept_ring    <= accept_ring + CostRingWidth'(writer_tile.groups);
+        end
       end
-      if (write_valid && write_completes) begin
-        pairs_in <= pairs_in + 1;
+      words_used <= words_used + (opens ? (CostRingWidth + 1)'(writer_tile.groups) : '0)
+          - (release_pair ? (CostRingWidth + 1)'(tile.groups) : '0);
+
+      // Completed pairs of the swept tile and of the tile after it
+      if (start) begin
+        pairs_in <= '0;
+        freed    <= '0;
+      end else if (promote) begin
+        pairs_in <= done_next + PairWidth'(written_next);
+        freed    <= '0;
+      end else begin
+        pairs_in <= pairs_in + PairWidth'(written);
+        freed    <= freed + PairWidth'(release_pair);
+      end
+      if (writer_reset || promote) begin
+        done_next <= '0;
+      end else begin
+        done_next <= done_next + PairWidth'(written_next);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (take) begin
+      write_next      <= writer_next;
       write_completes <= completes;
       write_row       <= cost_in.row;
-      write_ring      <= tile.ring_base + accept_ring + CostRingWidth'(cost_in.d_base >> 3);
+      write_offset    <= writer_tile.high_offset;
+      write_wide      <= writer_tile.wide;
+      write_ring      <= writer_tile.ring_base + accept_ring + CostRingWidth'(cost_in.d_base >> 3);
       write_cost      <= cost_in.cost;
     end
   end
@@ -111,10 +163,10 @@ module dgv_np_cost
             CostEntryWidth'(write_cost[c][k][CostWidth-1:CostEntryWidth]);
       end
     end
-    high_row = write_row + tile.high_offset;
+    high_row = write_row + write_offset;
   end
 
-  assign unused_inputs = ^{tile, beat_s2, beat_s3, high_row[0]};
+  assign unused_inputs = ^{tile, writer_tile, beat_s2, beat_s3, high_row[0]};
 
   // ---------------------------------------------------------------------------
   // Reads: the two rows of a RAM fetch on alternate cycles
@@ -157,7 +209,7 @@ module dgv_np_cost
     assign read_addr = fetch_addr;
 
     assign write_low = write_valid && (write_row[RowWidth:1] == RowWidth'(g));
-    assign write_high = write_valid && tile.wide && (high_row[RowWidth:1] == RowWidth'(g));
+    assign write_high = write_valid && write_wide && (high_row[RowWidth:1] == RowWidth'(g));
     assign ram_write_en[g] = write_low || write_high;
     assign ram_write_addr[g] = {write_row[0], write_ring};
 

@@ -71,7 +71,6 @@ package dgv_np_pkg;
     logic                     wide;
     logic [RowWidth:0]        high_offset;
     logic [PairWidth-1:0]     pairs;
-    logic [PairWidth-1:0]     ring_pairs;
     logic [CostRingWidth-1:0] ring_base;
     logic [FrontWidth-1:0]    last_front;
     logic [PeriodWidth-1:0]   period;
@@ -101,6 +100,7 @@ package dgv_np_pkg;
     logic [1:0]                                 col_half;
     logic [PairWidth-1:0]                       need_pairs;
     logic                                       step_last;
+    logic                                       tile_last;
     logic [PairWidth-1:0]                       free_pairs;
     logic [DiagWidth-1:0]                       diag;
     logic                                       norm_bypass;
@@ -121,23 +121,5 @@ package dgv_np_pkg;
     logic [DispIdxWidth-1:0] d;
     logic [DispIdxWidth-1:0] index;
   } np_beat_t;
-
-  // Ring capacity of the cost store in column pairs for a number of disparity groups
-  function automatic logic [PairWidth-1:0] ring_pairs(input logic [GroupCntWidth-1:0] groups);
-    unique case (groups)
-      5'd2:    return PairWidth'(32);
-      5'd3:    return PairWidth'(21);
-      5'd4:    return PairWidth'(16);
-      5'd5:    return PairWidth'(12);
-      5'd6:    return PairWidth'(10);
-      5'd7:    return PairWidth'(9);
-      5'd8:    return PairWidth'(8);
-      5'd9:    return PairWidth'(7);
-      5'd10:   return PairWidth'(6);
-      5'd11:   return PairWidth'(5);
-      5'd12:   return PairWidth'(5);
-      default: return PairWidth'(4);
-    endcase
-  endfunction
 
 endpackage

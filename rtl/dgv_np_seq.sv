@@ -13,13 +13,18 @@ module dgv_np_seq
     input logic              rst_n,
           dgv_tile_if.engine tile_port,
 
-    // Tile constants
+    // Tile constants: the tile being swept, and the tile whose costs are taken
     output np_tile_t tile,
-    output logic     tile_start,
+    output np_tile_t writer_tile,
+    output logic     start,
+    output logic     writer_reset,
+    output logic     writer_next,
+    output logic     promote,
     output logic     tile_active,
     output logic     flushing,
 
     // Cost ring flow
+    input  logic                 writer_free,
     input  logic [PairWidth-1:0] pairs_in,
     output logic [PairWidth-1:0] pairs_freed,
 
@@ -67,15 +72,45 @@ module dgv_np_seq
   } state_e;
 
   state_e                       state;
+  logic     [   DrainWidth-1:0] drain;
 
   // ---------------------------------------------------------------------------
   // Tile constants
   // ---------------------------------------------------------------------------
+  // A command is taken once every cost of the tile before it is in the ring, so
+  // the cost channel runs ahead into the next tile while this one drains. Its
+  // pairs follow the current tile's in the ring, from a running base.
   np_tile_t                     tile_next;
+  np_tile_t                     next_tile;
+  logic                         next_valid;
   logic                         accept;
+  logic                         accept_now;
+  logic                         accept_next;
+  logic                         finish;
+  logic                         sweep_start;
   logic     [CostRingWidth-1:0] ring_base;
 
-  assign accept = (state == StateIdle) && tile_port.cmd_valid && !tile_port.flush;
+  // Flush steers the sequencer a cycle late, which keeps the port off the
+  // paths into every tile register. A command is never offered during a flush,
+  // and a tile finishing in its first cycle reports no done.
+  logic                         flush_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= tile_port.flush;
+    end
+  end
+
+  assign finish = (state == StateWait) && !flush_q && (drain == '0);
+  assign tile_port.cmd_ready = !flush_q && !finish && ((state == StateIdle)
+      || (((state == StateRun) || (state == StateWait)) && !next_valid && writer_free));
+  assign accept = tile_port.cmd_valid && tile_port.cmd_ready;
+  assign accept_now = accept && (state == StateIdle);
+  assign accept_next = accept && (state != StateIdle);
+  assign promote = finish && next_valid;
+  assign sweep_start = accept_now || promote;
 
   always_comb begin
     tile_next = '0;
@@ -98,7 +133,6 @@ module dgv_np_seq
     tile_next.groups = GroupCntWidth'((tile_port.desc.disp_range + 8'd7) >> 3);
     tile_next.wide = (tile_port.cmd.level >= LevelWidth'(2));
     tile_next.pairs = PairWidth'(({1'b0, tile_port.cmd.cols} + (XWidth + 1)'(1)) >> 1);
-    tile_next.ring_pairs = ring_pairs(tile_next.groups);
     tile_next.ring_base = ring_base;
     tile_next.last_front  = tile_port.cmd.cols[0]
         ? FrontWidth'(tile_port.cmd.cols) - 2 + FrontWidth'(tile_port.desc.iterations)
@@ -114,10 +148,36 @@ module dgv_np_seq
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (accept_now) begin
       tile <= tile_next;
+    end else if (promote) begin
+      tile <= next_tile;
+    end
+    if (accept_next) begin
+      next_tile <= tile_next;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_valid <= 1'b0;
+      ring_base  <= '0;
+    end else begin
+      if (tile_port.flush || promote) begin
+        next_valid <= 1'b0;
+      end else if (accept_next) begin
+        next_valid <= 1'b1;
+      end
+      if (accept) begin
+        ring_base <= ring_base + CostRingWidth'(tile_next.pairs * PairWidth'(tile_next.groups));
+      end
+    end
+  end
+
+  assign start        = accept_now;
+  assign writer_tile  = next_valid ? next_tile : tile;
+  assign writer_reset = accept;
+  assign writer_next  = next_valid;
 
   // ---------------------------------------------------------------------------
   // Zigzag order: fronts 1, 3, 5 ... and within a front levels from t_lo to t_hi
@@ -170,13 +230,12 @@ module dgv_np_seq
   // Launch
   // ---------------------------------------------------------------------------
   logic [PeriodWidth-1:0] wait_count;
-  logic [ DrainWidth-1:0] drain;
   logic                   descending_next;
   logic [ CountWidth-1:0] updates;
 
   assign plan_valid = (state == StateRun) && zig_valid && !plan;
   assign plan_zig = zig;
-  assign launch = plan_valid && !tile_port.flush && (wait_count == '0)
+  assign launch = plan_valid && !flush_q && (wait_count == '0)
       && (pairs_in >= zig.need_pairs) && (prefetch_ready || !zig.prefetch);
 
   always_ff @(posedge clk) begin
@@ -186,9 +245,8 @@ module dgv_np_seq
       wait_count <= '0;
       drain      <= '0;
       prev_valid <= 1'b0;
-      ring_base  <= '0;
     end else begin
-      plan <= accept || (launch && !last_zig);
+      plan <= sweep_start || (launch && !last_zig);
       if (wait_count != '0) begin
         wait_count <= wait_count - 1;
       end
@@ -198,13 +256,13 @@ module dgv_np_seq
 
       unique case (state)
         StateIdle: begin
-          if (accept) begin
+          if (accept_now) begin
             state      <= StateRun;
             prev_valid <= 1'b0;
           end
         end
         StateRun: begin
-          if (tile_port.flush) begin
+          if (flush_q) begin
             state <= StateFlush;
           end else if (launch) begin
             wait_count <= tile.period - 1;
@@ -216,11 +274,13 @@ module dgv_np_seq
           end
         end
         StateWait: begin
-          if (tile_port.flush) begin
+          if (flush_q) begin
             state <= StateFlush;
-          end else if (drain == '0) begin
-            state     <= StateIdle;
-            ring_base <= ring_base + CostRingWidth'(tile.pairs * PairWidth'(tile.groups));
+          end else if (promote) begin
+            state      <= StateRun;
+            prev_valid <= 1'b0;
+          end else if (finish) begin
+            state <= StateIdle;
           end
         end
         default: begin
@@ -233,7 +293,7 @@ module dgv_np_seq
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (sweep_start) begin
       front           <= FrontWidth'(1);
       level           <= IterWidth'(1);
       diag_base       <= '0;
@@ -254,22 +314,25 @@ module dgv_np_seq
     end
   end
 
-  assign tile_start          = accept;
-  assign tile_active         = (state == StateRun) || (state == StateWait);
-  assign flushing            = (state == StateFlush) || tile_port.flush;
+  assign tile_active = (state == StateRun) || (state == StateWait);
+  assign flushing    = (state == StateFlush) || tile_port.flush;
 
   // ---------------------------------------------------------------------------
-  // Tile handshake
+  // Completion
   // ---------------------------------------------------------------------------
-  assign tile_port.cmd_ready = (state == StateIdle) && !tile_port.flush;
-  assign tile_port.idle      = (state == StateIdle);
-  assign tile_port.updates   = updates;
+  assign tile_port.idle = (state == StateIdle);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tile_port.done <= 1'b0;
     end else begin
-      tile_port.done <= (state == StateWait) && !tile_port.flush && (drain == '0);
+      tile_port.done <= finish && !tile_port.flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish) begin
+      tile_port.updates <= updates;
     end
   end
 
@@ -296,6 +359,7 @@ module dgv_np_seq
     if (launch) begin
       zig_cost            <= zig;
       zig_cost.descending <= descending_next;
+      zig_cost.tile_last  <= last_zig;
     end
   end
 
@@ -381,14 +445,15 @@ module dgv_np_seq
     end
   end
 
-  // Cost columns are released once the last zigzag of a front has read them
+  // Cost columns are released once the last zigzag of a front has read them,
+  // and all of them after the tile's last first pass
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pairs_freed <= '0;
-    end else if (accept) begin
+    end else if (sweep_start || flushing) begin
       pairs_freed <= '0;
     end else if (beat_s0.valid && !beat_s0.second && pass_end && zig_s0.step_last) begin
-      pairs_freed <= zig_s0.free_pairs;
+      pairs_freed <= zig_s0.tile_last ? tile.pairs : zig_s0.free_pairs;
     end
   end
 

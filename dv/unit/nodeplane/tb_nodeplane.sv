@@ -58,7 +58,6 @@ module tb_nodeplane;
     for (int k = 0; k < (t.cols + 1) / 2; k++) begin
       for (int row = 0; row < t.rows; row++) begin
         for (int base = 0; base < t.disp_range; base += CostLanes) begin
-          bit ready;
           while ($urandom_range(
               99
           ) < stall_percent) begin
@@ -67,13 +66,14 @@ module tb_nodeplane;
           if (stop_costs) begin
             return;
           end
-          cost_if.valid     = 1'b1;
-          cost_if.level     = LevelWidth'(t.level);
-          cost_if.row       = (RowWidth + 1)'(row);
-          cost_if.col       = XWidth'(t.x0 + 2 * k);
+          cost_if.valid = 1'b1;
+          cost_if.level = LevelWidth'(t.level);
+          cost_if.row = (RowWidth + 1)'(row);
+          cost_if.col = XWidth'(t.x0 + 2 * k);
           cost_if.col_count = (t.cols - 2 * k >= 2) ? 2'd2 : 2'd1;
-          cost_if.d_base    = DispIdxWidth'(base);
-          cost_if.last      = (row == t.rows - 1) && (base + CostLanes >= t.disp_range);
+          cost_if.d_base = DispIdxWidth'(base);
+          cost_if.last      = (2 * k + 2 >= t.cols) && (row == t.rows - 1)
+              && (base + CostLanes >= t.disp_range);
           for (int c = 0; c < 2; c++) begin
             for (int lane = 0; lane < CostLanes; lane++) begin
               if (2 * k + c < t.cols && base + lane < t.disp_range) begin
@@ -85,9 +85,9 @@ module tb_nodeplane;
             end
           end
           do begin
-            ready = cost_if.ready;
-            @(negedge clk);
-          end while (!ready && !stop_costs);
+            @(posedge clk);
+          end while (!cost_if.ready && !stop_costs);
+          @(negedge clk);
           cost_if.valid = 1'b0;
         end
       end
@@ -98,7 +98,6 @@ module tb_nodeplane;
   // Tile command, completion and the sweep's update counts
   // ---------------------------------------------------------------------------
   task automatic command(tile_t t);
-    bit ready;
     tile_if.cmd              = '0;
     tile_if.cmd.level        = LevelWidth'(t.level);
     tile_if.cmd.x0           = XWidth'(t.x0);
@@ -121,43 +120,18 @@ module tb_nodeplane;
     tile_if.desc.trunc       = TruncWidth'(t.trunc);
     tile_if.cmd_valid        = 1'b1;
     do begin
-      ready = tile_if.cmd_ready;
-      @(negedge clk);
-    end while (!ready);
+      @(posedge clk);
+    end while (!tile_if.cmd_ready);
+    @(negedge clk);
     tile_if.cmd_valid = 1'b0;
   endtask
 
-  task automatic finish_tile(tile_t t);
+  // Counts of the sweep just completed, from the PE's view
+  task automatic check_tile(tile_t t);
     int expected_total;
-    bit done;
-    int waited;
-    if (t.flush_after > 0) begin
-      repeat (t.flush_after) @(negedge clk);
-      tile_if.flush = 1'b1;
-      stop_costs    = 1;
-      while (!tile_if.idle) begin
-        if (tile_if.done) begin
-          fail("done pulse from a flushed tile");
-        end
-        @(negedge clk);
-      end
-      repeat (3) @(negedge clk);
-      tile_if.flush = 1'b0;
-      $display("tile %0d flushed after %0d cycles", t.id, t.flush_after);
-      return;
+    if (int'(tile_if.updates) != update_total) begin
+      fail($sformatf("tile %0d: updates %0d, the PE saw %0d", t.id, tile_if.updates, update_total));
     end
-
-    waited = 0;
-    do begin
-      done = tile_if.done;
-      if (done && int'(tile_if.updates) != update_total) begin
-        fail($sformatf("tile %0d: updates %0d, the PE saw %0d", t.id, tile_if.updates, update_total
-             ));
-      end
-      @(negedge clk);
-      waited++;
-    end while (!done);
-
     expected_total = t.cols * t.rows * t.iterations / 2;
     if (update_total != expected_total) begin
       fail($sformatf("tile %0d: %0d updates, expected %0d", t.id, update_total, expected_total));
@@ -213,26 +187,85 @@ module tb_nodeplane;
     );
   endfunction
 
-  task automatic run_tile(tile_t t);
-    current    = t;
-    checking   = (t.flush_after == 0);
-    stop_costs = 0;
-    updates.delete();
-    update_total = 0;
-    intervals.delete();
-    step_intervals.delete();
-    fork
-      send_costs(t);
-      begin
-        command(t);
-        finish_tile(t);
-        stop_costs = 1;
+  // ---------------------------------------------------------------------------
+  // Groups of tiles, commanded back to back; a tile with flush_after ends its
+  // group with a flush that drops every tile still in the store
+  // ---------------------------------------------------------------------------
+  bit flush_started;
+  int done_cycle;
+
+  task automatic issue_commands(tile_t group[$]);
+    foreach (group[i]) begin
+      repeat ($urandom_range(4)) @(negedge clk);
+      command(group[i]);
+      if (group[i].flush_after > 0) begin
+        repeat (group[i].flush_after) @(negedge clk);
+        flush_started = 1;
+        checking      = 0;
+        stop_costs    = 1;
+        tile_if.flush = 1'b1;
+        while (!tile_if.idle) begin
+          if (tile_if.done) begin
+            fail("done pulse during a flush");
+          end
+          @(negedge clk);
+        end
+        repeat (3) @(negedge clk);
+        tile_if.flush = 1'b0;
+        $display("tile %0d flushed %0d cycles after its command", group[i].id,
+                 group[i].flush_after);
+        return;
       end
+    end
+  endtask
+
+  task automatic stream_costs(tile_t group[$]);
+    foreach (group[i]) begin
+      send_costs(group[i]);
+      if (stop_costs) begin
+        return;
+      end
+    end
+  endtask
+
+  task automatic collect(tile_t group[$]);
+    foreach (group[i]) begin
+      bit done;
+      current      = group[i];
+      update_total = 0;
+      updates.delete();
+      intervals.delete();
+      step_intervals.delete();
+      do begin
+        done = tile_if.done;
+        if (!done && !flush_started) begin
+          @(negedge clk);
+        end
+      end while (!done && !flush_started);
+      if (!done) begin
+        return;
+      end
+      check_tile(group[i]);
+      tiles_run++;
+      $display("tile %0d: level %0d at (%0d, %0d), %0d x %0d, T %0d, L %0d, %0d updates, %s%s",
+               group[i].id, group[i].level, group[i].x0, group[i].y0, group[i].cols, group[i].rows,
+               group[i].iterations, group[i].disp_range, update_total, (i > 0) ? $sformatf
+               ("first beat %0d cycles after the previous done, ", tile_first_cycle - done_cycle)
+               : "", $sformatf("period %s", period_summary(group[i].disp_range)));
+      done_cycle = now_cycle;
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic run_group(tile_t group[$]);
+    flush_started = 0;
+    checking      = 1;
+    stop_costs    = 0;
+    fork
+      issue_commands(group);
+      stream_costs(group);
+      collect(group);
     join
-    tiles_run++;
-    $display("tile %0d: level %0d at (%0d, %0d), %0d x %0d, T %0d, L %0d, %0d updates, period %s",
-             t.id, t.level, t.x0, t.y0, t.cols, t.rows, t.iterations, t.disp_range, update_total,
-             period_summary(t.disp_range));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -259,10 +292,13 @@ module tb_nodeplane;
     return t;
   endfunction
 
-  tile_t tiles[$];
+  tile_t tiles  [$];
+  tile_t groups [$][$];
+  int    expected_tiles;
 
   task automatic build_scenario();
-    int id;
+    int    id;
+    tile_t group [$];
     id = 0;
     if (scenario == "period") begin
       tiles.push_back(make_tile(id++, 0, 0, 0, 2 * iterations + 24, 64));
@@ -276,6 +312,7 @@ module tb_nodeplane;
       t.flush_after = 150;
       tiles.push_back(t);
       tiles.push_back(make_tile(id++, 1, 5, 3, 9, 21));
+      tiles.push_back(make_tile(id++, 0, 30, 7, 2 * iterations + 3, 64));
     end else begin
       tiles.push_back(make_tile(id++, 0, 0, 0, 2 * iterations + 7, 64));
       tiles.push_back(make_tile(id++, 0, 64, 64, iterations - 1, 64));
@@ -289,6 +326,21 @@ module tb_nodeplane;
       tiles.push_back(make_tile(id++, 2, 20, 9, 2, 2));
       tiles.push_back(make_tile(id++, 0, 33, 0, 2, 63));
       tiles.push_back(make_tile(id++, 3, 0, 0, iterations + 3, 11));
+    end
+
+    // Tiles run back to back; a flush closes its group, and every tile of a
+    // group without one must complete
+    expected_tiles = 0;
+    foreach (tiles[i]) begin
+      group.push_back(tiles[i]);
+      if (tiles[i].flush_after > 0) begin
+        groups.push_back(group);
+        group.delete();
+      end else if (i == tiles.size() - 1) begin
+        expected_tiles += group.size();
+        groups.push_back(group);
+        group.delete();
+      end
     end
   endtask
 
@@ -321,9 +373,8 @@ module tb_nodeplane;
     repeat (3) @(negedge clk);
 
     build_scenario();
-    foreach (tiles[i]) begin
-      repeat ($urandom_range(4)) @(negedge clk);
-      run_tile(tiles[i]);
+    foreach (groups[g]) begin
+      run_group(groups[g]);
     end
 
     // Within a front no zigzag waits for costs, so every interval there is the
@@ -353,7 +404,7 @@ module tb_nodeplane;
     $display("macros: %0d message, %0d cost, %0d norm, %0d other", message_macros, cost_macros,
              norm_macros, other_macros);
     repeat (20) @(negedge clk);
-    if (errors != 0 || tiles_run != tiles.size()) begin
+    if (errors != 0 || tiles_run < expected_tiles) begin
       $display("TEST FAILED");
       $fatal(1, "%0d errors", errors);
     end

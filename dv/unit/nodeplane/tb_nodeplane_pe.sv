@@ -73,6 +73,8 @@ module tb_nodeplane_pe
       if (pe.descending == previous_descending) begin
         fail("first pass direction did not alternate");
       end
+    end else begin
+      tile_first_cycle = cycle;
     end
     previous_tile       = tile.id;
     previous_descending = pe.descending;
@@ -345,8 +347,9 @@ module tb_nodeplane_pe
         check_norms();
       end
 
-      cycle = cycle + 1;
-      slot  = cycle % Slots;
+      cycle     = cycle + 1;
+      now_cycle = cycle;
+      slot      = cycle % Slots;
       pe.out_valid      <= out_due[slot];
       pe.out_second     <= out_second_at[slot];
       pe.out_d          <= out_d_at[slot];

@@ -32,6 +32,8 @@ package tb_nodeplane_pkg;
   int update_total;
   int zigzags;
   int intervals[$];
+  int now_cycle;
+  int tile_first_cycle;
   int step_intervals[$];
   int errors;
 
