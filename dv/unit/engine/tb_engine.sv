@@ -274,6 +274,7 @@ module tb_engine;
   int              previous_start;
   int              period_count   [int];
   int              cost_bound_count;
+  string           first_long_period;
   int              backpressure_cycles;
   logic            costs_pending;
   logic            cost_gaps;
@@ -318,6 +319,7 @@ module tb_engine;
     final_count      = new[nodes];
     zigzag_starts    = 0;
     cost_bound_count = 0;
+    first_long_period = "";
     period_count.delete();
   endtask
 
@@ -507,14 +509,19 @@ module tb_engine;
     // the store took every cost beat offered, with beats still to come, waited
     // on the cost channel and is counted apart.
     if (zigzag_starts > 0) begin
-      int period;
+      int   period;
+      logic waited;
       period = cycle - previous_start;
-      if (period > 2 * cfg.disp_range + 6 && backpressure_cycles == 0 && costs_pending) begin
+      waited = period > 2 * cfg.disp_range + 6 && backpressure_cycles == 0 && costs_pending;
+      if (waited) begin
         cost_bound_count++;
-      end else if (period_count.exists(period)) begin
-        period_count[period]++;
       end else begin
-        period_count[period] = 1;
+        if (period_count.exists(period)) period_count[period]++;
+        else period_count[period] = 1;
+        if (period > 2 * cfg.disp_range + 6 && first_long_period == "") begin
+          first_long_period = $sformatf("%0d cycles before the zigzag at x_left %0d in cycle %0d",
+                                        period, pe.info.x_left, cycle);
+        end
       end
     end
     zigzag_starts++;
@@ -925,7 +932,8 @@ module tb_engine;
     $display("%s: %0d zigzags, period %0d typical, %0d longest, limit 2L + 6 = %0d, %0d waits on costs",
              tile_name, zigzag_starts, common, longest, limit, cost_bound_count);
     if (!cost_gaps && over > 0) begin
-      fail($sformatf("%0d zigzag periods above 2L + 6 = %0d (longest %0d)", over, limit, longest));
+      fail($sformatf("%0d zigzag periods above 2L + 6 = %0d, first %s", over, limit,
+                     first_long_period));
     end
     if (common > limit) fail($sformatf("typical zigzag period %0d above %0d", common, limit));
   endtask
