@@ -70,6 +70,7 @@ lint:
 # -----------------------------------------------------------------------------
 
 test:
+	$(if $(SUITE),,$(MAKE) -C dv/model check)
 	$(PYTHON) tools/run_tests.py --sim $(SIM) $(RUNNER_ARGS)
 
 coverage:

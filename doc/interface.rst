@@ -251,8 +251,9 @@ R = 16 · ceil((L + 1) / 8) bytes.
 ---------------------------
 
 The scratch area holds the regions below in this order. Each region starts on a 4 KB boundary, and its size
-is rounded up to a multiple of 4 KB. nx(l) and ny(l) are the tile counts of level l (design specification,
-section 2.5), W(l) and Hgt(l) the level size.
+is rounded up to a multiple of 4 KB. The vertical and the horizontal borders of one level and parity are two
+separate regions, as are each seed map and the two raw maps, and an empty region takes no space. nx(l) and
+ny(l) are the tile counts of level l (design specification, section 2.5), W(l) and Hgt(l) the level size.
 
 ======================================  ============================================================
 region                                  size in bytes
