@@ -90,7 +90,7 @@ package dgv_tb_pkg;
     case (offset)
       'h100: return 32'h0000_FFFF;
       'h104: return 32'h07FF_0FFF;
-      'h108: return 32'h0000_337F;
+      'h108: return 32'h0000_3373;
       'h10C: return 32'h0000_3FFF;
       'h110: return 32'h0000_FFFF;
       'h114: return 32'h7FFF_00FF;
