@@ -127,8 +127,9 @@ module dgv_cost_checker
   logic [Tags-1:0]      tag_busy;
   logic [Tags-1:0][4:0] tag_left;
 
+  // A flush forgets every read, so the tags start afresh after it
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       tag_busy <= '0;
     end else begin
       if (data_valid) begin
@@ -149,11 +150,11 @@ module dgv_cost_checker
   else $error("tag %0d issued while in flight", req_tag);
 
   a_data_tag :
-  assert property (data_valid |-> tag_busy[data_tag])
+  assert property (data_valid && !flush |-> tag_busy[data_tag])
   else $error("beat for tag %0d, which has no read in flight", data_tag);
 
   a_data_last :
-  assert property (data_valid |-> data_last == (tag_left[data_tag] == 5'd1))
+  assert property (data_valid && !flush |-> data_last == (tag_left[data_tag] == 5'd1))
   else $error("last flag of tag %0d with %0d beats left", data_tag, tag_left[data_tag]);
 
   // ---------------------------------------------------------------------------

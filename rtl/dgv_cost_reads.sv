@@ -7,6 +7,10 @@
 // different requests may interleave, so each entry counts its own beats. The
 // entries retire in issue order, which releases the rows of a group to the
 // walk in row order even when the data comes back out of order.
+//
+// A flush forgets every read. The read DMA stops and drops the requests it has
+// not issued while the engines flush, and the flush lasts until the DMA has
+// delivered the rest, whose beats are ignored.
 module dgv_cost_reads
   import dgv_pkg::*;
   import dgv_cost_pkg::*;
@@ -71,10 +75,9 @@ module dgv_cost_reads
     logic                       row_end;
   } read_entry_t;
 
-  read_entry_t                            entries       [TableEntries];
+  read_entry_t                            entries     [TableEntries];
   logic        [   TableEntries-1:0]      entry_valid;
   logic        [   TableEntries-1:0]      entry_done;
-  logic        [   TableEntries-1:0]      entry_discard;
   logic        [   TableEntries-1:0][3:0] entry_beats;
   logic        [TableIndexWidth-1:0]      head;
   logic        [TableIndexWidth-1:0]      tail;
@@ -118,13 +121,6 @@ module dgv_cost_reads
     end
   end
 
-  // A flush withdraws a request that has not been taken, because the read DMA
-  // stops taking requests while the engines flush. Its entry is marked done, so
-  // it retires in order like the others.
-  logic withdraw;
-
-  assign withdraw = flush && rd_req_valid && !rd_req_ready;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_req_valid <= 1'b0;
@@ -163,7 +159,7 @@ module dgv_cost_reads
     if (!rst_n) begin
       beat_valid <= 1'b0;
     end else begin
-      beat_valid <= rd_data_valid;
+      beat_valid <= rd_data_valid && !flush;
     end
   end
 
@@ -186,7 +182,7 @@ module dgv_cost_reads
     if (!rst_n) begin
       write_valid <= 1'b0;
     end else begin
-      write_valid <= beat_valid && !entry_discard[beat_tag];
+      write_valid <= beat_valid && !flush;
     end
   end
 
@@ -220,7 +216,7 @@ module dgv_cost_reads
   assign retire = entry_valid[head] && entry_done[head];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       entry_valid <= '0;
       head        <= '0;
       tail        <= '0;
@@ -238,22 +234,15 @@ module dgv_cost_reads
 
   always_ff @(posedge clk) begin
     if (load) begin
-      entries[tail]       <= new_entry;
-      entry_done[tail]    <= 1'b0;
-      entry_discard[tail] <= 1'b0;
-      entry_beats[tail]   <= '0;
+      entries[tail]     <= new_entry;
+      entry_done[tail]  <= 1'b0;
+      entry_beats[tail] <= '0;
     end
     if (beat_valid) begin
       entry_beats[beat_tag] <= entry_beats[beat_tag] + 1'b1;
       if (beat_last) begin
         entry_done[beat_tag] <= 1'b1;
       end
-    end
-    if (withdraw) begin
-      entry_done[TableIndexWidth'(rd_req_tag)] <= 1'b1;
-    end
-    if (flush) begin
-      entry_discard <= '1;
     end
   end
 
@@ -263,10 +252,8 @@ module dgv_cost_reads
       right_fill_valid <= 1'b0;
       left_fill_valid  <= 1'b0;
     end else begin
-      right_fill_valid <= retire && entries[head].row_end && !entry_discard[head] && !flush
-                        && entries[head].right;
-      left_fill_valid  <= retire && entries[head].row_end && !entry_discard[head] && !flush
-                        && !entries[head].right;
+      right_fill_valid <= retire && entries[head].row_end && !flush && entries[head].right;
+      left_fill_valid  <= retire && entries[head].row_end && !flush && !entries[head].right;
     end
   end
 

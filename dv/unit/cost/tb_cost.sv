@@ -553,13 +553,15 @@ module tb_cost;
   // ---------------------------------------------------------------------------
   // Flush
   // ---------------------------------------------------------------------------
-  // The read DMA stops taking requests for as long as the engines flush
+  // As the scheduler does, the flush lasts until the reads in flight are back,
+  // and the read DMA takes no request meanwhile
   task automatic flush_units();
     cost_tile.flush    <= 1'b1;
     pyramid_tile.flush <= 1'b1;
     u_mem.stopped = 1'b1;
+    u_mem.drop_unsent();
     @(posedge clk);
-    while (!(cost_tile.idle && pyramid_tile.idle)) @(posedge clk);
+    while (!(cost_tile.idle && pyramid_tile.idle && u_mem.idle())) @(posedge clk);
     cost_tile.flush    <= 1'b0;
     pyramid_tile.flush <= 1'b0;
     u_mem.stopped = 1'b0;

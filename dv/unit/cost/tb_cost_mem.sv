@@ -169,6 +169,17 @@ module tb_cost_mem #(
     end
   end
 
+  // Requests that have sent no beat are dropped at random, as the read DMA drops
+  // the requests it has not issued when a job is flushed
+  function automatic void drop_unsent();
+    for (int index = pending.size() - 1; index >= 0; index--) begin
+      if (pending[index].sent == 0 && $urandom_range(1) == 1) begin
+        tag_busy.delete(pending[index].tag);
+        pending.delete(index);
+      end
+    end
+  endfunction
+
   function automatic bit idle();
     return pending.size() == 0;
   endfunction
