@@ -121,7 +121,17 @@ module dgv_cost_slots
     assign released = release_valid && owned[slot] && !chase[slot]
                     && slot_ctx[slot] == release_ctx
                     && (release_last_pair || slot_chunk[slot] < release_next_low);
-    assign available[slot] = !owned[slot] || (retiring && complete);
+    // The fill unit sees availability one cycle late, which cuts a path from the
+    // walk through the ring to the allocation. A slot it has just taken is held
+    // back, and a group then blocks the next allocation for many cycles.
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        available[slot] <= 1'b0;
+      end else begin
+        available[slot] <= (!owned[slot] || (retiring && complete))
+                         && !(alloc_valid && alloc_mask[slot]);
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
