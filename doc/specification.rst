@@ -317,6 +317,11 @@ codes are formed per cycle from a pixel window buffer. The pixel buffers hold ro
 bytes, so image reads are bursts of four beats or more. The pyramid unit accumulates the 2x2 sums and
 writes level-l costs into the cost store ahead of the front.
 
+Each channel's pixel buffers have eight row banks, so all seven census rows are read in one cycle, and each
+row keeps a ring of 64-byte column chunks (seven for the right image, three for the left), 0.7 Mbit and 96
+macros per channel. The 5x5 and 7x7 codes are formed in the bit positions of the 9x7 window with the outer
+bits cleared. Their Hamming distances equal those of the packed codes of section 2.1.
+
 4.5 Selection
 -------------
 

@@ -10,6 +10,8 @@ interface dgv_cost_if #(
 
   // One beat: CostLanes disparities (d_base .. d_base+7) of Columns adjacent columns
   // of one row. Lanes beyond L-1 and columns beyond col_count carry don't-care values.
+  // row is tile-local and col is the first column at the beat's level. At levels 3
+  // and 4 a pass that lies wholly beyond the frame is sent with col_count = 0.
   logic                                                 valid;
   logic                                                 ready;
   logic [LevelWidth-1:0]                                level;

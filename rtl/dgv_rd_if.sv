@@ -9,7 +9,8 @@ interface dgv_rd_if #(
   import dgv_pkg::*;
 
   // Request: 16-byte aligned, 1..16 beats, never across a 4 KB boundary.
-  // A client raises req_valid only when it has room for every beat.
+  // A client raises req_valid only when it has room for every beat. On a flush
+  // the client withdraws an untaken request and forgets its outstanding reads.
   logic                    req_valid;
   logic                    req_ready;
   addr_t                   req_addr;
