@@ -8,14 +8,17 @@
 // tile is ready when every lo tile up to its last neighbour in raster order
 // has finished, which the walk position of lo and the tags of the tiles in
 // flight show without a table. Export write responses are taken to be part
-// of the engine's done.
+// of the engine's done. A job with a post-pass starts the post-filter and
+// the upsampler once every raw map write has its response.
 module dgv_sched
   import dgv_pkg::*;
 (
     input logic                 clk,
     input logic                 rst_n,
           dgv_job_if.sched      job,
-          dgv_tile_if.sched     engine [NumEngines],
+          dgv_tile_if.sched     engine       [NumEngines],
+          dgv_post_if.sched     post_filter,
+          dgv_post_if.sched     post_upsample,
           dgv_dma_ctrl_if.sched rd_ctrl,
           dgv_dma_ctrl_if.sched wr_ctrl
 );
@@ -23,6 +26,7 @@ module dgv_sched
   localparam int EngineDepth = 2;
   localparam int Walks = 2;
   localparam int DrainCycles = 2;
+  localparam int PostUnits = 2;
 
   typedef enum logic [2:0] {
     StateIdle,
@@ -30,6 +34,7 @@ module dgv_sched
     StateLevelArm,
     StateRun,
     StateFinish,
+    StatePost,
     StateDrain,
     StateDone
   } state_e;
@@ -450,6 +455,89 @@ module dgv_sched
   end
 
   // ---------------------------------------------------------------------------
+  // Post-pass
+  // ---------------------------------------------------------------------------
+  logic                    layout_start;
+  logic                    layout_ready;
+  addr_t                   raw_base;
+  logic  [StrideWidth-1:0] raw_disp_stride;
+  addr_t                   raw_conf_row;
+  logic  [StrideWidth-1:0] raw_conf_stride;
+  logic                    unused_layout;
+  logic  [  PostUnits-1:0] post_start_valid;
+  logic  [  PostUnits-1:0] post_start_ready;
+  logic  [  PostUnits-1:0] post_done;
+  logic  [  PostUnits-1:0] post_idle;
+  logic  [  PostUnits-1:0] post_started;
+  logic  [  PostUnits-1:0] post_finished;
+
+  // The raw disparity base is worked out while the levels run
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      layout_start <= 1'b0;
+    end else begin
+      layout_start <= job.start_valid && job.start_ready;
+    end
+  end
+
+  dgv_select_layout u_layout (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .start          (layout_start),
+      .frame_width    (job.desc.width),
+      .frame_height   (job.desc.height),
+      .algorithm      (job.desc.algorithm),
+      .levels         (job.desc.levels),
+      .half_res       (job.desc.half_res),
+      .disp_range     (job.desc.disp_range),
+      .tile_widths    (job.desc.tile_width),
+      .overlap        (job.desc.overlap),
+      .scratch_base   (job.desc.scratch_base),
+      .map_disp_base  (job.desc.disp_base),
+      .map_disp_stride(job.desc.disp_stride),
+      .map_conf_base  (job.desc.conf_base),
+      .map_conf_stride(job.desc.conf_stride),
+      .level          (LevelWidth'(job.desc.half_res)),
+      .out_kind       (OutRaw),
+      .first_row      ('0),
+      .ready          (layout_ready),
+      .disp_row       (raw_base),
+      .disp_stride    (raw_disp_stride),
+      .conf_row       (raw_conf_row),
+      .conf_stride    (raw_conf_stride)
+  );
+
+  // The post units place the confidence region themselves
+  assign unused_layout             = ^{raw_disp_stride, raw_conf_row, raw_conf_stride};
+
+  assign post_filter.start_valid   = post_start_valid[0];
+  assign post_filter.desc          = job.desc;
+  assign post_filter.raw_base      = raw_base;
+  assign post_filter.flush         = flush;
+  assign post_upsample.start_valid = post_start_valid[1];
+  assign post_upsample.desc        = job.desc;
+  assign post_upsample.raw_base    = raw_base;
+  assign post_upsample.flush       = flush;
+
+  assign post_start_ready          = {post_upsample.start_ready, post_filter.start_ready};
+  assign post_done                 = {post_upsample.done, post_filter.done};
+  assign post_idle                 = {post_upsample.idle, post_filter.idle};
+
+  // Both units start, and each start is held until that unit takes it
+  assign post_start_valid          = ((state == StatePost) && layout_ready) ? ~post_started : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (state == StateIdle)) begin
+      post_started  <= '0;
+      post_finished <= '0;
+    end else begin
+      post_started  <= post_started | (post_start_valid & post_start_ready);
+      post_finished <= post_finished | post_done;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Job sequence
   // ---------------------------------------------------------------------------
   logic                                cause_valid;
@@ -461,7 +549,7 @@ module dgv_sched
   logic                                fault;
   status_e                             fault_status;
 
-  assign all_idle = (engine_idle == '1) && rd_ctrl.idle && wr_ctrl.idle;
+  assign all_idle = (engine_idle == '1) && (post_idle == '1) && rd_ctrl.idle && wr_ctrl.idle;
 
   // First cause wins, read error ahead of write error ahead of abort
   always_comb begin
@@ -520,6 +608,13 @@ module dgv_sched
 
         StateFinish: begin
           if (all_idle) begin
+            state <= post_pass ? StatePost : StateDone;
+          end
+        end
+
+        // A unit is idle again the cycle after its done
+        StatePost: begin
+          if ((post_finished == '1) && all_idle) begin
             state <= StateDone;
           end
         end
@@ -547,9 +642,9 @@ module dgv_sched
     end
   end
 
-  assign flush        = (state == StateDrain);
-  assign rd_ctrl.stop = (state == StateDrain);
-  assign wr_ctrl.stop = (state == StateDrain);
+  assign flush         = (state == StateDrain);
+  assign rd_ctrl.stop  = (state == StateDrain);
+  assign wr_ctrl.stop  = (state == StateDrain);
   assign rd_ctrl.flush = (state == StateDrain);
   assign wr_ctrl.flush = (state == StateDrain);
 

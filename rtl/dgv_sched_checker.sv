@@ -21,7 +21,13 @@ module dgv_sched_checker
     input logic                            flush,
     input logic                            rd_stop,
     input logic                            wr_stop,
-    input logic                            all_idle
+    input logic                            all_idle,
+    input logic                            post_pass,
+    input logic                            engines_idle,
+    input logic      [           1:0]      post_start_valid,
+    input logic      [           1:0]      post_start_ready,
+    input logic      [           1:0]      post_started,
+    input logic      [           1:0]      post_done
 );
 
   // ---------------------------------------------------------------------------
@@ -94,6 +100,25 @@ module dgv_sched_checker
   else $error("tile command fields out of range");
 
   // ---------------------------------------------------------------------------
+  // Post-pass
+  // ---------------------------------------------------------------------------
+  for (genvar index = 0; index < 2; index++) begin : g_post
+    a_post_start_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        post_start_valid[index] && !post_start_ready[index] && !flush |=> post_start_valid[index])
+    else $error("post unit %0d start dropped before it was taken", index);
+
+    a_post_start_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        post_start_valid[index] |-> post_pass && engines_idle)
+    else $error("post unit %0d start while an engine was busy", index);
+
+    a_post_done_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) post_done[index] |-> post_started[index])
+    else $error("post unit %0d done without a start", index);
+  end
+
+  // ---------------------------------------------------------------------------
   // Drain
   // ---------------------------------------------------------------------------
   a_flush_stops_dma :
@@ -107,21 +132,27 @@ module dgv_sched_checker
 endmodule
 
 bind dgv_sched dgv_sched_checker u_sched_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .start_valid(job.start_valid),
-    .start_ready(job.start_ready),
-    .done_valid (job.done_valid),
-    .cmd_full   (cmd_full),
-    .cmd_accept (cmd_accept),
-    .cmd_reg    (cmd_reg),
-    .engine_done(engine_done),
-    .tag_count  (tag_count),
-    .issue      (issue),
-    .issue_cmd  (issue_cmd),
-    .lo_iter    (lo_iter),
-    .flush      (flush),
-    .rd_stop    (rd_ctrl.stop),
-    .wr_stop    (wr_ctrl.stop),
-    .all_idle   (all_idle)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .start_valid     (job.start_valid),
+    .start_ready     (job.start_ready),
+    .done_valid      (job.done_valid),
+    .cmd_full        (cmd_full),
+    .cmd_accept      (cmd_accept),
+    .cmd_reg         (cmd_reg),
+    .engine_done     (engine_done),
+    .tag_count       (tag_count),
+    .issue           (issue),
+    .issue_cmd       (issue_cmd),
+    .lo_iter         (lo_iter),
+    .flush           (flush),
+    .rd_stop         (rd_ctrl.stop),
+    .wr_stop         (wr_ctrl.stop),
+    .all_idle        (all_idle),
+    .post_pass       (post_pass),
+    .engines_idle    (engine_idle == '1),
+    .post_start_valid(post_start_valid),
+    .post_start_ready(post_start_ready),
+    .post_started    (post_started),
+    .post_done       (post_done)
 );

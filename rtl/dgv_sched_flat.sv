@@ -23,6 +23,13 @@ module dgv_sched_flat
     input  logic      [NumEngines-1:0][CountWidth-1:0] engine_updates,
     output logic      [NumEngines-1:0]                 engine_flush,
     input  logic      [NumEngines-1:0]                 engine_idle,
+    output logic      [           1:0]                 post_start_valid,
+    input  logic      [           1:0]                 post_start_ready,
+    output job_desc_t [           1:0]                 post_desc,
+    output addr_t     [           1:0]                 post_raw_base,
+    input  logic      [           1:0]                 post_done,
+    output logic      [           1:0]                 post_flush,
+    input  logic      [           1:0]                 post_idle,
     output logic                                       rd_stop,
     output logic                                       rd_flush,
     input  logic                                       rd_error,
@@ -35,6 +42,7 @@ module dgv_sched_flat
 
   dgv_job_if job ();
   dgv_tile_if engine[NumEngines] ();
+  dgv_post_if post[2] ();
   dgv_dma_ctrl_if rd_ctrl ();
   dgv_dma_ctrl_if wr_ctrl ();
 
@@ -58,6 +66,16 @@ module dgv_sched_flat
     assign engine[index].idle      = engine_idle[index];
   end
 
+  for (genvar index = 0; index < 2; index++) begin : g_post
+    assign post_start_valid[index] = post[index].start_valid;
+    assign post[index].start_ready = post_start_ready[index];
+    assign post_desc[index]        = post[index].desc;
+    assign post_raw_base[index]    = post[index].raw_base;
+    assign post[index].done        = post_done[index];
+    assign post_flush[index]       = post[index].flush;
+    assign post[index].idle        = post_idle[index];
+  end
+
   assign rd_stop       = rd_ctrl.stop;
   assign rd_flush      = rd_ctrl.flush;
   assign rd_ctrl.error = rd_error;
@@ -68,12 +86,14 @@ module dgv_sched_flat
   assign wr_ctrl.idle  = wr_idle;
 
   dgv_sched u_sched (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .job    (job),
-      .engine (engine),
-      .rd_ctrl(rd_ctrl),
-      .wr_ctrl(wr_ctrl)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job          (job),
+      .engine       (engine),
+      .post_filter  (post[0]),
+      .post_upsample(post[1]),
+      .rd_ctrl      (rd_ctrl),
+      .wr_ctrl      (wr_ctrl)
   );
 
 endmodule

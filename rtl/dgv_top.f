@@ -8,6 +8,8 @@ rtl/dgv_tile_if.sv
 rtl/dgv_rd_if.sv
 rtl/dgv_wr_if.sv
 rtl/dgv_dma_ctrl_if.sv
+rtl/dgv_post_if.sv
+rtl/dgv_pixel_if.sv
 rtl/dgv_hazard_if.sv
 rtl/dgv_cost_if.sv
 rtl/dgv_pe_if.sv
@@ -49,4 +51,17 @@ rtl/dgv_select_layout.sv
 rtl/dgv_select_pack.sv
 rtl/dgv_select.sv
 rtl/dgv_engine.sv
+rtl/dgv_post_fifo.sv
+rtl/dgv_post_rob.sv
+rtl/dgv_post_writer.sv
+rtl/dgv_median9.sv
+rtl/dgv_div_pipe.sv
+rtl/dgv_postfilter_read.sv
+rtl/dgv_postfilter.sv
+rtl/dgv_upsample_requests.sv
+rtl/dgv_upsample_fetch.sv
+rtl/dgv_upsample_mean.sv
+rtl/dgv_upsample_window.sv
+rtl/dgv_upsample_weight.sv
+rtl/dgv_upsample.sv
 rtl/dgv_top.sv

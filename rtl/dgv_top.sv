@@ -136,6 +136,8 @@ module dgv_top
   // ---------------------------------------------------------------------------
   dgv_job_if      job ();
   dgv_tile_if     engine_tile[NumEngines] ();
+  dgv_post_if     filter_ctrl ();
+  dgv_post_if     upsample_ctrl ();
   dgv_dma_ctrl_if rd_ctrl ();
   dgv_dma_ctrl_if wr_ctrl ();
 
@@ -148,38 +150,45 @@ module dgv_top
   );
 
   dgv_sched u_sched (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .job    (job),
-      .engine (engine_tile),
-      .rd_ctrl(rd_ctrl),
-      .wr_ctrl(wr_ctrl)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job          (job),
+      .engine       (engine_tile),
+      .post_filter  (filter_ctrl),
+      .post_upsample(upsample_ctrl),
+      .rd_ctrl      (rd_ctrl),
+      .wr_ctrl      (wr_ctrl)
   );
 
   // ---------------------------------------------------------------------------
   // Memory port
   // ---------------------------------------------------------------------------
-  dgv_rd_if     image_rd[NumEngines] ();
-  dgv_wr_if     map_wr[NumEngines] ();
+  // Engines first, then the post-filter and the upsampler
+  localparam int FilterClient = NumEngines;
+  localparam int UpsampleClient = NumEngines + 1;
+  localparam int NumClients = NumEngines + 2;
+
+  dgv_rd_if     mem_rd[NumClients] ();
+  dgv_wr_if     mem_wr[NumClients] ();
   dgv_hazard_if hazard ();
 
   dgv_rdma #(
-      .NumClients(NumEngines)
+      .NumClients(NumClients)
   ) u_rdma (
       .clk   (clk),
       .rst_n (rst_n),
-      .client(image_rd),
+      .client(mem_rd),
       .axi   (axi),
       .ctrl  (rd_ctrl),
       .hazard(hazard)
   );
 
   dgv_wdma #(
-      .NumClients(NumEngines)
+      .NumClients(NumClients)
   ) u_wdma (
       .clk   (clk),
       .rst_n (rst_n),
-      .client(map_wr),
+      .client(mem_wr),
       .axi   (axi),
       .ctrl  (wr_ctrl),
       .hazard(hazard)
@@ -193,9 +202,32 @@ module dgv_top
         .clk   (clk),
         .rst_n (rst_n),
         .tile  (engine_tile[engine]),
-        .img_rd(image_rd[engine]),
-        .map_wr(map_wr[engine])
+        .img_rd(mem_rd[engine]),
+        .map_wr(mem_wr[engine])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Post-pass
+  // ---------------------------------------------------------------------------
+  dgv_pixel_if filtered ();
+
+  dgv_postfilter u_postfilter (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .ctrl  (filter_ctrl),
+      .rd    (mem_rd[FilterClient]),
+      .wr    (mem_wr[FilterClient]),
+      .pixels(filtered)
+  );
+
+  dgv_upsample u_upsample (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .ctrl  (upsample_ctrl),
+      .pixels(filtered),
+      .rd    (mem_rd[UpsampleClient]),
+      .wr    (mem_wr[UpsampleClient])
+  );
 
 endmodule

@@ -65,3 +65,23 @@ void tb_sched_tile_span(int size, int tile, int overlap, int index, int *start, 
   *core_start = span.core_start;
   *core_end = span.core_end;
 }
+
+/* Scratch offset of the raw disparity map of a post-pass job; the raw
+ * disparity and confidence maps are the last two regions */
+long long tb_sched_raw_offset(int width, int height, int algorithm, int levels, int half_res,
+                              int disp_range, int overlap, const int *tile_width)
+{
+  dgv_desc_t desc;
+  int level_width, level_height;
+  uint64_t disp_bytes, conf_bytes;
+  job_desc(width, height, algorithm, levels, half_res, 1, 0, &desc);
+  desc.disp_range = (unsigned)disp_range;
+  desc.overlap = (unsigned)overlap;
+  for (int level = 0; level < DGV_LEVELS; level++) desc.tile_width[level] = (unsigned)tile_width[level];
+  dgv_level_size(&desc, dgv_finest_level(&desc), &level_width, &level_height);
+  disp_bytes = ((2u * (uint64_t)level_width + 15u) & ~(uint64_t)15u) * (uint64_t)level_height;
+  conf_bytes = (((uint64_t)level_width + 15u) & ~(uint64_t)15u) * (uint64_t)level_height;
+  disp_bytes = (disp_bytes + 4095u) & ~(uint64_t)4095u;
+  conf_bytes = (conf_bytes + 4095u) & ~(uint64_t)4095u;
+  return (long long)(dgv_scratch_size(&desc) - disp_bytes - conf_bytes);
+}

@@ -39,6 +39,16 @@ module tb_sched;
     output int level_height
   );
   import "DPI-C" function int tb_sched_tile_height(input int level);
+  import "DPI-C" function longint tb_sched_raw_offset(
+    input int width,
+    input int height,
+    input int algorithm,
+    input int levels,
+    input int half_res,
+    input int disp_range,
+    input int overlap,
+    input int tile_width[NumLevels]
+  );
   import "DPI-C" function int tb_sched_tile_count(
     input int size,
     input int tile,
@@ -63,20 +73,33 @@ module tb_sched;
   int   cycle;
   int   errors = 0;
   int   engine_cycles = 20;
+  int   post_cycles = 40;
 
   dgv_job_if job ();
   dgv_tile_if engine[NumEngines] ();
+  dgv_post_if post[2] ();
   dgv_dma_ctrl_if rd_ctrl ();
   dgv_dma_ctrl_if wr_ctrl ();
 
   dgv_sched dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .job    (job),
-      .engine (engine),
-      .rd_ctrl(rd_ctrl),
-      .wr_ctrl(wr_ctrl)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job          (job),
+      .engine       (engine),
+      .post_filter  (post[0]),
+      .post_upsample(post[1]),
+      .rd_ctrl      (rd_ctrl),
+      .wr_ctrl      (wr_ctrl)
   );
+
+  for (genvar index = 0; index < 2; index++) begin : g_post
+    tb_sched_post u_post (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .max_cycles(post_cycles),
+        .port      (post[index])
+    );
+  end
 
   for (genvar index = 0; index < NumEngines; index++) begin : g_engine
     tb_sched_engine u_engine (
@@ -378,6 +401,62 @@ module tb_sched;
   end
 
   // ---------------------------------------------------------------------------
+  // Post-pass
+  // ---------------------------------------------------------------------------
+  // Each unit starts once per post-pass job, after every tile of the job and
+  // every write, with the job's descriptor and the model's raw map base
+  int post_starts[2];
+  int post_dones[2];
+  int post_runs = 0;
+  bit post_flushed;
+
+  function automatic void post_started(input int index, input job_desc_t desc, input addr_t base);
+    int tile_width[NumLevels];
+    addr_t raw_base;
+    post_starts[index]++;
+    if (post_pass == 0)
+      fail($sformatf("post unit %0d started for a job without a post-pass", index));
+    if (fault_armed) fail($sformatf("post unit %0d started after the job failed", index));
+    for (int level = finest; level <= top_level; level++) begin
+      if (!level_complete(level))
+        fail($sformatf("post unit %0d started before level %0d", index, level));
+    end
+    if (!engine[0].idle || !engine[1].idle) begin
+      fail($sformatf("post unit %0d started while an engine was busy", index));
+    end
+    if (desc !== current) fail($sformatf("post unit %0d descriptor", index));
+    foreach (tile_width[level]) tile_width[level] = int'(current.tile_width[level]);
+    raw_base = current.scratch_base + addr_t'(tb_sched_raw_offset(
+        int'(current.width),
+        int'(current.height),
+        int'(current.algorithm),
+        int'(current.levels),
+        int'(current.half_res),
+        int'(current.disp_range),
+        int'(current.overlap),
+        tile_width
+    ));
+    if (base !== raw_base) begin
+      fail($sformatf("post unit %0d raw base %h, expected %h", index, base, raw_base));
+    end
+  endfunction
+
+  function automatic void post_event(input int index, input logic done, input logic flush);
+    if (done) post_dones[index]++;
+    if (flush) post_flushed = 1;
+  endfunction
+
+  for (genvar index = 0; index < 2; index++) begin : g_post_monitor
+    always @(posedge clk) begin
+      if (rst_n && running) begin
+        if (post[index].start_valid && post[index].start_ready)
+          post_started(index, post[index].desc, post[index].raw_base);
+        post_event(index, post[index].done, post[index].flush);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Job start and completion
   // ---------------------------------------------------------------------------
   initial begin
@@ -401,6 +480,9 @@ module tb_sched;
           running     <= 1'b1;
           start_cycle <= cycle;
           plan_job(current);
+          post_starts  = '{0, 0};
+          post_dones   = '{0, 0};
+          post_flushed = 0;
         end
         if (job.done_valid) begin
           if (!running) fail("done without a running job");
@@ -435,6 +517,21 @@ module tb_sched;
       if (count_x[finest] * count_y[finest] > 1 && (engine_used[0] == 0 || engine_used[1] == 0)) begin
         fail($sformatf("job %0d used one engine only", current.job_id));
       end
+      for (int index = 0; index < 2; index++) begin
+        if (post_starts[index] != post_pass || post_dones[index] != post_pass) begin
+          fail($sformatf(
+               "job %0d post unit %0d started %0d and done %0d times, expected %0d",
+               current.job_id,
+               index,
+               post_starts[index],
+               post_dones[index],
+               post_pass
+               ));
+        end
+      end
+      if (post_pass != 0) post_runs++;
+    end else if (!post_flushed && (post_starts[0] != 0 || post_starts[1] != 0)) begin
+      fail($sformatf("job %0d ended without flushing its post-pass", current.job_id));
     end
   endfunction
 
@@ -447,15 +544,16 @@ module tb_sched;
                                          input int tile_width, input int overlap, input int levels,
                                          input int half_res, input int outer);
     job_desc_t desc = '0;
-    desc.job_id     = 16'(++job_number);
-    desc.width      = XWidth'(width);
-    desc.height     = YWidth'(height);
-    desc.algorithm  = algorithm;
-    desc.levels     = LevelWidth'(levels);
-    desc.half_res   = half_res[0];
-    desc.disp_range = 8'd64;
-    desc.iterations = 6'd8;
-    desc.overlap    = OverlapWidth'(overlap);
+    desc.job_id       = 16'(++job_number);
+    desc.width        = XWidth'(width);
+    desc.height       = YWidth'(height);
+    desc.algorithm    = algorithm;
+    desc.levels       = LevelWidth'(levels);
+    desc.half_res     = half_res[0];
+    desc.disp_range   = 8'd64;
+    desc.iterations   = 6'd8;
+    desc.overlap      = OverlapWidth'(overlap);
+    desc.scratch_base = addr_t'({8'($urandom), 20'($urandom)}) << 12;
     for (int level = 0; level < NumLevels; level++) begin
       desc.tile_width[level] = XWidth'(tile_width);
       desc.outer[level]      = OuterWidth'(outer);
@@ -647,6 +745,27 @@ module tb_sched;
     if (faults_with_queue < 4) fail($sformatf("%0d faults met a queued job", faults_with_queue));
   endtask
 
+  // Post-pass jobs, some failing while a post unit runs
+  task automatic test_post();
+    int done_before;
+    post_cycles = 300;
+    for (int round = 0; round < 12; round++) begin
+      job_desc_t desc = make_job(
+          round[0] ? AlgoTile : AlgoBlock, 256, 128, 64, 4, 1, int'(round[1]), 1
+      );
+      desc.median_en = 1'(round[2]);
+      desc.uniq_thresh = 8'((round % 3) * 40);
+      done_before = jobs_done;
+      queue_job(desc);
+      if (round >= 6) begin
+        wait (post[0].start_valid || post[1].start_valid || job.done_valid);
+        fault_after($urandom_range(0, 200), round % 4);
+      end
+      wait_jobs(done_before + 1);
+    end
+    if (post_runs < 5) fail($sformatf("%0d post-passes completed", post_runs));
+  endtask
+
   task automatic test_random();
     int count;
     if (!$value$plusargs("jobs=%d", count)) count = 40;
@@ -654,6 +773,7 @@ module tb_sched;
       int kind = $urandom_range(0, 9);
       int done_before = jobs_done;
       engine_cycles = $urandom_range(1, 40);
+      post_cycles   = $urandom_range(0, 400);
       queue_job(random_job());
       if (kind >= 6) begin
         wait (running);
@@ -679,6 +799,7 @@ module tb_sched;
       "write":  test_fault(1);
       "abort":  test_fault(2);
       "both":   test_fault(3);
+      "post":   test_post();
       "random": test_random();
       default:  $fatal(1, "unknown test %s", test);
     endcase
