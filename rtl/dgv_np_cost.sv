@@ -76,18 +76,18 @@ module dgv_np_cost
   assign release_pair = tile_active && (freed != pairs_freed);
 
   logic                                                   write_valid;
-  logic                                                   write_next;
-  logic                                                   write_completes;
   logic [       RowWidth:0]                               write_row;
   logic [       RowWidth:0]                               write_offset;
   logic                                                   write_wide;
   logic [CostRingWidth-1:0]                               write_ring;
   logic [  CostColumns-1:0][CostLanes-1:0][CostWidth-1:0] write_cost;
-  logic                                                   written;
-  logic                                                   written_next;
+  logic                                                   took;
+  logic                                                   took_next;
 
-  assign written      = write_valid && write_completes && !write_next;
-  assign written_next = write_valid && write_completes && write_next;
+  // A pair counts as in once its last beat is taken: its write lands a cycle
+  // later, and the first read of it can come no earlier than two cycles later
+  assign took      = take && completes && !writer_next;
+  assign took_next = take && completes && writer_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flushing) begin
@@ -120,29 +120,27 @@ module dgv_np_cost
         pairs_in <= '0;
         freed    <= '0;
       end else if (promote) begin
-        pairs_in <= done_next + PairWidth'(written_next);
+        pairs_in <= done_next + PairWidth'(took_next);
         freed    <= '0;
       end else begin
-        pairs_in <= pairs_in + PairWidth'(written);
+        pairs_in <= pairs_in + PairWidth'(took);
         freed    <= freed + PairWidth'(release_pair);
       end
       if (writer_reset || promote) begin
         done_next <= '0;
       end else begin
-        done_next <= done_next + PairWidth'(written_next);
+        done_next <= done_next + PairWidth'(took_next);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (take) begin
-      write_next      <= writer_next;
-      write_completes <= completes;
-      write_row       <= cost_in.row;
-      write_offset    <= writer_tile.high_offset;
-      write_wide      <= writer_tile.wide;
-      write_ring      <= writer_tile.ring_base + accept_ring + CostRingWidth'(cost_in.d_base >> 3);
-      write_cost      <= cost_in.cost;
+      write_row    <= cost_in.row;
+      write_offset <= writer_tile.high_offset;
+      write_wide   <= writer_tile.wide;
+      write_ring   <= writer_tile.ring_base + accept_ring + CostRingWidth'(cost_in.d_base >> 3);
+      write_cost   <= cost_in.cost;
     end
   end
 

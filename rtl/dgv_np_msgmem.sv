@@ -216,7 +216,10 @@ module dgv_np_msgmem
       write_data[b] = out_msg[r];
       slot_en       = '0;
       if (zig_write.centralized) begin
-        slot_en = {NumEdges{lane_ok && zig_write.bank_active[odd][p]}};
+        slot_en[EdgeNorth] = lane_ok && zig_write.bank_active[odd][p] && (r != 0);
+        slot_en[EdgeEast]  = lane_ok && zig_write.bank_active[odd][p] && zig_write.east_in[odd];
+        slot_en[EdgeSouth] = lane_ok && zig_write.bank_active[odd][p] && (row + 1 < tile.rows);
+        slot_en[EdgeWest]  = lane_ok && zig_write.bank_active[odd][p] && zig_write.west_in[odd];
       end else if (index == 2'(odd)) begin
         // Word west of the lane's node
         write_data[b][EdgeEast] = out_msg[r][EdgeWest];

@@ -313,6 +313,28 @@ module tb_nodeplane;
       tiles.push_back(t);
       tiles.push_back(make_tile(id++, 1, 5, 3, 9, 21));
       tiles.push_back(make_tile(id++, 0, 30, 7, 2 * iterations + 3, 64));
+    end else if (scenario == "stream") begin
+      // Many short tiles of few rows back to back, so that the next tile's
+      // pairs complete around every change of tile
+      for (int i = 0; i < 40; i++) begin
+        int level;
+        level = $urandom_range(4);
+        tiles.push_back(make_tile(
+                        id++,
+                        level,
+                        $urandom_range(
+                            200
+                        ),
+                        $urandom_range(
+                            200
+                        ),
+                        $urandom_range(
+                            1, 12
+                        ),
+                        $urandom_range(
+                            1, (level == 4) ? 8 : 6)
+                        ));
+      end
     end else begin
       tiles.push_back(make_tile(id++, 0, 0, 0, 2 * iterations + 7, 64));
       tiles.push_back(make_tile(id++, 0, 64, 64, iterations - 1, 64));
