@@ -236,6 +236,9 @@ message array          dgv_msg_array, dgv_pe      64 buffer-free PEs per engine
 selection              dgv_select                 argmin, subpixel fit, confidence, map writes
 engine                 dgv_engine                 one cost channel, pyramid unit, store, message
                                                   array and selection
+post-filter            dgv_postfilter             uniqueness threshold and 3x3 median over the raw
+                                                  maps, 4 pixels per cycle
+upsampler              dgv_upsample               joint bilateral upsampling, 1 pixel per cycle
 =====================  =========================  ====================================================
 
 RAMs sit behind dgv_ram_1r1w and dgv_ram_1rw, which map arrays above 4096 bits onto the ASAP7 fakeram and
@@ -340,8 +343,15 @@ because a tile reads only iteration k − 1 data and its own exports go to the o
 separated by a barrier.
 
 The read DMA holds any read that overlaps a write still in flight until that write's response arrives, so no
-boundary is read back before the write that produced it has completed. An assertion in the DMA's checker
-flags the case.
+boundary is read back before the write that produced it has completed. The write DMA shows its table of
+writes in flight (4 KB page and first and last beat of each) to the read DMA through dgv_hazard_if. A read
+is loaded into the AR register only when it overlaps no entry, and a write that is ready for AW waits while
+the AR register holds an overlapping read, which passed its check first. Assertions in both DMA checkers flag
+an AR that overlaps an issued write and an AW that overlaps a pending read.
+
+The post-pass starts when every raw-map write of the final sweep has its write response. The scheduler gives
+both post units the shadow set and the base of the raw maps, starts them, and ends the job when both report
+done.
 
 The correctness invariants are checked as follows.
 
@@ -359,8 +369,11 @@ every boundary read returns the data last written      memory-model scoreboard a
 ================
 
 An SLVERR or DECERR response on R or B ends the job with an error status. The scheduler stops issuing tiles,
-both DMAs stop issuing bursts, every outstanding response is collected, and the engines are flushed before
-the next queued job starts. A software abort takes the same path and also empties the queue.
+both DMAs stop issuing bursts, every outstanding response is collected, and the engines and post units are
+flushed before the next queued job starts. While the DMAs are stopped they also drop every request that a
+client handed over but that was never issued, with its buffered write data, because it belongs to the failed
+job. A software abort takes the same path and also empties the queue. The error output of a DMA is high for
+one cycle per failed beat or response, so the first cause is kept by the scheduler.
 
 7 Performance
 =============
