@@ -67,24 +67,28 @@ interface dgv_tb_axil_if
   // ---------------------------------------------------------------------------
   // Slave-side protocol
   // ---------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
-      bresp
-  ))
+  // verilog_format: off
+  property hold_until_ready(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(payload);
+  endproperty
+
+  property known_when_valid(valid, payload);
+    @(posedge clk) disable iff (!rst_n) valid |-> !$isunknown(payload);
+  endproperty
+  // verilog_format: on
+
+  assert property (hold_until_ready(bvalid, bready, bresp))
   else $error("axil: B changed or dropped before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
-      {rdata, rresp}
-  ))
+  assert property (hold_until_ready(rvalid, rready, {rdata, rresp}))
   else $error("axil: R changed or dropped before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {awready, wready, bvalid, arready, rvalid}
-  ))
+  assert property (known_when_valid(rst_n, {awready, wready, bvalid, arready, rvalid}))
   else $error("axil: unknown ready or valid from the slave");
 
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> !$isunknown(bresp))
+  assert property (known_when_valid(bvalid, bresp))
   else $error("axil: unknown write response");
 
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> !$isunknown({rdata, rresp}))
+  assert property (known_when_valid(rvalid, {rdata, rresp}))
   else $error("axil: unknown read data");
 endinterface

@@ -348,17 +348,23 @@ package dgv_tb_pkg;
       return total;
     endfunction
 
-    // Cycle bound for the watchdog, generous against the PE work and the traffic
+    // Cycle bound for the watchdog: four times the PE work at full use, plus the pixel
+    // traffic with 16 bursts of four beats in flight
     function longint cycle_bound(input int read_latency);
-      longint work = expected_updates() * (2 * disp_range + 8) / 32;
+      longint work = expected_updates() * (2 * disp_range + 8) / 128;
       longint pixels = longint'(width) * height;
-      longint beats = pixels * 8 / 16;
-      return 50_000 + 4 * work + 16 * pixels + beats * (read_latency + 16) / 2;
+      longint beats = pixels / 2;
+      return 20_000 + 4 * work + 4 * pixels + beats * (read_latency + 16) / 16;
+    endfunction
+
+    // A level of at least 8 columns by 4 rows
+    function bit level_fits(input int level);
+      return level_width(level) >= MinLevelWidth && level_height(level) >= MinLevelHeight;
     endfunction
 
     // Legal random parameters for a small frame
     function void randomize_legal(input int algorithm_mask, input int max_width,
-                                  input int max_height);
+                                  input int max_height, input bit post_pass = 1);
       int allowed[$];
       for (int a = 0; a < 3; a++) if (algorithm_mask[a]) allowed.push_back(a);
       algorithm = allowed[$urandom_range(allowed.size()-1)];
@@ -368,25 +374,13 @@ package dgv_tb_pkg;
       levels    = 1;
       if (algorithm == AlgoHierarchical) begin
         levels = random_range(1, 3);
-        while (levels > 1 && (level_width(
-            levels - 1
-        ) < MinLevelWidth || level_height(
-            levels - 1
-        ) < MinLevelHeight)) begin
-          levels--;
-        end
+        while (levels > 1 && !level_fits(levels - 1)) levels--;
       end
-      if ($urandom_range(7) == 0) begin
+      if (post_pass && $urandom_range(7) == 0) begin
         half_res = 1;
-        if (level_width(
-                finest_level() + job_levels() - 1
-            ) < MinLevelWidth || level_height(
-                finest_level() + job_levels() - 1
-            ) < MinLevelHeight) begin
-          half_res = 0;
-        end
+        if (!level_fits(finest_level() + job_levels() - 1)) half_res = 0;
       end
-      median_en  = $urandom_range(3) == 0;
+      median_en  = post_pass && $urandom_range(3) == 0;
       census     = random_range(0, 2);
       disp_range = random_range(MinDisp, 64);
       iterations = random_even(MinIter, min_int(MaxIter, MaxIterDisp / disp_range));
@@ -408,7 +402,7 @@ package dgv_tb_pkg;
         end
         overlap = limit >= 2 ? random_even(2, limit) : 0;
       end
-      uniq_thresh    = $urandom_range(3) == 0 ? random_range(1, 40) : 0;
+      uniq_thresh    = post_pass && $urandom_range(3) == 0 ? random_range(1, 40) : 0;
       conf_scale     = random_range(0, 255);
       scene_kind     = random_range(0, 1);
       scene_max_disp = random_range(1, disp_range - 1);

@@ -79,8 +79,10 @@ class dgv_tb_tests extends dgv_tb_env;
     int        algorithm_mask = 1;
     int        max_width = 192;
     int        max_height = 80;
+    int        post_pass = 1;
     dgv_tb_job previous = null;
     void'($value$plusargs("JOBS=%d", count));
+    void'($value$plusargs("POST=%d", post_pass));
     void'($value$plusargs("ALGOS=%d", algorithm_mask));
     void'($value$plusargs("MAXW=%d", max_width));
     void'($value$plusargs("MAXH=%d", max_height));
@@ -89,7 +91,7 @@ class dgv_tb_tests extends dgv_tb_env;
       int group = min_int(count, random_range(1, QueueDepth));
       for (int i = 0; i < group; i++) begin
         dgv_tb_job job = new_job();
-        job.randomize_legal(algorithm_mask, max_width, max_height);
+        job.randomize_legal(algorithm_mask, max_width, max_height, post_pass != 0);
         place_job(job, $urandom_range(1) == 0 ? previous : null);
         submit_ok(job);
         previous = job;
@@ -177,7 +179,6 @@ class dgv_tb_tests extends dgv_tb_env;
     place_job(first);
     second = new_job(96, 40, 24, 6);
     second.census = Census7x7;
-    second.median_en = 1;
     place_job(second, first);
     third = new_job(64, 32, 16, 4);
     place_job(third);
@@ -553,6 +554,7 @@ class dgv_tb_tests extends dgv_tb_env;
         return ReasonAlign;
       end
       34: begin
+        needs_scratch(job);
         job.scratch_base += 8;
         return ReasonAlign;
       end
@@ -561,11 +563,13 @@ class dgv_tb_tests extends dgv_tb_env;
         return ReasonAlign;
       end
       36: begin
-        job.pack();
-        job.scratch_size = dgv_dpi_scratch_size(job.regs) - 1;
+        needs_scratch(job);
+        job.scratch_size -= 1;
         return ReasonScratch;
       end
       37: begin
+        job.algorithm = AlgoTile;
+        job.outer[0] = 2;
         job.scratch_size = 0;
         return ReasonScratch;
       end
@@ -596,6 +600,7 @@ class dgv_tb_tests extends dgv_tb_env;
         return ReasonOuter;
       end
       43: begin
+        needs_scratch(job);
         job.conf_base += 8;
         job.scratch_size = 16;
         return ReasonAlign;
@@ -608,6 +613,13 @@ class dgv_tb_tests extends dgv_tb_env;
       end
       default: return -1;
     endcase
+  endfunction
+
+  // A post-pass, so the job needs scratch, with the area at its exact size
+  function void needs_scratch(dgv_tb_job job);
+    job.median_en = 1;
+    job.pack();
+    job.scratch_size = dgv_dpi_scratch_size(job.regs);
   endfunction
 
   // Legal descriptors whose ignored fields are out of range
@@ -674,9 +686,9 @@ class dgv_tb_tests extends dgv_tb_env;
     void'($value$plusargs("CASES=%d", random_cases));
 
     base = new_job(128, 64, 16, 8);
-    base.median_en = 1;
     base.tile_width = '{64, 64, 32, 32, 32};
     place_job(base);
+    base.scratch_base = allocate(64 * 1024, 1);
 
     for (int index = 0; index < RejectCases; index++) begin
       job = base.clone();
@@ -1010,9 +1022,17 @@ class dgv_tb_tests extends dgv_tb_env;
     finish_test();
   endtask
 
-  // Backstop for a sequence that waits on something other than a record
+  // Backstop for a sequence that waits on something other than a record; the log is
+  // flushed as the run goes, so a run that is killed still shows how far it got
   task watchdog();
-    while (ctrl.cycle < max_cycles) @(posedge ctrl.clk);
+    while (ctrl.cycle < max_cycles) begin
+      repeat (10_000) @(posedge ctrl.clk);
+      if (ctrl.cycle % 200_000 < 10_000) begin
+        $display("[cycle %0d] %0d jobs pending, %0d reads and %0d writes outstanding", ctrl.cycle,
+                 pending.size(), mem.reads_outstanding(), mem.writes_outstanding());
+      end
+      $fflush();
+    end
     $fatal(1, "watchdog: test still running after %0d cycles", max_cycles);
   endtask
 endclass
