@@ -161,7 +161,8 @@ K(l)                1 to 15 at every level run by a tile-based or hierarchical j
 TW(l)               even, 16 to 2048, at every level run
 OV                  even, less than H(l) / 2 and TW(l) / 2 at every level run
 every level run     at least 8 columns by 4 rows
-bases               multiples of 16 bytes
+bases               multiples of 16 bytes, the scratch base a multiple of 4 KB, so that every scratch
+                    region starts on a 4 KB boundary
 strides             multiples of 16 bytes, at least the row size (W0, 2 · W0 and W0 bytes)
 scratch size        at least the size given in section 6.3
 ==================  ==============================================================================
@@ -197,7 +198,8 @@ code  name          condition
 10    OUTER         K(l) = 0 at a level run by a tile-based or hierarchical job
 11    TILE_WIDTH    TW(l) odd, below 16 or above 2048 at a level run
 12    OVERLAP       OV odd, or not below half of H(l) or of TW(l) at a level run
-13    ALIGN         a base not 16-byte aligned, a stride not a multiple of 16 or below the row size
+13    ALIGN         an image or map base not 16-byte aligned, a scratch base not 4 KB aligned, a stride not
+                    a multiple of 16 or below the row size
 14    SCRATCH       SCRATCH_SIZE below the size that the job needs
 ====  ============  ===========================================================================
 

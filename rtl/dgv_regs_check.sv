@@ -147,7 +147,7 @@ module dgv_regs_check
     fail[ReasonOverlap] = desc.overlap[0] || (level_overlap_bad != '0);
     fail[ReasonAlign] = (desc.left_base[3:0] != '0) || (desc.right_base[3:0] != '0)
         || (desc.disp_base[3:0] != '0) || (desc.conf_base[3:0] != '0)
-        || (desc.scratch_base[3:0] != '0) || (desc.img_stride[3:0] != '0)
+        || (desc.scratch_base[11:0] != '0) || (desc.img_stride[3:0] != '0)
         || (desc.disp_stride[3:0] != '0) || (desc.conf_stride[3:0] != '0)
         || (desc.img_stride < StrideWidth'(desc.width))
         || (desc.disp_stride < StrideWidth'(width_twice))

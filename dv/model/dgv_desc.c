@@ -288,7 +288,7 @@ int dgv_desc_check(const dgv_desc_t *desc)
   /* memory */
   if (misaligned(desc->left_base) || misaligned(desc->right_base) ||
       misaligned(desc->disp_base) || misaligned(desc->conf_base) ||
-      misaligned(desc->scratch_base) || bad_stride(desc->img_stride, desc->width) ||
+      (desc->scratch_base & 0xFFFu) != 0 || bad_stride(desc->img_stride, desc->width) ||
       bad_stride(desc->disp_stride, 2u * (uint64_t)desc->width) ||
       bad_stride(desc->conf_stride, desc->width))
     return DGV_REASON_ALIGN;
