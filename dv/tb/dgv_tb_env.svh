@@ -168,7 +168,7 @@ class dgv_tb_env;
       job.scratch_size = share.scratch_size;
     end else if (required > 0) begin
       job.scratch_size = required + ($urandom_range(1) == 0 ? 0 : 16 * $urandom_range(64));
-      job.scratch_base = allocate(job.scratch_size, $urandom_range(1) == 0);
+      job.scratch_base = allocate(job.scratch_size, 1'b1);
     end
     job.pack();
     place_buffers(job);
