@@ -24,79 +24,82 @@ fix, and the test or run that covers it.
        which level 8 reads later in the same step. The cost store overlaps in the same way.
      - data corruption
      - live window of T + 2 message columns and T + 3 cost columns, T · L ≤ 512 kept
-     - slot-liveness checker bound to the store in every test that instantiates it (nodeplane, engine);
-       engine tests at (T, L) = (8, 64), (4, 128), (32, 16)
+     - slot-liveness checker bound to the store in every test that instantiates it; nodeplane suite and
+       engine_t8_l64, engine_t4_l128, engine_t32_l16, all passing
    * - R2
      - tile-based, two tiles with OV = 0: a node writes its outgoing message into the import entry and
        reads it back as the neighbour's message in the next outer iteration
      - data corruption
      - imports are read-only for the sweep, exports go to a separate buffer
-     - not yet run (tile-based jobs are not built)
+     - model self-check (test_job); RTL not built, top_tile_k2_ov0 and top_tile_k3_ov6 are known
+       failures
    * - R3
      - hierarchical, N = 2, K = 2: seeds expanded only at the first sweep, so the second sweep starts from
        stale messages
      - data corruption
      - the seeded initial message fills the interior at every sweep of a seeded level
-     - model self-check; RTL not yet run (hierarchical jobs are not built)
+     - model self-check (test_job); RTL not built, top_hier_k2 is a known failure
    * - R4
      - half-resolution hierarchical job with N = 2: level 1 started unseeded, so level 2 was wasted
      - missed target
      - finest level f; every level below f + N − 1 is seeded
-     - model self-check; RTL not yet run
+     - model self-check (test_job); RTL not built, top_hier_max_cost is a known failure
    * - R5
      - block reset alone with reads in flight, then a submit in the first cycle: stale R beats and B
        responses are taken for the new job
      - data corruption, hang
      - the block reset is also the reset of both AXI interfaces; nothing from before reset is delivered
-     - top-level reset test with the memory model reset together, then a submit in the first cycle after
-       reset
+     - top_reset_submit, top_reset_read and top_reset_write (memory model and driver reset together); dma
+       and regs suites reset in mid-traffic
    * - R6
      - hierarchical, N = 4, 1280x800, OV = 16: level 3 has a tile pitch of 0 and never completes
      - hang
      - OV below half of H(l) and TW(l) at every level run, else reason OVERLAP
-     - register-block unit test of the rejection and its code
+     - regs_reject, passing (code 12 from both the model and the RTL)
    * - R7
      - L = 64, T = 8, level 1: 67 right census codes per row at 8 per cycle take 1,152 cycles per step
        against 1,056
      - missed target
      - 16 census codes per cycle; the cost channel runs ahead into the next sweep
-     - cost-unit cycle count per row
+     - cost_rate_l64, passing at 8.00 cycles per level-0 row at levels 0 to 2
    * - R8
      - level 2 with 1 to 3 beat strided bursts: 16 bursts in flight cover only 195 cycles of latency
      - missed target
      - pixel buffers hold 64-byte row chunks, so image reads are four beats or more
-     - throughput test with the memory at 200 cycles mean read latency
+     - cost_rate_l64, cost_rate_l128 and cost_rate_l16 at 200 cycles mean read latency; L = 16 misses at
+       levels 1 and 2 (known issue)
    * - R9
      - the next zigzag needs norms formed after the previous zigzag's last disparity, and the truncation
        inside the recursion makes a 3.1 ns path
      - missed target
      - zigzag period of 2L + 6 or less, truncation outside the loop
-     - PE and engine tests measure the period; synthesis of the message array
+     - pe and engine suites measure 2L + 4; synthesis of the message array misses by 321 ps (known issue)
    * - R10
      - one running and four queued jobs finish before software reads a record, and one is lost
      - minor
      - a job starts only when a completion record is free
-     - register-block unit test and top-level test with five jobs and no completion reads
+     - regs_r10, passing; top_five_jobs
    * - R11
      - software rewrites the upsampler LUTs for a queued job while a half-resolution job runs
      - data corruption
      - the LUTs are part of the descriptor
-     - not yet run (the upsampler is not built)
+     - regs unit test checks the LUTs of every queued descriptor; top_half_res_luts
    * - S1
      - L = 128, T = 4, front F = 7, even row: positions 2 and 6 share the odd parity bank and are both
        live, needing 256 words in a bank of 192
      - data corruption
      - 256 four-slot words per parity bank, 2 Mbit of messages per engine
-     - nodeplane unit test and engine test at (4, 128) with the slot-liveness checker
+     - nodeplane suite at (4, 128) with the slot-liveness checker (peak 256 of 256 words in one bank) and
+       engine_t4_l128, passing
    * - S2
      - four-level job with the 9x7 census: 8-bit coarse sums saturate at every disparity, every disparity
        ties and the finer level is seeded towards zero
      - missed target (quality)
      - coarse sums kept at full width and saturated at 32767; wide coarse costs use the idle row banks
-     - model self-check of the pyramid; cost-unit test at levels 1 to 3
+     - model self-check of the pyramid (test_arith); cost_level4 and cost_coarse_only, passing
    * - S3
      - 116 rows, H = 64, OV = 8: a tile at every pitch gives a third tile with an empty core, rows 112 to
        115 are never written
      - data corruption
      - tile count 1 when the size fits, else ceil((S − OV) / (Z − OV)), so the last tile exceeds OV
-     - model self-check of the tile grid; scheduler unit test of that case
+     - model self-check of the tile grid (test_job); sched_rows116, passing
