@@ -1,0 +1,76 @@
+==================================================
+Dungarvan-SDE Stereo Depth Engine: Known Issues
+==================================================
+
+1 Open issues
+=============
+
+Each open issue, missed target and feature not yet built is listed below with its reason. Tests named in
+dv/tests/known_fail.list run in every test run and are reported, and each has a line here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - issue
+     - reason
+   * - Tile-based and hierarchical jobs are not built in the RTL.
+     - The store has no boundary import or export path and the pyramid unit no seed expansion yet, so these
+       jobs are accepted and run but their maps differ from the model (the store's checker flags the
+       commands). The reference model, the register checks, the scratch layout and the scheduler's level,
+       outer-iteration and dependency loops cover them. top_tile_k2_ov0, top_tile_k3_ov6, top_hier_k2 and
+       top_hier_max_cost are known failures.
+   * - engine_random_3 fails its zigzag period check.
+     - At T = 26, L = 19 on a 4-column, 37-row level-1 tile the testbench measures 69 cycles before one
+       zigzag against the limit of 2L + 6 = 44. Every value is bit-exact. The store waits for costs there,
+       and the testbench's classification of cost waits is in question. Not yet settled.
+   * - The top-level post-pass tests were not rerun after the scratch alignment change.
+     - The post-filter read raw maps across 4 KB boundaries when the scratch base was only 16-byte aligned.
+       The scratch base must now be 4 KB aligned (reason ALIGN), which every scratch region already assumed.
+       The post suite passes. top_block_post_pass and top_block_half_res were failing on the crossing before
+       the change and have not been run since.
+   * - The PE has two recursion circuits per edge, not one shared by both passes.
+     - The second-pass loop runs one stage ahead of the first-pass loop to save a cycle of norm turnaround,
+       which brings the zigzag period to 2L + 4. This departs from the requirement of one circuit shared by
+       the forward and backward passes and costs about 400 cells per lane.
+   * - The message array misses 400 MHz by 321 ps in the synthesis timing report.
+     - Every failing path is the norm multiply. The layout estimate of the same run meets the clock with
+       76 ps to spare. Splitting the multiply over two cycles would fix it at the cost of one cycle of zigzag
+       period (make synth TOP=dgv_msg_array_flat FILELIST=dv/unit/pe/pe_flat.f).
+   * - The cost channel misses its rate at L = 16 on levels 1 and 2.
+     - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
+       each need a fresh fill of 134 rows that is bound by read latency (cost_rate_l16 at 200 cycles mean
+       latency).
+   * - Selection can lose a node result when the write port accepts under about 40 % of cycles.
+     - Beliefs are never held back, so the four-slot result queue fills at L = 16, T = 4 with zigzags back to
+       back when the write DMA is slow. An assertion in the selection checker flags the overflow.
+   * - The store's read-modify-write delay line holds 16 K flops per engine.
+     - The fakeregfile macros have a write mask, but the RAM wrapper does not offer one, so four slots per row
+       are merged by read-modify-write.
+   * - Cost pixel buffers use 0.7 Mbit and 96 macros per channel.
+     - The budget was about 0.6 Mbit.
+   * - A held boundary read blocks the reads queued behind it in the read DMA.
+     - The scheduler waits for write responses before a tile imports, so a hold should not occur in normal
+       runs.
+   * - The last burst of a post-pass region can be shorter than four beats.
+     - Raw-map tails, guide-row tails and 4 KB splits.
+   * - Mutants 8 and 14 (register block) and 24, 27 and 28 (cost channel and pyramid) survive.
+     - Rows 8 and 14 are believed equivalent (every field of the staged descriptor is assigned after its
+       default, and bit 14 of ALGO is never stored) but not proved. Rows 24, 27 and 28 need new tests. The
+       register block and cost channel mutants therefore do not run in CI yet. Row 15 is waived as
+       equivalent because update_count is cleared in the idle state before any job can start.
+   * - CI takes longer than ten minutes.
+     - The Verilator build of the top-level testbench took 735 s on a loaded machine, and every test also
+       runs in the team simulator.
+   * - PE utilization and the 1280x800 frame rate are not measured.
+     - The utilization target is for a hierarchical job, which is not built.
+   * - Unit builds for lint and synthesis use flat-port wrappers (rtl/dgv_*_flat.sv).
+     - The synthesis tool and slang need flat ports at the top of a unit build. The wrappers are not part of
+       rtl/dgv_top.f.
+   * - The simulator warns that write_line (dgv_np_seq) and rem_q and quotient_q (dgv_select_div) have
+       element 0 driven continuously and the others procedurally.
+     - Writing different elements of an unpacked array from different processes is legal. The warnings were
+       not removed.
+   * - Coverage, formal proofs, the remaining mutants, make pnr and the equivalence check are not in CI.
+     - They join once every unit runs at the top level. make pnr and the equivalence check were not run on
+       the whole design, and make synth was run unit by unit only.
