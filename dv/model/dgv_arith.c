@@ -2,10 +2,22 @@
  * dgv_arith.c  Census, data cost, node update and selection arithmetic
  * ============================================================================= */
 
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
 #include "dgv_model.h"
+
+/* Zeroed allocation that ends the run when memory is out */
+void *dgv_checked_calloc(size_t count, size_t size)
+{
+  void *pointer = calloc(count ? count : 1, size);
+  if (!pointer) {
+    fprintf(stderr, "dgv_model: out of memory (%zu x %zu bytes)\n", count, size);
+    exit(2);
+  }
+  return pointer;
+}
 
 /* -----------------------------------------------------------------------------
  * Saturation and reciprocal

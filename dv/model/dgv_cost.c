@@ -8,16 +8,6 @@
 
 #include "dgv_model.h"
 
-static void *checked_calloc(size_t count, size_t size)
-{
-  void *pointer = calloc(count ? count : 1, size);
-  if (!pointer) {
-    fprintf(stderr, "dgv_model: out of memory (%zu x %zu bytes)\n", count, size);
-    exit(2);
-  }
-  return pointer;
-}
-
 int dgv_cost_at(const dgv_cost_plane_t *plane, int x, int y, int d)
 {
   return plane->cost[((size_t)y * plane->width + x) * plane->disp_range + d];
@@ -33,8 +23,8 @@ static void build_level0(const dgv_desc_t *desc, const dgv_scene_t *scene,
   int height = scene->height;
   int disp_range = (int)desc->disp_range;
   size_t pixels = (size_t)width * height;
-  uint64_t *code_left = (uint64_t *)checked_calloc(pixels, sizeof(uint64_t));
-  uint64_t *code_right = (uint64_t *)checked_calloc(pixels, sizeof(uint64_t));
+  uint64_t *code_left = (uint64_t *)dgv_checked_calloc(pixels, sizeof(uint64_t));
+  uint64_t *code_right = (uint64_t *)dgv_checked_calloc(pixels, sizeof(uint64_t));
 
   /* census codes */
   for (int y = 0; y < height; y++)
@@ -49,7 +39,7 @@ static void build_level0(const dgv_desc_t *desc, const dgv_scene_t *scene,
   plane->width = width;
   plane->height = height;
   plane->disp_range = disp_range;
-  plane->cost = (uint16_t *)checked_calloc(pixels * disp_range, sizeof(uint16_t));
+  plane->cost = (uint16_t *)dgv_checked_calloc(pixels * disp_range, sizeof(uint16_t));
   for (int y = 0; y < height; y++)
     for (int x = 0; x < width; x++) {
       size_t left = (size_t)y * width + x;
@@ -79,7 +69,7 @@ void dgv_cost_pyramid_step(const dgv_cost_plane_t *fine, dgv_cost_plane_t *coars
   coarse->width = (fine->width + 1) / 2;
   coarse->height = (fine->height + 1) / 2;
   coarse->disp_range = disp_range;
-  coarse->cost = (uint16_t *)checked_calloc((size_t)coarse->width * coarse->height * disp_range,
+  coarse->cost = (uint16_t *)dgv_checked_calloc((size_t)coarse->width * coarse->height * disp_range,
                                             sizeof(uint16_t));
 
   for (int y = 0; y < coarse->height; y++) {

@@ -5,11 +5,14 @@
 #ifndef DGV_MODEL_H
 #define DGV_MODEL_H
 
+#include <stddef.h>
 #include <stdint.h>
 
 #ifdef __cplusplus
 extern "C" {
 #endif
+
+void *dgv_checked_calloc(size_t count, size_t size);
 
 /* -----------------------------------------------------------------------------
  * Limits

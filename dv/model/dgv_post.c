@@ -9,16 +9,6 @@
 
 #include "dgv_model.h"
 
-static void *checked_calloc(size_t count, size_t size)
-{
-  void *pointer = calloc(count ? count : 1, size);
-  if (!pointer) {
-    fprintf(stderr, "dgv_model: out of memory (%zu x %zu bytes)\n", count, size);
-    exit(2);
-  }
-  return pointer;
-}
-
 static int clamp_int(int value, int low, int high)
 {
   return value < low ? low : (value > high ? high : value);
@@ -32,10 +22,10 @@ void dgv_map_alloc(dgv_map_t *map, int width, int height)
   size_t pixels = (size_t)width * height;
   map->width = width;
   map->height = height;
-  map->disp = (uint16_t *)checked_calloc(pixels, sizeof(uint16_t));
-  map->conf = (uint8_t *)checked_calloc(pixels, sizeof(uint8_t));
-  map->disp_real = (double *)checked_calloc(pixels, sizeof(double));
-  map->conf_real = (double *)checked_calloc(pixels, sizeof(double));
+  map->disp = (uint16_t *)dgv_checked_calloc(pixels, sizeof(uint16_t));
+  map->conf = (uint8_t *)dgv_checked_calloc(pixels, sizeof(uint8_t));
+  map->disp_real = (double *)dgv_checked_calloc(pixels, sizeof(double));
+  map->conf_real = (double *)dgv_checked_calloc(pixels, sizeof(double));
 }
 
 void dgv_map_free(dgv_map_t *map)

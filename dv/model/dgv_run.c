@@ -9,16 +9,6 @@
 #include "dgv_model.h"
 #include "dgv_sweep.h"
 
-static void *checked_calloc(size_t count, size_t size)
-{
-  void *pointer = calloc(count ? count : 1, size);
-  if (!pointer) {
-    fprintf(stderr, "dgv_model: out of memory (%zu x %zu bytes)\n", count, size);
-    exit(2);
-  }
-  return pointer;
-}
-
 /* -----------------------------------------------------------------------------
  * Boundary buffers: per parity, per receiving tile and side
  * ----------------------------------------------------------------------------- */
@@ -37,16 +27,16 @@ static void boundary_alloc(boundary_t *boundary, int tiles_x, int tiles_y, int r
   boundary->record = record;
   for (int parity = 0; parity < 2; parity++) {
     boundary->side[parity] =
-        (double **)checked_calloc((size_t)tiles_x * tiles_y * DGV_EDGES, sizeof(double *));
+        (double **)dgv_checked_calloc((size_t)tiles_x * tiles_y * DGV_EDGES, sizeof(double *));
     for (int ty = 0; ty < tiles_y; ty++)
       for (int tx = 0; tx < tiles_x; tx++) {
         double **sides = boundary->side[parity] + ((size_t)ty * tiles_x + tx) * DGV_EDGES;
         size_t rows = (size_t)span_y[ty].extent * record;
         size_t cols = (size_t)span_x[tx].extent * record;
-        if (ty > 0) sides[DGV_NORTH] = (double *)checked_calloc(cols, sizeof(double));
-        if (ty < tiles_y - 1) sides[DGV_SOUTH] = (double *)checked_calloc(cols, sizeof(double));
-        if (tx > 0) sides[DGV_WEST] = (double *)checked_calloc(rows, sizeof(double));
-        if (tx < tiles_x - 1) sides[DGV_EAST] = (double *)checked_calloc(rows, sizeof(double));
+        if (ty > 0) sides[DGV_NORTH] = (double *)dgv_checked_calloc(cols, sizeof(double));
+        if (ty < tiles_y - 1) sides[DGV_SOUTH] = (double *)dgv_checked_calloc(cols, sizeof(double));
+        if (tx > 0) sides[DGV_WEST] = (double *)dgv_checked_calloc(rows, sizeof(double));
+        if (tx < tiles_x - 1) sides[DGV_EAST] = (double *)dgv_checked_calloc(rows, sizeof(double));
       }
   }
 }
@@ -129,8 +119,8 @@ static void run_level(dgv_run_t *run, int level)
   int tile_height = dgv_tile_height(level);
   int tiles_x = dgv_tile_count(width, tile_width, overlap);
   int tiles_y = dgv_tile_count(height, tile_height, overlap);
-  dgv_span_t *span_x = (dgv_span_t *)checked_calloc((size_t)tiles_x, sizeof(dgv_span_t));
-  dgv_span_t *span_y = (dgv_span_t *)checked_calloc((size_t)tiles_y, sizeof(dgv_span_t));
+  dgv_span_t *span_x = (dgv_span_t *)dgv_checked_calloc((size_t)tiles_x, sizeof(dgv_span_t));
+  dgv_span_t *span_y = (dgv_span_t *)dgv_checked_calloc((size_t)tiles_y, sizeof(dgv_span_t));
   for (int i = 0; i < tiles_x; i++) dgv_tile_span(width, tile_width, overlap, i, &span_x[i]);
   for (int i = 0; i < tiles_y; i++) dgv_tile_span(height, tile_height, overlap, i, &span_y[i]);
 
@@ -170,7 +160,7 @@ static void run_level(dgv_run_t *run, int level)
             continue;
           }
           int along = (side == DGV_NORTH || side == DGV_SOUTH) ? sweep.cols : sweep.rows;
-          initial[side] = (double *)checked_calloc((size_t)along * record, sizeof(double));
+          initial[side] = (double *)dgv_checked_calloc((size_t)along * record, sizeof(double));
           for (int i = 0; i < along; i++) {
             int sx = side == DGV_WEST ? sweep.x0 - 1
                      : side == DGV_EAST ? sweep.x0 + sweep.cols : sweep.x0 + i;
@@ -249,7 +239,7 @@ void dgv_run_job(dgv_run_t *run, const dgv_desc_t *desc, const dgv_scene_t *scen
   dgv_costs_build(desc, scene, coarsest, run->cost);
   for (int level = run->finest + 1; level <= coarsest; level++) {
     dgv_level_size(desc, level, &run->seed_width[level], &run->seed_height[level]);
-    run->seed[level] = (uint8_t *)checked_calloc(
+    run->seed[level] = (uint8_t *)dgv_checked_calloc(
         (size_t)run->seed_width[level] * run->seed_height[level], sizeof(uint8_t));
   }
   int width, height;
@@ -312,9 +302,9 @@ void dgv_tile_block(const dgv_desc_t *desc, const dgv_cost_plane_t *cost, int le
   result->disp_range = L;
   result->updates = sweep_result.updates;
   size_t nodes = (size_t)cols * rows;
-  result->belief = (int16_t *)checked_calloc(nodes * L, sizeof(int16_t));
-  result->msg = (int16_t *)checked_calloc(nodes * DGV_EDGES * L, sizeof(int16_t));
-  result->norm = (int16_t *)checked_calloc(nodes * DGV_EDGES, sizeof(int16_t));
+  result->belief = (int16_t *)dgv_checked_calloc(nodes * L, sizeof(int16_t));
+  result->msg = (int16_t *)dgv_checked_calloc(nodes * DGV_EDGES * L, sizeof(int16_t));
+  result->norm = (int16_t *)dgv_checked_calloc(nodes * DGV_EDGES, sizeof(int16_t));
   for (size_t i = 0; i < nodes * L; i++) result->belief[i] = (int16_t)sweep_result.belief[i];
   for (int row = 0; row < rows; row++)
     for (int col = 0; col < cols; col++)

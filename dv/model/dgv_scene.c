@@ -11,16 +11,6 @@
 
 #define MAX_SURFACES 4
 
-static void *checked_calloc(size_t count, size_t size)
-{
-  void *pointer = calloc(count ? count : 1, size);
-  if (!pointer) {
-    fprintf(stderr, "dgv_model: out of memory (%zu x %zu bytes)\n", count, size);
-    exit(2);
-  }
-  return pointer;
-}
-
 /* -----------------------------------------------------------------------------
  * Deterministic random numbers
  * ----------------------------------------------------------------------------- */
@@ -120,9 +110,9 @@ static void scene_alloc(dgv_scene_t *scene, int width, int height)
   size_t pixels = (size_t)width * height;
   scene->width = width;
   scene->height = height;
-  scene->left = (uint8_t *)checked_calloc(pixels, 1);
-  scene->right = (uint8_t *)checked_calloc(pixels, 1);
-  scene->truth = (int16_t *)checked_calloc(pixels, sizeof(int16_t));
+  scene->left = (uint8_t *)dgv_checked_calloc(pixels, 1);
+  scene->right = (uint8_t *)dgv_checked_calloc(pixels, 1);
+  scene->truth = (int16_t *)dgv_checked_calloc(pixels, sizeof(int16_t));
 }
 
 void dgv_scene_make(dgv_scene_t *scene, unsigned seed, int kind, int width, int height,
@@ -171,10 +161,10 @@ void dgv_scene_make(dgv_scene_t *scene, unsigned seed, int kind, int width, int 
 
   /* left view over an extended row, right view by warping with a depth test */
   int extended = width + max_disp;
-  int *disp = (int *)checked_calloc((size_t)extended, sizeof(int));
-  int *level = (int *)checked_calloc((size_t)extended, sizeof(int));
-  int *depth = (int *)checked_calloc((size_t)width, sizeof(int));
-  int *owner = (int *)checked_calloc((size_t)width, sizeof(int));
+  int *disp = (int *)dgv_checked_calloc((size_t)extended, sizeof(int));
+  int *level = (int *)dgv_checked_calloc((size_t)extended, sizeof(int));
+  int *depth = (int *)dgv_checked_calloc((size_t)width, sizeof(int));
+  int *owner = (int *)dgv_checked_calloc((size_t)width, sizeof(int));
   uint64_t texture_seed = random_next(&random);
 
   for (int y = 0; y < height; y++) {

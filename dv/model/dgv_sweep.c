@@ -8,16 +8,6 @@
 
 #include "dgv_sweep.h"
 
-static void *checked_calloc(size_t count, size_t size)
-{
-  void *pointer = calloc(count ? count : 1, size);
-  if (!pointer) {
-    fprintf(stderr, "dgv_model: out of memory (%zu x %zu bytes)\n", count, size);
-    exit(2);
-  }
-  return pointer;
-}
-
 /* -----------------------------------------------------------------------------
  * Message buffers: 16-bit in fixed point, double in real arithmetic
  * ----------------------------------------------------------------------------- */
@@ -25,8 +15,8 @@ static void buffer_alloc(dgv_buffer_t *buffer, int double_mode, size_t count)
 {
   buffer->double_mode = double_mode;
   buffer->count = count;
-  buffer->fixed = double_mode ? NULL : (int16_t *)checked_calloc(count, sizeof(int16_t));
-  buffer->real = double_mode ? (double *)checked_calloc(count, sizeof(double)) : NULL;
+  buffer->fixed = double_mode ? NULL : (int16_t *)dgv_checked_calloc(count, sizeof(int16_t));
+  buffer->real = double_mode ? (double *)dgv_checked_calloc(count, sizeof(double)) : NULL;
 }
 
 void dgv_buffer_free(dgv_buffer_t *buffer)
@@ -80,7 +70,7 @@ void dgv_sweep_run(const dgv_sweep_t *sweep, dgv_sweep_result_t *result)
 
   buffer_alloc(&buffer[0], sweep->double_mode, nodes * DGV_EDGES * record);
   buffer_alloc(&buffer[1], sweep->double_mode, nodes * DGV_EDGES * record);
-  result->belief = (double *)checked_calloc(nodes * L, sizeof(double));
+  result->belief = (double *)dgv_checked_calloc(nodes * L, sizeof(double));
   result->updates = 0;
 
   /* every edge starts at the initial message with norm 0 */
