@@ -16,10 +16,12 @@ one clock at 400 MHz on ASAP7.
 
 ## Features
 
-Working and tested at the top level, bit-exact against the C reference model:
+Working and tested, bit-exact against the C reference model (the top-level list is dv/tests/top.list, and
+doc/known_issues.rst names the tests that do not pass yet):
 
 - block-based belief propagation jobs end to end through both DMAs, the cost channel, both engines and
-  selection, at any frame size from 64x32 to 2048x1280, with overlap and edge tiles
+  selection, run at the top level from 64x32 to 2048x64 and at odd sizes, with overlap and edge tiles; the
+  descriptor accepts every frame size from 64x32 to 2048x1280
 - census windows 5x5, 7x7 and 9x7 with Hamming and truncated AD blend, L from 16 to 128, T even from 4 to 32
   with T · L at most 512
 - spinning-message addressing on a sliding-bipartite window of T + 2 columns, 64 buffer-free PEs per engine
