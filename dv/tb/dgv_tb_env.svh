@@ -252,6 +252,10 @@ class dgv_tb_env;
       job.submit_cycle = submit_cycle;
       pending.push_back(job);
       $display("[cycle %0d] submitted %s", ctrl.cycle, job.describe());
+      $display("  left %h right %h stride %0d, disp %h stride %0d, conf %h stride %0d",
+               job.left_base, job.right_base, job.img_stride, job.disp_base, job.disp_stride,
+               job.conf_base, job.conf_stride);
+      $display("  scratch %h, %0d bytes", job.scratch_base, job.scratch_size);
     end
   endtask
 
