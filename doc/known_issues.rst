@@ -18,17 +18,13 @@ dv/tests/known_fail.list run in every test run and are reported, and each has a 
      - The store has no boundary import or export path and the pyramid unit no seed expansion yet, so these
        jobs are accepted and run but their maps differ from the model (the store's checker flags the
        commands). The reference model, the register checks, the scratch layout and the scheduler's level,
-       outer-iteration and dependency loops cover them. top_tile_k2_ov0, top_tile_k3_ov6, top_hier_k2 and
-       top_hier_max_cost are known failures.
+       outer-iteration and dependency loops cover them. top_tile_k2_ov0, top_tile_k3_ov6, top_hier_k2,
+       top_hier_max_cost, top_half_res_hier, top_random_all, top_accuracy_hier and top_util_hier are known
+       failures.
    * - engine_random_3 fails its zigzag period check.
      - At T = 26, L = 19 on a 4-column, 37-row level-1 tile the testbench measures 69 cycles before one
        zigzag against the limit of 2L + 6 = 44. Every value is bit-exact. The store waits for costs there,
        and the testbench's classification of cost waits is in question. Not yet settled.
-   * - The top-level post-pass tests were not rerun after the scratch alignment change.
-     - The post-filter read raw maps across 4 KB boundaries when the scratch base was only 16-byte aligned.
-       The scratch base must now be 4 KB aligned (reason ALIGN), which every scratch region already assumed.
-       The post suite passes. top_block_post_pass and top_block_half_res were failing on the crossing before
-       the change and have not been run since.
    * - The PE has two recursion circuits per edge, not one shared by both passes.
      - The second-pass loop runs one stage ahead of the first-pass loop to save a cycle of norm turnaround,
        which brings the zigzag period to 2L + 4. This departs from the requirement of one circuit shared by
@@ -62,8 +58,9 @@ dv/tests/known_fail.list run in every test run and are reported, and each has a 
    * - CI takes longer than ten minutes.
      - The Verilator build of the top-level testbench took 735 s on a loaded machine, and every test also
        runs in the team simulator.
-   * - PE utilization and the 1280x800 frame rate are not measured.
-     - The utilization target is for a hierarchical job, which is not built.
+   * - PE utilization on a hierarchical job and the 1280x800 frame rate are not measured.
+     - The utilization target is for a hierarchical job, which is not built. top_util_hier runs (82.71 % in
+       the team simulator) but its maps differ from the model, so the figure does not count.
    * - Unit builds for lint and synthesis use flat-port wrappers (rtl/dgv_*_flat.sv).
      - The synthesis tool and slang need flat ports at the top of a unit build. The wrappers are not part of
        rtl/dgv_top.f.

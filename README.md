@@ -66,6 +66,8 @@ corner with a 2.5 ns clock, before layout.
 | fixed point more than one disparity from double precision (model) | 0 % | at most 1 % | `make -C dv/model accuracy` |
 | zigzag period | 2L + 4 (132 cycles at L = 64) | 2L + 6 or less | `make test SUITE=engine` |
 | cost channel, cycles per level-0 row at levels 0 to 2, 200 cycles read latency | 8.00 at L = 64, 16.00 at L = 128, 2.00 to 2.34 at L = 16 | ceil(L / 8) | `make test SUITE=cost` |
+| non-occluded valid pixels within one disparity, 256x128 block job, L = 64 (RTL) | 99.8 % | at least 95 % | `make test SUITE=top TEST=top_accuracy_block` |
+| PE utilization, 256x128 block job, L = 64, T = 8, 200 cycles read latency | 95.58 % | 85 % (hierarchical job) | `make test SUITE=top TEST=top_util_block` |
 | read DMA, 16-beat bursts at 200 cycles latency | 1 beat per cycle | | `make test SUITE=dma` |
 | worst slack, register block / scheduler | +256 ps / +235 ps | 0 | `make synth TOP=dgv_regs_flat` / `TOP=dgv_sched_flat` |
 | worst slack, both DMAs | +458 ps | 0 | `make synth TOP=dgv_dma_flat` |
@@ -76,5 +78,6 @@ corner with a 2.5 ns clock, before layout.
 | worst slack, post-filter / upsampler | +213 ps / +223 ps | 0 | `make synth TOP=dgv_postfilter_flat` / `TOP=dgv_upsample_flat` |
 
 PE utilization on a hierarchical job and the 1280x800 frame rate have not been measured, because
-hierarchical jobs are not built in the RTL yet. Each synth target also takes the unit's FILELIST from
+hierarchical jobs are not built in the RTL yet. Of the 43 top-level tests, 35 pass in both simulators and the
+8 tile-based and hierarchical tests are known failures. Each synth target also takes the unit's FILELIST from
 rtl/lint_builds.txt.
