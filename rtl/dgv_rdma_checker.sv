@@ -57,6 +57,11 @@ module dgv_rdma_checker
   // ---------------------------------------------------------------------------
   // Client requests
   // ---------------------------------------------------------------------------
+  // Flush comes only with stop
+  a_flush_with_stop :
+  assert property (ctrl.flush |-> ctrl.stop)
+  else $error("flush raised without stop");
+
   for (genvar index = 0; index < NumClients; index++) begin : g_client
     logic [BeatIndexWidth:0] end_beat;
 
@@ -88,10 +93,6 @@ module dgv_rdma_checker
         client[index].req_tag
     ))
     else $error("client %0d request changed before it was taken", index);
-
-    a_flush_with_stop :
-    assert property (ctrl.flush |-> ctrl.stop)
-    else $error("flush raised without stop");
 
     a_stop_holds_clients :
     assert property (ctrl.stop |-> !client[index].req_ready)
