@@ -234,8 +234,10 @@ node-plane store       dgv_nodeplane              message, norm and cost storage
                                                   addressing, zigzag sequencing
 message array          dgv_msg_array, dgv_pe      64 buffer-free PEs per engine
 selection              dgv_select                 argmin, subpixel fit, confidence, map writes
+boundary unit          dgv_boundary               per engine: boundary record reads and writes,
+                                                  seed reads, scratch addresses
 engine                 dgv_engine                 one cost channel, pyramid unit, store, message
-                                                  array and selection
+                                                  array, selection and boundary unit
 post-filter            dgv_postfilter             uniqueness threshold and 3x3 median over the raw
                                                   maps, 4 pixels per cycle
 upsampler              dgv_upsample               joint bilateral upsampling, 1 pixel per cycle
@@ -332,6 +334,25 @@ Selection keeps a streaming argmin per lane that finds the winner, the second be
 the two neighbours of the winner in either pass direction. Finished nodes are queued and processed one per
 cycle by the pipelined divider. Nodes finish two columns at a time, so results are gathered in a
 double-buffered transpose store and written as row chunks with byte strobes.
+
+4.6 Boundary exchange and seeds
+-------------------------------
+
+The boundary unit of an engine takes the same tile commands as the store and moves boundary records and seeds
+between the scratch area and the store through dgv_bnd_if. Its reads and the cost channel's share the
+engine's read DMA client, and its writes and selection's share the write client. A tile is done only when
+every export write of the tile has its write response.
+
+A tile can be up to 2048 columns wide, so the store holds no whole tile border. The west and east records
+of a tile, at most 64 each, are held for the whole sweep. North and south records, and the parent seeds, are
+streamed in column order ahead of the front and dropped once the back has passed their column. Exports are
+captured at each sender's last update and streamed out as their records complete. An import side whose
+source is SideInit carries the initial message, which the store forms itself from the sender's parent seed,
+and reads nothing.
+
+In a seeded tile the store forms the initial message min(s · abs(d − seed), K) with a norm of 0 for every
+level-1 read and every SideInit edge, from the parent seed of the sending node. The seed window spans the
+parent columns and rows of the tile and of its outside neighbours, at most NumPe / 2 + 2 parent rows.
 
 5 Scheduling and ordering
 =========================
