@@ -35,6 +35,7 @@ def parse_args():
     parser.add_argument("--root", default=".")
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--summary", default="")
+    parser.add_argument("--build-root", default="")
     return parser.parse_args()
 
 
@@ -271,7 +272,8 @@ def main():
     args = parse_args()
     root = Path(args.root).resolve()
     tests, known = load_tests(root, args.suite, args.test)
-    build_root = root / "build" / ("coverage" if args.coverage else args.sim)
+    build_base = Path(args.build_root).resolve() if args.build_root else root / "build"
+    build_root = build_base / ("coverage" if args.coverage else args.sim)
 
     # One build for every distinct top, file list and C sources
     builds = {}
@@ -312,7 +314,7 @@ def main():
     lines.append(f"{len(tests)} tests, {failures} failed, {passed_known} known failures passed")
     summary = "\n".join(lines) + "\n"
     print(summary, end="")
-    summary_path = Path(args.summary) if args.summary else root / "build" / "test_summary.txt"
+    summary_path = Path(args.summary) if args.summary else build_base / "test_summary.txt"
     summary_path.parent.mkdir(parents=True, exist_ok=True)
     summary_path.write_text(summary)
     (build_root / "test_summary.txt").write_text(summary)
