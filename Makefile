@@ -10,6 +10,7 @@ JOBS         ?= $(shell nproc)
 SIM          ?= verilator
 SUITE        ?=
 TEST         ?=
+BUILD_DIR    ?=
 TEST_TIMEOUT ?= 300
 COVERAGE_MIN ?= 90
 LINT_BUILDS  ?= dgv_top:rtl/dgv_top.f
@@ -21,7 +22,8 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 MEM_MODELS   := $(shell grep -v '^\s*\#' rtl/mem_models.f)
 RTL_SOURCES   = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 RUNNER_ARGS   = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-                $(if $(SUITE),--suite $(SUITE)) $(if $(TEST),--test $(TEST))
+                $(if $(SUITE),--suite $(SUITE)) $(if $(TEST),--test $(TEST)) \
+                $(if $(BUILD_DIR),--build-root $(BUILD_DIR))
 
 # Team tool commands and the elab, synth and pnr targets
 include tools/tools.mk
@@ -30,7 +32,7 @@ include tools/tools.mk
 
 help:
 	@echo "make lint                      Verilator and slang lint of every lint build"
-	@echo "make test [SUITE=s] [TEST=t]   run the test lists (SIM=verilator or SIM=$(TEAM_SIM))"
+	@echo "make test [SUITE=s] [TEST=t]   run the test lists (SIM=verilator or SIM=$(TEAM_SIM), BUILD_DIR=folder)"
 	@echo "make test-team-sim             make test in the team simulator"
 	@echo "make elab                      synthesis lint of every build in rtl/lint_builds.txt"
 	@echo "make synth [TOP=t FILELIST=f]  synthesis at the slow corner into build/synth/TOP"
