@@ -23,7 +23,7 @@ python=${PYTHON:-python3}
 # and prints "ID status": killed, survived, no build, timeout or stale
 run_one() {
   local id=$1 file=$2 number=$3 old=$4 new=$5 test_name=$6
-  local copy=build/mutants/$id entry current indent status
+  local copy=build/mutants/$id entry current indent status matches
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl "$copy/rtl"
@@ -31,10 +31,16 @@ run_one() {
     [ "$entry" = rtl ] || [ "$entry" = build ] || ln -s "$root/$entry" "$copy/$entry"
   done
 
+  # A line that moved since the draw is followed when its text occurs exactly once
   current=$(sed -n "${number}p" "$copy/$file")
   if [ "$(sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//' <<< "$current")" != "$old" ]; then
-    echo "$id stale"
-    return
+    matches=$(awk -v old="$old" '{ line = $0; gsub(/^[ \t]+|[ \t]+$/, "", line) } line == old { print NR }' "$copy/$file")
+    if [ "$(wc -w <<< "$matches")" -ne 1 ]; then
+      echo "$id stale"
+      return
+    fi
+    number=$matches
+    current=$(sed -n "${number}p" "$copy/$file")
   fi
   indent=$(sed -e 's/[^[:space:]].*//' <<< "$current")
   NEW="$indent$new" perl -i -pe 'if ($. == '"$number"') { $_ = "$ENV{NEW}\n" }' "$copy/$file"
