@@ -134,11 +134,28 @@ than OV. The core of a tile is its extent less OV / 2 on each side shared with a
 the level exactly once, and a tile writes outputs only for its core. For example, 116 rows with H = 64 and
 OV = 8 give two tiles, rows 0 to 63 and 56 to 115, with cores 0 to 59 and 60 to 115.
 
-After its sweep a tile exports, for each side with a neighbour, the messages sent from the node just outside
-the neighbour's edge to the neighbour's edge node, as last sent during the sweep. With OV = 0 the sender is
-the tile's own edge node. Outer iteration k of a tile imports the messages that its neighbours exported in
-iteration k − 1, from the scratch buffer of parity (k − 1) mod 2, and exports to parity k mod 2. Iteration 1
-imports the initial message. Tiles within an iteration are therefore independent.
+After its sweep in every outer iteration but the last of its level, a tile exports, for each side with a
+neighbour, the messages sent from the node just outside the neighbour's edge to the neighbour's edge node, as
+last sent during the sweep. With OV = 0 the sender is the tile's own edge node. Outer iteration k of a tile
+imports the messages that its neighbours exported in iteration k − 1, from the scratch buffer of parity
+(k − 1) mod 2, and exports to parity k mod 2. Iteration 1 imports the initial message. Tiles within an
+iteration are therefore independent.
+
+The senders of one tile (x0, y0, cols by rows) are listed below. A tile that is not the last along its
+axis spans the full tile size, so its east and south neighbours start OV nodes before its end.
+
+=========  ========================================  ================================================
+side       sender                                    receiver
+=========  ========================================  ================================================
+east       (x0 + cols − OV − 1, y)                   (x0 + cols − OV, y)
+west       (x0 + OV, y)                              (x0 + OV − 1, y)
+south      (x, y0 + rows − OV − 1)                   (x, y0 + rows − OV)
+north      (x, y0 + OV)                              (x, y0 + OV − 1)
+=========  ========================================  ================================================
+
+A record's position is the receiver's row less y0 on a vertical border and its column less x0 on a
+horizontal border. The west import of a tile is the east export of its west neighbour, in the buffer of
+border b = tile column − 1 and direction 0, and so on for the other sides.
 
 The three algorithms are defined below.
 
