@@ -36,6 +36,7 @@ def parse_args():
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--summary", default="")
     parser.add_argument("--build-root", default="")
+    parser.add_argument("--select", default="")
     return parser.parse_args()
 
 
@@ -75,7 +76,7 @@ def read_list(path):
     return lines
 
 
-def load_tests(root, suite, test_name):
+def load_tests(root, suite, test_name, select=""):
     tests_dir = root / "dv" / "tests"
     if suite:
         lists = [tests_dir / f"{suite}.list"]
@@ -93,6 +94,14 @@ def load_tests(root, suite, test_name):
         sys.exit(f"duplicate test names: {' '.join(duplicates)}")
     if test_name:
         tests = [t for t in tests if t.name == test_name]
+    if select:
+        chosen = [fields[0] for _, fields in read_list(root / select)]
+        listed = {fields[0] for path in tests_dir.glob("*.list") if path.name != "known_fail.list"
+                  for _, fields in read_list(path)}
+        unknown = sorted(set(chosen) - listed)
+        if unknown:
+            sys.exit(f"{select} names tests in no list: {' '.join(unknown)}")
+        tests = [t for t in tests if t.name in chosen]
     if not tests:
         sys.exit("no tests selected")
     known_path = tests_dir / "known_fail.list"
@@ -136,6 +145,13 @@ def design_modules(root, filelist):
             modules += re.findall(r"^\s*module\s+(?:automatic\s+)?(\w+)",
                                   (root / name).read_text(), re.M)
     return modules
+
+
+def flatten_quiet(root, filelist):
+    try:
+        return flatten(root, filelist)
+    except FileNotFoundError:
+        return []
 
 
 # -----------------------------------------------------------------------------
@@ -271,7 +287,7 @@ def run_test(test, timeout):
 def main():
     args = parse_args()
     root = Path(args.root).resolve()
-    tests, known = load_tests(root, args.suite, args.test)
+    tests, known = load_tests(root, args.suite, args.test, args.select)
     build_base = Path(args.build_root).resolve() if args.build_root else root / "build"
     build_root = build_base / ("coverage" if args.coverage else args.sim)
 
@@ -288,13 +304,23 @@ def main():
             builds[test.key()] = Build(root, args.sim, test.key(), folder, args.coverage)
         test.build = builds[test.key()]
 
+    # The largest builds start first, and each build's tests are queued as soon
+    # as it is done, so small testbenches run while the top level compiles
     threads = max(1, args.jobs // len(builds))
+    order = sorted(builds.values(), key=lambda b: len(flatten_quiet(root, b.filelist)),
+                   reverse=True)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for build in pool.map(lambda b: b.run(threads), builds.values()):
+        runs = []
+        for build in concurrent.futures.as_completed(
+                [pool.submit(lambda b: b.run(threads), b) for b in order]):
+            build = build.result()
             state = "built" if build.ok else "BUILD FAILED"
             print(f"{state:12} {build.top:28} {build.seconds:6.1f} s  {os.path.relpath(build.log)}",
                   flush=True)
-        list(pool.map(lambda t: run_test(t, args.timeout), tests))
+            runs += [pool.submit(run_test, t, args.timeout) for t in tests if t.build is build]
+        for run in concurrent.futures.as_completed(runs):
+            test = run.result()
+            print(f"{test.status:12} {test.name:28} {test.seconds:6.1f} s", flush=True)
 
     # Summary; a known failure that passes is shown as XPASS so its entry can go
     failures = 0

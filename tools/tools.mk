@@ -19,7 +19,7 @@ check-tools:
 	done
 
 test-team-sim:
-	$(MAKE) test SIM=$(TEAM_SIM)
+	$(MAKE) test SIM=$(TEAM_SIM) SELECT=dv/tests/team_sim.select
 
 # -----------------------------------------------------------------------------
 # Synthesis lint
