@@ -31,6 +31,53 @@ test properties such as independence of the pass direction and the tiling of the
 The scene generator builds random-dot, textured, flat and noise scenes with piecewise-planar ground truth and
 occlusion masks from a fixed seed, so no scene file is stored.
 
+2.1 Tile trace
+--------------
+
+A test can trace one tile sweep inside a whole-job run. It calls dgv_dpi_trace_select(level, outer_iter,
+tile_col, tile_row) before dgv_dpi_run, with the outer iteration counted from 1 and the tile by its column and
+row in the level's tile grid. The selection holds for every later run until the next call. After the run the
+functions below describe that sweep. Each returns −1 for an argument out of range or when the job did not run
+the sweep, and values are 16-bit two's complement.
+
+==================================  ==========================================================================
+function                            result
+==================================  ==========================================================================
+dgv_dpi_trace_found()               1 when the last run ran the selected sweep
+dgv_dpi_trace_tile(field)           0 x0, 1 y0, 2 cols, 3 rows, 4 to 7 the source of the north, east, south
+                                    and west side (0 SideZero, 1 SideInit, 2 SideImport), 8 seeded
+dgv_dpi_trace_import(side, pos, i)  the value that the sweep used on that border edge, i from 0 to L − 1 the
+                                    values and i = L the norm, the initial message on a SideInit side and 0 on
+                                    a SideZero side
+dgv_dpi_trace_export(side, pos, i)  the record that the tile exports on that side, same indexing, 0 for a side
+                                    without an export (the last outer iteration exports nothing)
+dgv_dpi_trace_seed(px, py)          the parent seed map entry at level + 1 coordinates, −1 when not seeded
+dgv_dpi_trace_belief(x, y, d)       belief of a tile node at level coordinates, from its last update in the sweep
+dgv_dpi_trace_cost(x, y, d)         data cost that the sweep used at a tile node
+==================================  ==========================================================================
+
+Sides are in edge order (0 north, 1 east, 2 south, 3 west). The position along a side is the tile-local row
+on the east and west sides and the tile-local column on the north and south sides, which is also the position
+of the record in the scratch area. The functions are declared in dv/model/dgv_model.h.
+
+2.2 Boundary buffers
+--------------------
+
+After a run the model gives the contents that the job leaves in its scratch boundary buffers. The buffers of
+one level and parity hold the exports of the last outer iteration of that parity that exported. The functions
+are listed below.
+
+============================================================  ===============================================
+function                                                      result
+============================================================  ===============================================
+dgv_dpi_boundary_region(level, parity, horizontal)            byte offset of the region from the scratch
+                                                              base, −1 when the job has no such region
+dgv_dpi_boundary_shape(level, horizontal, what)               0 borders, 1 tiles along a border, 2 records
+                                                              per tile (H(l) or TW(l)), 3 record bytes R
+dgv_dpi_boundary_value(level, parity, horizontal, border,     value i of the record (0 to 65535), −1 when the
+tile, direction, position, i)                                 job never writes it
+============================================================  ===============================================
+
 3 Testbench components
 ======================
 

@@ -199,25 +199,38 @@ static uint64_t padded_row(uint64_t bytes)
   return (bytes + 15u) & ~(uint64_t)15u;
 }
 
+/* Rounded sizes of the vertical and horizontal border regions of one level and parity */
+static void boundary_sizes(const dgv_desc_t *desc, int level, uint64_t *vertical,
+                           uint64_t *horizontal)
+{
+  uint64_t record = 16u * ((desc->disp_range + 1u + 7u) / 8u);
+  int width, height;
+  dgv_level_size(desc, level, &width, &height);
+  int tile_width = (int)desc->tile_width[level];
+  int tile_height = tile_heights[level];
+  uint64_t nx = (uint64_t)dgv_tile_count(width, tile_width, (int)desc->overlap);
+  uint64_t ny = (uint64_t)dgv_tile_count(height, tile_height, (int)desc->overlap);
+  *vertical = round_4k((nx - 1) * ny * 2u * (uint64_t)tile_height * record);
+  *horizontal = round_4k((ny - 1) * nx * 2u * (uint64_t)tile_width * record);
+}
+
+static int exchanges(const dgv_desc_t *desc)
+{
+  return desc->algorithm == DGV_ALGO_TILE || desc->algorithm == DGV_ALGO_HIER;
+}
+
 uint64_t dgv_scratch_size(const dgv_desc_t *desc)
 {
   int finest = dgv_finest_level(desc);
   int count = dgv_level_count(desc);
-  uint64_t record = 16u * ((desc->disp_range + 1u + 7u) / 8u);
   uint64_t total = 0;
 
   /* boundary buffers, two parities per level */
-  if (desc->algorithm == DGV_ALGO_TILE || desc->algorithm == DGV_ALGO_HIER) {
+  if (exchanges(desc)) {
     for (int level = finest; level < finest + count; level++) {
-      int width, height;
-      dgv_level_size(desc, level, &width, &height);
-      int tile_width = (int)desc->tile_width[level];
-      int tile_height = tile_heights[level];
-      uint64_t nx = (uint64_t)dgv_tile_count(width, tile_width, (int)desc->overlap);
-      uint64_t ny = (uint64_t)dgv_tile_count(height, tile_height, (int)desc->overlap);
-      uint64_t vertical = (nx - 1) * ny * 2u * (uint64_t)tile_height * record;
-      uint64_t horizontal = (ny - 1) * nx * 2u * (uint64_t)tile_width * record;
-      total += 2u * (round_4k(vertical) + round_4k(horizontal));
+      uint64_t vertical, horizontal;
+      boundary_sizes(desc, level, &vertical, &horizontal);
+      total += 2u * (vertical + horizontal);
     }
   }
 
@@ -236,6 +249,28 @@ uint64_t dgv_scratch_size(const dgv_desc_t *desc)
     total += round_4k(padded_row((uint64_t)width) * (uint64_t)height);
   }
   return total;
+}
+
+/* Boundary regions come first, coarsest level first, and per parity vertical then horizontal */
+int64_t dgv_boundary_region(const dgv_desc_t *desc, int level, int parity, int horizontal)
+{
+  int finest = dgv_finest_level(desc);
+  int count = dgv_level_count(desc);
+  uint64_t offset = 0;
+
+  if (!exchanges(desc) || level < finest || level >= finest + count || parity < 0 || parity > 1)
+    return -1;
+  for (int l = finest + count - 1; l > level; l--) {
+    uint64_t vertical, horizontal_size;
+    boundary_sizes(desc, l, &vertical, &horizontal_size);
+    offset += 2u * (vertical + horizontal_size);
+  }
+  uint64_t vertical, horizontal_size;
+  boundary_sizes(desc, level, &vertical, &horizontal_size);
+  offset += (uint64_t)parity * (vertical + horizontal_size);
+  if (horizontal) offset += vertical;
+  if ((horizontal ? horizontal_size : vertical) == 0) return -1;
+  return (int64_t)offset;
 }
 
 /* -----------------------------------------------------------------------------

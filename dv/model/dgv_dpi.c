@@ -84,6 +84,8 @@ static dgv_desc_t               tile_cost_desc;
 static int                      tile_cost_level;
 static dgv_tile_result_t        tile;
 static int                      tile_valid;
+static dgv_trace_t              trace;
+static int                      trace_selected;
 static const dgv_cost_plane_t  *last_cost;
 static uint32_t                *result_disp;
 
@@ -115,6 +117,7 @@ static void release_run(void)
 {
   if (run_valid) dgv_run_free(&run);
   run_valid = 0;
+  dgv_trace_free(&trace);
 }
 
 /* -----------------------------------------------------------------------------
@@ -194,7 +197,7 @@ DGV_EXPORT void dgv_dpi_run(const int *regs, int double_mode)
     printf("dgv_dpi_run: descriptor rejected with reason %d\n", reason);
     return;
   }
-  dgv_run_job(&run, &desc, &scene, double_mode != 0);
+  dgv_run_job_traced(&run, &desc, &scene, double_mode != 0, trace_selected ? &trace : NULL);
   run_valid = 1;
   last_cost = run.cost;
 }
@@ -246,6 +249,116 @@ DGV_EXPORT int dgv_dpi_cost(int level, int x, int y, int d)
       d >= plane->disp_range)
     return -1;
   return dgv_cost_at(plane, x, y, d);
+}
+
+/* -----------------------------------------------------------------------------
+ * Trace of one tile sweep of the next runs
+ * ----------------------------------------------------------------------------- */
+DGV_EXPORT void dgv_dpi_trace_select(int level, int outer_iter, int tile_col, int tile_row)
+{
+  dgv_trace_free(&trace);
+  dgv_trace_select(&trace, level, outer_iter, tile_col, tile_row);
+  trace_selected = 1;
+}
+
+DGV_EXPORT int dgv_dpi_trace_found(void)
+{
+  return run_valid && trace.found;
+}
+
+DGV_EXPORT int dgv_dpi_trace_tile(int field)
+{
+  if (!dgv_dpi_trace_found() || field < 0 || field >= DGV_TRACE_FIELDS) return -1;
+  return trace.field[field];
+}
+
+static int trace_along(int side)
+{
+  return side == DGV_NORTH || side == DGV_SOUTH ? trace.field[DGV_TRACE_COLS]
+                                                : trace.field[DGV_TRACE_ROWS];
+}
+
+static int trace_record(const double *const records[DGV_EDGES], int side, int pos, int index)
+{
+  if (!dgv_dpi_trace_found() || side < 0 || side >= DGV_EDGES) return -1;
+  if (pos < 0 || pos >= trace_along(side) || index < 0 || index > trace.disp_range) return -1;
+  if (!records[side]) return 0;
+  return (int)records[side][(size_t)pos * (trace.disp_range + 1) + index];
+}
+
+DGV_EXPORT int dgv_dpi_trace_import(int side, int pos, int index)
+{
+  return trace_record((const double *const *)trace.imported, side, pos, index);
+}
+
+DGV_EXPORT int dgv_dpi_trace_export(int side, int pos, int index)
+{
+  return trace_record((const double *const *)trace.exported, side, pos, index);
+}
+
+DGV_EXPORT int dgv_dpi_trace_seed(int px, int py)
+{
+  if (!dgv_dpi_trace_found() || !trace.field[DGV_TRACE_SEEDED]) return -1;
+  return dgv_dpi_seed(trace.level + 1, px, py);
+}
+
+static int trace_node(int x, int y)
+{
+  int col = x - trace.field[DGV_TRACE_X0];
+  int row = y - trace.field[DGV_TRACE_Y0];
+  if (!dgv_dpi_trace_found()) return -1;
+  if (!inside(col, row, trace.field[DGV_TRACE_COLS], trace.field[DGV_TRACE_ROWS])) return -1;
+  return row * trace.field[DGV_TRACE_COLS] + col;
+}
+
+DGV_EXPORT int dgv_dpi_trace_belief(int x, int y, int d)
+{
+  int node = trace_node(x, y);
+  if (node < 0 || d < 0 || d >= trace.disp_range) return -1;
+  return (int)trace.belief[(size_t)node * trace.disp_range + d];
+}
+
+DGV_EXPORT int dgv_dpi_trace_cost(int x, int y, int d)
+{
+  if (trace_node(x, y) < 0) return -1;
+  return dgv_dpi_cost(trace.level, x, y, d);
+}
+
+/* -----------------------------------------------------------------------------
+ * Boundary buffers of the last run, by scratch record
+ * ----------------------------------------------------------------------------- */
+DGV_EXPORT int dgv_dpi_boundary_region(int level, int parity, int horizontal)
+{
+  if (!run_valid) return -1;
+  int64_t offset = dgv_boundary_region(&run.desc, level, parity, horizontal);
+  return offset > 0x7FFFFFFF ? -1 : (int)offset;
+}
+
+/* Shape of a border kind: 0 borders, 1 tiles along a border, 2 positions, 3 record bytes */
+DGV_EXPORT int dgv_dpi_boundary_shape(int level, int horizontal, int what)
+{
+  if (!run_valid || level < 0 || level >= DGV_LEVELS) return -1;
+  const dgv_boundary_t *boundary = &run.boundary[level];
+  if (!boundary->side[0]) return -1;
+  switch (what) {
+    case 0: return horizontal ? boundary->tiles_y - 1 : boundary->tiles_x - 1;
+    case 1: return horizontal ? boundary->tiles_x : boundary->tiles_y;
+    case 2: return horizontal ? (int)run.desc.tile_width[level] : dgv_tile_height(level);
+    case 3: return 16 * ((boundary->record + 7) / 8);
+    default: return -1;
+  }
+}
+
+/* Value of a record as the job leaves it (0 to 65535), or -1 when the job never writes it */
+DGV_EXPORT int dgv_dpi_boundary_value(int level, int parity, int horizontal, int border,
+                                      int tile, int direction, int position, int index)
+{
+  int value;
+  if (!run_valid) return -1;
+  if (!dgv_boundary_value(&run, level, parity, horizontal, border, tile, direction, position,
+                          index, &value))
+    return -1;
+  return value & 0xFFFF;
 }
 
 /* -----------------------------------------------------------------------------

@@ -218,6 +218,17 @@ typedef struct {
   double   *conf_real;
 } dgv_map_t;
 
+/* Final contents of the boundary buffers of one level, by receiving tile and side */
+typedef struct {
+  int      tiles_x;
+  int      tiles_y;
+  int      record;       /* L + 1 */
+  int      written[2];   /* the parity holds exports of some outer iteration */
+  int     *extent_x;     /* tile extents along each axis */
+  int     *extent_y;
+  double **side[2];      /* [parity][tile * 4 + side], NULL where the side has no neighbour */
+} dgv_boundary_t;
+
 typedef struct {
   dgv_desc_t       desc;
   int              double_mode;
@@ -229,6 +240,7 @@ typedef struct {
   int              seed_height[DGV_LEVELS];
   dgv_map_t        raw;     /* level f */
   dgv_map_t        final;   /* full resolution */
+  dgv_boundary_t   boundary[DGV_LEVELS];
   uint64_t         updates;
 } dgv_run_t;
 
@@ -248,9 +260,61 @@ void dgv_upsample(const dgv_desc_t *desc, const dgv_scene_t *scene, int double_m
 void dgv_post_run(const dgv_desc_t *desc, const dgv_scene_t *scene, int double_mode,
                   const dgv_map_t *raw, dgv_map_t *final);
 
+/* -----------------------------------------------------------------------------
+ * Trace of one tile sweep inside a job run
+ * ----------------------------------------------------------------------------- */
+enum { DGV_SIDE_ZERO = 0, DGV_SIDE_INIT = 1, DGV_SIDE_IMPORT = 2 };
+
+/* Fields of the traced tile; the four side sources are in edge order */
+enum {
+  DGV_TRACE_X0     = 0,
+  DGV_TRACE_Y0     = 1,
+  DGV_TRACE_COLS   = 2,
+  DGV_TRACE_ROWS   = 3,
+  DGV_TRACE_NORTH  = 4,
+  DGV_TRACE_EAST   = 5,
+  DGV_TRACE_SOUTH  = 6,
+  DGV_TRACE_WEST   = 7,
+  DGV_TRACE_SEEDED = 8,
+  DGV_TRACE_FIELDS = 9
+};
+
+typedef struct {
+  /* selection: outer iteration from 1, tile column and row in the level's grid */
+  int     level;
+  int     outer;
+  int     tile_col;
+  int     tile_row;
+
+  int     found;
+  int     disp_range;
+  int     field[DGV_TRACE_FIELDS];
+  double *imported[DGV_EDGES];   /* [position][L values, norm], NULL for SideZero */
+  double *exported[DGV_EDGES];   /* NULL for a side without export */
+  double *belief;                /* [row][col][d] */
+} dgv_trace_t;
+
+void dgv_trace_select(dgv_trace_t *trace, int level, int outer, int tile_col, int tile_row);
+void dgv_trace_free(dgv_trace_t *trace);
+
 void dgv_run_job(dgv_run_t *run, const dgv_desc_t *desc, const dgv_scene_t *scene,
                  int double_mode);
+void dgv_run_job_traced(dgv_run_t *run, const dgv_desc_t *desc, const dgv_scene_t *scene,
+                        int double_mode, dgv_trace_t *trace);
 void dgv_run_free(dgv_run_t *run);
+
+/* -----------------------------------------------------------------------------
+ * Boundary buffers in the scratch area
+ * ----------------------------------------------------------------------------- */
+/* Byte offset of the vertical (horizontal = 0) or horizontal border region of a level and
+ * parity from the scratch base, or -1 when the job has no such region */
+int64_t dgv_boundary_region(const dgv_desc_t *desc, int level, int parity, int horizontal);
+
+/* One value of a scratch record as a run leaves it: 1 and the value when the job writes it,
+ * else 0. Border b lies between tiles b and b + 1, tile counts along the border, direction 0
+ * is towards increasing coordinate, index L is the norm. */
+int dgv_boundary_value(const dgv_run_t *run, int level, int parity, int horizontal, int border,
+                       int tile, int direction, int position, int index, int *value);
 
 /* -----------------------------------------------------------------------------
  * One block-based tile sweep (engine tests)
@@ -271,6 +335,24 @@ void dgv_tile_block(const dgv_desc_t *desc, const dgv_cost_plane_t *cost, int le
                     int x0, int y0, int cols, int rows, unsigned side_mask,
                     dgv_tile_result_t *result);
 void dgv_tile_result_free(dgv_tile_result_t *result);
+
+/* -----------------------------------------------------------------------------
+ * DPI functions of the tile trace and the boundary buffers (dgv_dpi.c)
+ * ----------------------------------------------------------------------------- */
+/* Selects the sweep that the next runs trace, outer iteration counted from 1 */
+void dgv_dpi_trace_select(int level, int outer_iter, int tile_col, int tile_row);
+int  dgv_dpi_trace_found(void);
+int  dgv_dpi_trace_tile(int field);
+int  dgv_dpi_trace_import(int side, int pos, int index);
+int  dgv_dpi_trace_export(int side, int pos, int index);
+int  dgv_dpi_trace_seed(int px, int py);
+int  dgv_dpi_trace_belief(int x, int y, int d);
+int  dgv_dpi_trace_cost(int x, int y, int d);
+
+int  dgv_dpi_boundary_region(int level, int parity, int horizontal);
+int  dgv_dpi_boundary_shape(int level, int horizontal, int what);
+int  dgv_dpi_boundary_value(int level, int parity, int horizontal, int border, int tile,
+                            int direction, int position, int index);
 
 /* -----------------------------------------------------------------------------
  * Accuracy against the scene truth

@@ -12,20 +12,18 @@
 /* -----------------------------------------------------------------------------
  * Boundary buffers: per parity, per receiving tile and side
  * ----------------------------------------------------------------------------- */
-typedef struct {
-  int      tiles_x;
-  int      tiles_y;
-  int      record;
-  double **side[2];   /* [parity][tile * 4 + side], NULL where the side has no neighbour */
-} boundary_t;
-
-static void boundary_alloc(boundary_t *boundary, int tiles_x, int tiles_y, int record,
+static void boundary_alloc(dgv_boundary_t *boundary, int tiles_x, int tiles_y, int record,
                            const dgv_span_t *span_x, const dgv_span_t *span_y)
 {
   boundary->tiles_x = tiles_x;
   boundary->tiles_y = tiles_y;
   boundary->record = record;
+  boundary->extent_x = (int *)dgv_checked_calloc((size_t)tiles_x, sizeof(int));
+  boundary->extent_y = (int *)dgv_checked_calloc((size_t)tiles_y, sizeof(int));
+  for (int tx = 0; tx < tiles_x; tx++) boundary->extent_x[tx] = span_x[tx].extent;
+  for (int ty = 0; ty < tiles_y; ty++) boundary->extent_y[ty] = span_y[ty].extent;
   for (int parity = 0; parity < 2; parity++) {
+    boundary->written[parity] = 0;
     boundary->side[parity] =
         (double **)dgv_checked_calloc((size_t)tiles_x * tiles_y * DGV_EDGES, sizeof(double *));
     for (int ty = 0; ty < tiles_y; ty++)
@@ -41,18 +39,89 @@ static void boundary_alloc(boundary_t *boundary, int tiles_x, int tiles_y, int r
   }
 }
 
-static void boundary_free(boundary_t *boundary)
+static void boundary_free(dgv_boundary_t *boundary)
 {
   for (int parity = 0; parity < 2; parity++) {
+    if (!boundary->side[parity]) continue;
     for (size_t i = 0; i < (size_t)boundary->tiles_x * boundary->tiles_y * DGV_EDGES; i++)
       free(boundary->side[parity][i]);
     free(boundary->side[parity]);
+    boundary->side[parity] = NULL;
   }
+  free(boundary->extent_x);
+  free(boundary->extent_y);
+  boundary->extent_x = NULL;
+  boundary->extent_y = NULL;
 }
 
-static double *boundary_slot(boundary_t *boundary, int parity, int tx, int ty, int side)
+static double *boundary_slot(const dgv_boundary_t *boundary, int parity, int tx, int ty,
+                             int side)
 {
   return boundary->side[parity][((size_t)ty * boundary->tiles_x + tx) * DGV_EDGES + side];
+}
+
+/* A record of the scratch layout is the import of one receiving tile side */
+int dgv_boundary_value(const dgv_run_t *run, int level, int parity, int horizontal, int border,
+                       int tile, int direction, int position, int index, int *value)
+{
+  if (level < 0 || level >= DGV_LEVELS || parity < 0 || parity > 1) return 0;
+  const dgv_boundary_t *boundary = &run->boundary[level];
+  if (!boundary->side[parity] || !boundary->written[parity]) return 0;
+  if (index < 0 || index >= boundary->record || direction < 0 || direction > 1) return 0;
+
+  int tx, ty, side, extent;
+  if (!horizontal) {
+    if (border < 0 || border >= boundary->tiles_x - 1 || tile < 0 || tile >= boundary->tiles_y)
+      return 0;
+    tx = direction == 0 ? border + 1 : border;
+    ty = tile;
+    side = direction == 0 ? DGV_WEST : DGV_EAST;
+    extent = boundary->extent_y[ty];
+  } else {
+    if (border < 0 || border >= boundary->tiles_y - 1 || tile < 0 || tile >= boundary->tiles_x)
+      return 0;
+    tx = tile;
+    ty = direction == 0 ? border + 1 : border;
+    side = direction == 0 ? DGV_NORTH : DGV_SOUTH;
+    extent = boundary->extent_x[tx];
+  }
+  if (position < 0 || position >= extent) return 0;
+  *value = (int)boundary_slot(boundary, parity, tx, ty, side)[(size_t)position * boundary->record +
+                                                              index];
+  return 1;
+}
+
+/* -----------------------------------------------------------------------------
+ * Trace of one tile sweep
+ * ----------------------------------------------------------------------------- */
+void dgv_trace_select(dgv_trace_t *trace, int level, int outer, int tile_col, int tile_row)
+{
+  memset(trace, 0, sizeof(*trace));
+  trace->level = level;
+  trace->outer = outer;
+  trace->tile_col = tile_col;
+  trace->tile_row = tile_row;
+}
+
+/* Keeps the selection, drops what the last run recorded */
+void dgv_trace_free(dgv_trace_t *trace)
+{
+  for (int side = 0; side < DGV_EDGES; side++) {
+    free(trace->imported[side]);
+    free(trace->exported[side]);
+    trace->imported[side] = NULL;
+    trace->exported[side] = NULL;
+  }
+  free(trace->belief);
+  trace->belief = NULL;
+  trace->found = 0;
+}
+
+static double *copy_records(const double *records, int count, int record)
+{
+  double *copy = (double *)dgv_checked_calloc((size_t)count * record, sizeof(double));
+  memcpy(copy, records, (size_t)count * record * sizeof(double));
+  return copy;
 }
 
 /* -----------------------------------------------------------------------------
@@ -103,7 +172,52 @@ static void select_node(dgv_run_t *run, int level, int x, int y, const double *b
 /* -----------------------------------------------------------------------------
  * One level: outer iterations over the tile grid
  * ----------------------------------------------------------------------------- */
-static void run_level(dgv_run_t *run, int level)
+/* Sender and receiver of the export on one side, in tile-local coordinates of the sender's
+ * tile; the neighbour on that side spans the full tile size or starts OV before our end */
+static void export_side(const dgv_sweep_t *sweep, const dgv_sweep_result_t *result, int side,
+                        int overlap, double *records)
+{
+  int record = sweep->disp_range + 1;
+  if (side == DGV_EAST || side == DGV_WEST) {
+    int col = side == DGV_EAST ? sweep->cols - overlap - 1 : overlap;
+    for (int row = 0; row < sweep->rows; row++)
+      dgv_sweep_message(sweep, result, col, row, side, records + (size_t)row * record);
+  } else {
+    int row = side == DGV_SOUTH ? sweep->rows - overlap - 1 : overlap;
+    for (int col = 0; col < sweep->cols; col++)
+      dgv_sweep_message(sweep, result, col, row, side, records + (size_t)col * record);
+  }
+}
+
+static void trace_sweep(dgv_trace_t *trace, const dgv_sweep_t *sweep,
+                        dgv_sweep_result_t *result, int outer, int seeded,
+                        double *const exported[DGV_EDGES])
+{
+  int record = sweep->disp_range + 1;
+
+  trace->found = 1;
+  trace->disp_range = sweep->disp_range;
+  trace->field[DGV_TRACE_X0] = sweep->x0;
+  trace->field[DGV_TRACE_Y0] = sweep->y0;
+  trace->field[DGV_TRACE_COLS] = sweep->cols;
+  trace->field[DGV_TRACE_ROWS] = sweep->rows;
+  trace->field[DGV_TRACE_SEEDED] = seeded;
+  for (int side = 0; side < DGV_EDGES; side++) {
+    int along = (side == DGV_NORTH || side == DGV_SOUTH) ? sweep->cols : sweep->rows;
+    trace->field[DGV_TRACE_NORTH + side] = sweep->side_zero[side] ? DGV_SIDE_ZERO
+                                           : outer == 1          ? DGV_SIDE_INIT
+                                                                 : DGV_SIDE_IMPORT;
+    if (sweep->import[side])
+      trace->imported[side] = copy_records(sweep->import[side], along, record);
+    if (exported[side]) trace->exported[side] = copy_records(exported[side], along, record);
+  }
+
+  /* the belief array moves to the trace */
+  trace->belief = result->belief;
+  result->belief = NULL;
+}
+
+static void run_level(dgv_run_t *run, int level, dgv_trace_t *trace)
 {
   const dgv_desc_t *desc = &run->desc;
   int L = (int)desc->disp_range;
@@ -124,8 +238,8 @@ static void run_level(dgv_run_t *run, int level)
   for (int i = 0; i < tiles_x; i++) dgv_tile_span(width, tile_width, overlap, i, &span_x[i]);
   for (int i = 0; i < tiles_y; i++) dgv_tile_span(height, tile_height, overlap, i, &span_y[i]);
 
-  boundary_t boundary;
-  boundary_alloc(&boundary, tiles_x, tiles_y, record, span_x, span_y);
+  dgv_boundary_t *boundary = &run->boundary[level];
+  boundary_alloc(boundary, tiles_x, tiles_y, record, span_x, span_y);
 
   for (int k = 1; k <= outer; k++) {
     for (int ty = 0; ty < tiles_y; ty++) {
@@ -133,6 +247,7 @@ static void run_level(dgv_run_t *run, int level)
         dgv_sweep_t sweep;
         dgv_sweep_result_t result;
         double *initial[DGV_EDGES] = {NULL, NULL, NULL, NULL};
+        double *exported[DGV_EDGES] = {NULL, NULL, NULL, NULL};
 
         memset(&sweep, 0, sizeof(sweep));
         sweep.double_mode = run->double_mode;
@@ -152,7 +267,7 @@ static void run_level(dgv_run_t *run, int level)
 
         /* imports: initial message at k = 1, else the other parity */
         for (int side = 0; side < DGV_EDGES; side++) {
-          double *slot = boundary_slot(&boundary, (k - 1) % 2, tx, ty, side);
+          double *slot = boundary_slot(boundary, (k - 1) % 2, tx, ty, side);
           sweep.side_zero[side] = !exchange || !slot;
           if (sweep.side_zero[side]) continue;
           if (k > 1) {
@@ -175,32 +290,18 @@ static void run_level(dgv_run_t *run, int level)
         dgv_sweep_run(&sweep, &result);
         run->updates += result.updates;
 
-        /* exports to parity k mod 2 */
-        if (exchange) {
-          if (tx < tiles_x - 1) {
-            double *slot = boundary_slot(&boundary, k % 2, tx + 1, ty, DGV_WEST);
-            int col = span_x[tx + 1].start - 1 - sweep.x0;
-            for (int row = 0; row < sweep.rows; row++)
-              dgv_sweep_message(&sweep, &result, col, row, DGV_EAST, slot + (size_t)row * record);
-          }
-          if (tx > 0) {
-            double *slot = boundary_slot(&boundary, k % 2, tx - 1, ty, DGV_EAST);
-            int col = span_x[tx - 1].start + span_x[tx - 1].extent - sweep.x0;
-            for (int row = 0; row < sweep.rows; row++)
-              dgv_sweep_message(&sweep, &result, col, row, DGV_WEST, slot + (size_t)row * record);
-          }
-          if (ty < tiles_y - 1) {
-            double *slot = boundary_slot(&boundary, k % 2, tx, ty + 1, DGV_NORTH);
-            int row = span_y[ty + 1].start - 1 - sweep.y0;
-            for (int col = 0; col < sweep.cols; col++)
-              dgv_sweep_message(&sweep, &result, col, row, DGV_SOUTH, slot + (size_t)col * record);
-          }
-          if (ty > 0) {
-            double *slot = boundary_slot(&boundary, k % 2, tx, ty - 1, DGV_SOUTH);
-            int row = span_y[ty - 1].start + span_y[ty - 1].extent - sweep.y0;
-            for (int col = 0; col < sweep.cols; col++)
-              dgv_sweep_message(&sweep, &result, col, row, DGV_NORTH, slot + (size_t)col * record);
-          }
+        /* exports to parity k mod 2, in every outer iteration but the last */
+        if (exchange && k < outer) {
+          int parity = k % 2;
+          boundary->written[parity] = 1;
+          if (tx < tiles_x - 1)
+            exported[DGV_EAST] = boundary_slot(boundary, parity, tx + 1, ty, DGV_WEST);
+          if (tx > 0) exported[DGV_WEST] = boundary_slot(boundary, parity, tx - 1, ty, DGV_EAST);
+          if (ty < tiles_y - 1)
+            exported[DGV_SOUTH] = boundary_slot(boundary, parity, tx, ty + 1, DGV_NORTH);
+          if (ty > 0) exported[DGV_NORTH] = boundary_slot(boundary, parity, tx, ty - 1, DGV_SOUTH);
+          for (int side = 0; side < DGV_EDGES; side++)
+            if (exported[side]) export_side(&sweep, &result, side, overlap, exported[side]);
         }
 
         /* outputs of the core at the final outer iteration */
@@ -212,13 +313,16 @@ static void run_level(dgv_run_t *run, int level)
             }
         }
 
+        if (trace && trace->level == level && trace->outer == k && trace->tile_col == tx &&
+            trace->tile_row == ty)
+          trace_sweep(trace, &sweep, &result, k, seeded, exported);
+
         dgv_sweep_result_free(&result);
         for (int side = 0; side < DGV_EDGES; side++) free(initial[side]);
       }
     }
   }
 
-  boundary_free(&boundary);
   free(span_x);
   free(span_y);
 }
@@ -228,6 +332,12 @@ static void run_level(dgv_run_t *run, int level)
  * ----------------------------------------------------------------------------- */
 void dgv_run_job(dgv_run_t *run, const dgv_desc_t *desc, const dgv_scene_t *scene,
                  int double_mode)
+{
+  dgv_run_job_traced(run, desc, scene, double_mode, NULL);
+}
+
+void dgv_run_job_traced(dgv_run_t *run, const dgv_desc_t *desc, const dgv_scene_t *scene,
+                        int double_mode, dgv_trace_t *trace)
 {
   memset(run, 0, sizeof(*run));
   run->desc = *desc;
@@ -247,7 +357,8 @@ void dgv_run_job(dgv_run_t *run, const dgv_desc_t *desc, const dgv_scene_t *scen
   dgv_map_alloc(&run->raw, width, height);
 
   /* coarsest level first */
-  for (int level = coarsest; level >= run->finest; level--) run_level(run, level);
+  if (trace) dgv_trace_free(trace);
+  for (int level = coarsest; level >= run->finest; level--) run_level(run, level, trace);
 
   if (dgv_post_pass(desc))
     dgv_post_run(desc, scene, double_mode, &run->raw, &run->final);
@@ -264,6 +375,7 @@ void dgv_run_free(dgv_run_t *run)
   }
   dgv_map_free(&run->raw);
   dgv_map_free(&run->final);
+  for (int level = 0; level < DGV_LEVELS; level++) boundary_free(&run->boundary[level]);
 }
 
 /* -----------------------------------------------------------------------------

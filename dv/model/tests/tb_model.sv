@@ -64,6 +64,29 @@ module tb_model;
   import "DPI-C" function int dgv_dpi_tile_norm(input int x, input int y, input int edge_index);
   import "DPI-C" function void dgv_dpi_set_result(input int x, input int y, input int disp);
   import "DPI-C" function int dgv_dpi_accuracy(input int tolerance_x16);
+  import "DPI-C" function void dgv_dpi_trace_select(
+    input int level,
+    input int outer_iter,
+    input int tile_col,
+    input int tile_row
+  );
+  import "DPI-C" function int dgv_dpi_trace_found();
+  import "DPI-C" function int dgv_dpi_trace_tile(input int field);
+  import "DPI-C" function int dgv_dpi_trace_import(input int side, input int pos, input int index);
+  import "DPI-C" function int dgv_dpi_trace_export(input int side, input int pos, input int index);
+  import "DPI-C" function int dgv_dpi_trace_seed(input int px, input int py);
+  import "DPI-C" function int dgv_dpi_trace_belief(input int x, input int y, input int d);
+  import "DPI-C" function int dgv_dpi_trace_cost(input int x, input int y, input int d);
+  import "DPI-C" function int dgv_dpi_boundary_value(
+    input int level,
+    input int parity,
+    input int horizontal,
+    input int border,
+    input int tile,
+    input int direction,
+    input int position,
+    input int index
+  );
 
   int errors;
 
@@ -134,6 +157,7 @@ module tb_model;
     expect_equal("check", dgv_dpi_check_desc(regs), 0);
     dgv_dpi_scene(11, 0, 96, 48, 32);
     if (dgv_dpi_scene_pixel(0, 10, 10) < 0 || dgv_dpi_scene_truth(95, 47) < -1) errors++;
+    dgv_dpi_trace_select(0, 1, 1, 0);
     dgv_dpi_run(regs, 0);
     valid = 0;
     for (int y = 0; y < 48; y++) begin
@@ -148,6 +172,21 @@ module tb_model;
     if (dgv_dpi_seed(1, 5, 5) < 0 || dgv_dpi_seed(1, 5, 5) > 31) errors++;
     expect_equal("left-edge cost", dgv_dpi_cost(0, 2, 2, 20), 255);
     if (dgv_dpi_accuracy(16) < 900) errors++;
+
+    // Traced first sweep of level-0 tile 1 (columns 30 to 61): it exports west from column 32
+    // to the east import of tile 0, border 0 direction 1 at parity 1
+    expect_equal("trace found", dgv_dpi_trace_found(), 1);
+    expect_equal("trace x0", dgv_dpi_trace_tile(0), 30);
+    expect_equal("trace west source", dgv_dpi_trace_tile(7), 1);
+    expect_equal("trace seeded", dgv_dpi_trace_tile(8), 1);
+    expect_equal("trace seed", dgv_dpi_trace_seed(16, 3), dgv_dpi_seed(1, 16, 3));
+    expect_equal("trace cost", dgv_dpi_trace_cost(31, 2, 4), dgv_dpi_cost(0, 31, 2, 4));
+    expect_equal("trace import", dgv_dpi_trace_import(1, 0, 32), 0);
+    if (dgv_dpi_trace_belief(61, 47, 31) == -1) errors++;
+    for (int index = 0; index <= 32; index++) begin
+      expect_equal("export record", dgv_dpi_trace_export(3, 5, index) & 'hFFFF,
+                   dgv_dpi_boundary_value(0, 1, 0, 0, 0, 1, 5, index));
+    end
 
     // One tile: the model's beliefs are the totals of each node's last update
     dgv_dpi_tile(regs, 0, 8, 4, 6, 5, 15);

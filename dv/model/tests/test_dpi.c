@@ -202,10 +202,140 @@ static void test_tile_reference(void)
   CHECK_EQ(dgv_dpi_tile_belief(x0 - 1, y0, 0), -1);
 }
 
+/* -----------------------------------------------------------------------------
+ * Traced tile of a hierarchical job against an in-place reference fed with its imports
+ * ----------------------------------------------------------------------------- */
+#define TRACE_L 16
+#define TRACE_T 6
+
+static int trace_initial(int sender_x, int sender_y, int d)
+{
+  int seed = dgv_dpi_trace_seed(sender_x / 2, sender_y / 2);
+  int value = 8 * abs(d - seed);
+  return value < 48 ? value : 48;
+}
+
+static void test_dpi_trace(void)
+{
+  static const int step_x[4] = {0, 1, 0, -1};
+  static const int step_y[4] = {-1, 0, 1, 0};
+  static int16_t msg[48][32][4][DGV_MAX_DISP];
+  static int16_t norm[48][32][4];
+  static int16_t belief[48][32][DGV_MAX_DISP];
+  int regs[DGV_REGS];
+  int mismatches = 0;
+
+  /* level 0 of 96x48, TW 32, OV 2, K(0) 3: tile 1 is columns 30 to 61, all 48 rows */
+  make_regs(regs, 96, 48, DGV_ALGO_HIER, TRACE_L, TRACE_T);
+  regs[DGV_REG_INDEX(DGV_REG_OUTER)] = (regs[DGV_REG_INDEX(DGV_REG_OUTER)] & ~0xF) | 3;
+  CHECK_EQ(dgv_dpi_check_desc(regs), 0);
+  dgv_dpi_scene(21, DGV_SCENE_TEXTURED, 96, 48, TRACE_L);
+  dgv_dpi_trace_select(0, 2, 1, 0);
+  dgv_dpi_run(regs, 0);
+  CHECK(dgv_dpi_trace_found());
+  int x0 = dgv_dpi_trace_tile(DGV_TRACE_X0);
+  int y0 = dgv_dpi_trace_tile(DGV_TRACE_Y0);
+  int cols = dgv_dpi_trace_tile(DGV_TRACE_COLS);
+  int rows = dgv_dpi_trace_tile(DGV_TRACE_ROWS);
+  CHECK_EQ(x0, 30);
+  CHECK_EQ(y0, 0);
+  CHECK_EQ(cols, 32);
+  CHECK_EQ(rows, 48);
+  CHECK_EQ(dgv_dpi_trace_tile(DGV_TRACE_NORTH), DGV_SIDE_ZERO);
+  CHECK_EQ(dgv_dpi_trace_tile(DGV_TRACE_EAST), DGV_SIDE_IMPORT);
+  CHECK_EQ(dgv_dpi_trace_tile(DGV_TRACE_WEST), DGV_SIDE_IMPORT);
+  CHECK_EQ(dgv_dpi_trace_tile(DGV_TRACE_SEEDED), 1);
+  CHECK_EQ(dgv_dpi_trace_seed(3, 4), dgv_dpi_seed(1, 3, 4));
+  CHECK_EQ(dgv_dpi_trace_cost(40, 7, 5), dgv_dpi_cost(0, 40, 7, 5));
+  CHECK_EQ(dgv_dpi_trace_cost(29, 7, 5), -1);
+  CHECK_EQ(dgv_dpi_trace_export(DGV_NORTH, 3, 0), 0);
+  CHECK_EQ(dgv_dpi_trace_export(DGV_EAST, 48, 0), -1);
+
+  /* the west import is the east export of tile 0 in the first iteration, at parity 1 */
+  int differ = 0;
+  for (int pos = 0; pos < rows; pos++)
+    for (int index = 0; index <= TRACE_L; index++)
+      differ += (dgv_dpi_trace_import(DGV_WEST, pos, index) & 0xFFFF) !=
+                dgv_dpi_boundary_value(0, 1, 0, 0, 0, 0, pos, index);
+  CHECK_EQ(differ, 0);
+  CHECK_EQ(dgv_dpi_boundary_value(0, 0, 0, 0, 0, 0, 48, 0), -1);
+  CHECK_EQ(dgv_dpi_boundary_shape(0, 0, 0), 3);
+  CHECK_EQ(dgv_dpi_boundary_shape(0, 0, 2), 64);
+  CHECK_EQ(dgv_dpi_boundary_shape(0, 0, 3), 48);
+  CHECK_EQ(dgv_dpi_boundary_shape(0, 1, 0), 0);
+
+  /* every interior edge starts at the seeded initial message of its sender */
+  for (int row = 0; row < rows; row++)
+    for (int col = 0; col < cols; col++)
+      for (int edge = 0; edge < 4; edge++) {
+        for (int d = 0; d < TRACE_L; d++)
+          msg[row][col][edge][d] = (int16_t)trace_initial(x0 + col, y0 + row, d);
+        norm[row][col][edge] = 0;
+      }
+
+  for (int iteration = 1; iteration <= TRACE_T; iteration++) {
+    for (int row = 0; row < rows; row++)
+      for (int col = 0; col < cols; col++) {
+        int x = x0 + col;
+        int y = y0 + row;
+        if ((x + y) % 2 != (iteration - 1) % 2) continue;
+        int32_t cost[DGV_MAX_DISP];
+        int16_t in_msg[4][DGV_MAX_DISP] = {{0}};
+        int16_t in_norm[4] = {0, 0, 0, 0};
+        unsigned zero = 0;
+        for (int d = 0; d < TRACE_L; d++) cost[d] = dgv_dpi_trace_cost(x, y, d);
+        for (int j = 0; j < 4; j++) {
+          int c = col + step_x[j];
+          int r = row + step_y[j];
+          if (x + step_x[j] < 0 || x + step_x[j] >= 96 || y + step_y[j] < 0 ||
+              y + step_y[j] >= 48) {
+            zero |= 1u << j;
+          } else if (c < 0 || r < 0 || c >= cols || r >= rows) {
+            int pos = (j == DGV_NORTH || j == DGV_SOUTH) ? col : row;
+            for (int d = 0; d < TRACE_L; d++)
+              in_msg[j][d] = (int16_t)dgv_dpi_trace_import(j, pos, d);
+            in_norm[j] = (int16_t)dgv_dpi_trace_import(j, pos, TRACE_L);
+          } else {
+            memcpy(in_msg[j], msg[r][c][(j + 2) % 4], sizeof(in_msg[j]));
+            in_norm[j] = norm[r][c][(j + 2) % 4];
+          }
+        }
+        dgv_node_update(TRACE_L, 8, 48, iteration & 1, cost,
+                        (const int16_t(*)[DGV_MAX_DISP])in_msg, in_norm, zero, msg[row][col],
+                        norm[row][col], belief[row][col]);
+      }
+  }
+
+  for (int row = 0; row < rows; row++)
+    for (int col = 0; col < cols; col++)
+      for (int d = 0; d < TRACE_L; d++)
+        mismatches += dgv_dpi_trace_belief(x0 + col, y0 + row, d) != belief[row][col][d];
+  CHECK_EQ(mismatches, 0);
+
+  /* exports: east from column cols - 3, west from column 2 */
+  mismatches = 0;
+  for (int row = 0; row < rows; row++) {
+    for (int d = 0; d < TRACE_L; d++) {
+      mismatches += dgv_dpi_trace_export(DGV_EAST, row, d) != msg[row][cols - 3][DGV_EAST][d];
+      mismatches += dgv_dpi_trace_export(DGV_WEST, row, d) != msg[row][2][DGV_WEST][d];
+    }
+    mismatches += dgv_dpi_trace_export(DGV_EAST, row, TRACE_L) != norm[row][cols - 3][DGV_EAST];
+    mismatches += dgv_dpi_trace_export(DGV_WEST, row, TRACE_L) != norm[row][2][DGV_WEST];
+  }
+  CHECK_EQ(mismatches, 0);
+
+  /* a sweep that the job does not run is not found */
+  dgv_dpi_trace_select(0, 4, 1, 0);
+  dgv_dpi_run(regs, 0);
+  CHECK(!dgv_dpi_trace_found());
+  CHECK_EQ(dgv_dpi_trace_tile(DGV_TRACE_X0), -1);
+}
+
 int main(void)
 {
   test_dpi_arith();
   test_dpi_job();
   test_tile_reference();
+  test_dpi_trace();
   return test_summary("test_dpi");
 }

@@ -533,6 +533,163 @@ static void test_seeds_read(void)
   dgv_scene_free(&scene);
 }
 
+/* -----------------------------------------------------------------------------
+ * Exchange worked by hand
+ * ----------------------------------------------------------------------------- */
+/* With s = 0 and L = 16 every message of a node is its smallest data cost h at every d,
+ * and its norm is (16 h RECIP(16)) >> 18 = h, so every incoming message is 0 after the
+ * norm, every belief equals the data cost, and a record names its sender by value. */
+static int smallest_cost(const dgv_run_t *run, int x, int y)
+{
+  int best = dgv_cost_at(&run->cost[0], x, y, 0);
+  for (int d = 1; d < 16; d++) {
+    int cost = dgv_cost_at(&run->cost[0], x, y, d);
+    if (cost < best) best = cost;
+  }
+  return best;
+}
+
+static void exchange_desc(dgv_desc_t *desc, int overlap)
+{
+  job_desc(desc, 96, 100, DGV_ALGO_TILE);
+  desc->disp_range = 16;
+  desc->iterations = 4;
+  desc->slope = 0;
+  desc->trunc = 100;
+  desc->overlap = (unsigned)overlap;
+  desc->outer[0] = 3;
+  desc->scratch_size = (uint32_t)dgv_scratch_size(desc);
+}
+
+/* Wrong records along one side: value d and the norm must both be the sender's h */
+static int record_errors(const dgv_run_t *run, const double *records, int count, int vertical,
+                         int sender_x, int sender_y)
+{
+  int wrong = 0;
+  for (int pos = 0; pos < count; pos++) {
+    int x = vertical ? sender_x : sender_x + pos;
+    int y = vertical ? sender_y + pos : sender_y;
+    int expect = smallest_cost(run, x, y);
+    for (int index = 0; index <= 16; index++)
+      wrong += records[(size_t)pos * 17 + index] != (double)expect;
+  }
+  return wrong;
+}
+
+static void test_exchange_by_hand(void)
+{
+  dgv_scene_t scene;
+  dgv_desc_t desc;
+  dgv_run_t run;
+  dgv_trace_t trace;
+
+  /* OV 4: columns 0-31, 28-59, 56-87, 84-95; rows 0-63, 60-99 */
+  dgv_scene_make(&scene, 9, DGV_SCENE_NOISE, 96, 100, 12);
+  exchange_desc(&desc, 4);
+  CHECK_EQ(dgv_desc_check(&desc), 0);
+
+  /* R 48 bytes: vertical 3 * 2 * 2 * 64 * 48 = 36864, horizontal 1 * 4 * 2 * 32 * 48 = 12288 */
+  CHECK_EQ(dgv_scratch_size(&desc), 2 * (36864 + 12288));
+  CHECK_EQ(dgv_boundary_region(&desc, 0, 0, 0), 0);
+  CHECK_EQ(dgv_boundary_region(&desc, 0, 0, 1), 36864);
+  CHECK_EQ(dgv_boundary_region(&desc, 0, 1, 0), 49152);
+  CHECK_EQ(dgv_boundary_region(&desc, 0, 1, 1), 86016);
+  CHECK_EQ(dgv_boundary_region(&desc, 1, 0, 0), -1);
+
+  /* second outer iteration of tile (1, 1): x0 28, y0 60, 32 by 40 */
+  dgv_trace_select(&trace, 0, 2, 1, 1);
+  dgv_run_job_traced(&run, &desc, &scene, 0, &trace);
+  CHECK(trace.found);
+  CHECK_EQ(trace.field[DGV_TRACE_X0], 28);
+  CHECK_EQ(trace.field[DGV_TRACE_Y0], 60);
+  CHECK_EQ(trace.field[DGV_TRACE_COLS], 32);
+  CHECK_EQ(trace.field[DGV_TRACE_ROWS], 40);
+  CHECK_EQ(trace.field[DGV_TRACE_NORTH], DGV_SIDE_IMPORT);
+  CHECK_EQ(trace.field[DGV_TRACE_EAST], DGV_SIDE_IMPORT);
+  CHECK_EQ(trace.field[DGV_TRACE_SOUTH], DGV_SIDE_ZERO);
+  CHECK_EQ(trace.field[DGV_TRACE_WEST], DGV_SIDE_IMPORT);
+  CHECK_EQ(trace.field[DGV_TRACE_SEEDED], 0);
+
+  /* exports: east (55, y) -> (56, y), west (32, y) -> (31, y), north (x, 64) -> (x, 63) */
+  CHECK(trace.exported[DGV_SOUTH] == NULL);
+  CHECK_EQ(record_errors(&run, trace.exported[DGV_EAST], 40, 1, 55, 60), 0);
+  CHECK_EQ(record_errors(&run, trace.exported[DGV_WEST], 40, 1, 32, 60), 0);
+  CHECK_EQ(record_errors(&run, trace.exported[DGV_NORTH], 32, 0, 28, 64), 0);
+
+  /* imports: east export of tile (0, 1) from column 27, west export of tile (2, 1) from
+   * column 60, south export of tile (1, 0) from row 59 */
+  CHECK(trace.imported[DGV_SOUTH] == NULL);
+  CHECK_EQ(record_errors(&run, trace.imported[DGV_WEST], 40, 1, 27, 60), 0);
+  CHECK_EQ(record_errors(&run, trace.imported[DGV_EAST], 40, 1, 60, 60), 0);
+  CHECK_EQ(record_errors(&run, trace.imported[DGV_NORTH], 32, 0, 28, 59), 0);
+
+  /* a sender one column off would give other records */
+  int differ = 0;
+  for (int pos = 0; pos < 40; pos++)
+    differ += smallest_cost(&run, 27, 60 + pos) != smallest_cost(&run, 28, 60 + pos);
+  CHECK(differ > 10);
+
+  int wrong = 0;
+  for (int row = 0; row < 40; row++)
+    for (int col = 0; col < 32; col++)
+      for (int d = 0; d < 16; d++)
+        wrong += trace.belief[((size_t)row * 32 + col) * 16 + d] !=
+                 dgv_cost_at(&run.cost[0], 28 + col, 60 + row, d);
+  CHECK_EQ(wrong, 0);
+
+  /* scratch records: border 0, tile row 1, direction 0 is the east export of tile (0, 1);
+   * border 0, tile column 3, direction 1 is the north export of tile (3, 1) from row 64 */
+  int value = -1;
+  CHECK(dgv_boundary_value(&run, 0, 1, 0, 0, 1, 0, 7, 16, &value));
+  CHECK_EQ(value, smallest_cost(&run, 27, 67));
+  CHECK(dgv_boundary_value(&run, 0, 0, 1, 0, 3, 1, 11, 3, &value));
+  CHECK_EQ(value, smallest_cost(&run, 95, 64));
+  CHECK(!dgv_boundary_value(&run, 0, 0, 1, 0, 3, 1, 12, 3, &value));
+  CHECK(!dgv_boundary_value(&run, 0, 0, 0, 0, 1, 0, 40, 3, &value));
+  dgv_run_free(&run);
+
+  /* the last outer iteration exports nothing, the first imports the initial message */
+  dgv_trace_select(&trace, 0, 3, 1, 1);
+  dgv_run_job_traced(&run, &desc, &scene, 0, &trace);
+  CHECK(trace.found);
+  for (int side = 0; side < DGV_EDGES; side++) CHECK(trace.exported[side] == NULL);
+  dgv_run_free(&run);
+  dgv_trace_free(&trace);
+
+  /* edge tile (3, 0), 12 columns: west export from column 84 + 4 */
+  dgv_trace_select(&trace, 0, 1, 3, 0);
+  dgv_run_job_traced(&run, &desc, &scene, 0, &trace);
+  CHECK_EQ(trace.field[DGV_TRACE_COLS], 12);
+  CHECK_EQ(trace.field[DGV_TRACE_WEST], DGV_SIDE_INIT);
+  CHECK_EQ(trace.field[DGV_TRACE_SOUTH], DGV_SIDE_INIT);
+  CHECK_EQ(trace.field[DGV_TRACE_EAST], DGV_SIDE_ZERO);
+  wrong = 0;
+  for (int i = 0; i < 64 * 17; i++) wrong += trace.imported[DGV_WEST][i] != 0.0;
+  CHECK_EQ(wrong, 0);
+  CHECK(trace.exported[DGV_EAST] == NULL);
+  CHECK_EQ(record_errors(&run, trace.exported[DGV_WEST], 64, 1, 88, 0), 0);
+  CHECK_EQ(record_errors(&run, trace.exported[DGV_SOUTH], 12, 0, 84, 59), 0);
+  dgv_run_free(&run);
+  dgv_trace_free(&trace);
+
+  /* OV 0: columns 0-31, 32-63, 64-95, rows 0-63, 64-99; the sender is the edge node */
+  exchange_desc(&desc, 0);
+  CHECK_EQ(dgv_desc_check(&desc), 0);
+  dgv_trace_select(&trace, 0, 2, 1, 1);
+  dgv_run_job_traced(&run, &desc, &scene, 0, &trace);
+  CHECK_EQ(trace.field[DGV_TRACE_X0], 32);
+  CHECK_EQ(trace.field[DGV_TRACE_ROWS], 36);
+  CHECK_EQ(record_errors(&run, trace.exported[DGV_EAST], 36, 1, 63, 64), 0);
+  CHECK_EQ(record_errors(&run, trace.exported[DGV_WEST], 36, 1, 32, 64), 0);
+  CHECK_EQ(record_errors(&run, trace.exported[DGV_NORTH], 32, 0, 32, 64), 0);
+  CHECK_EQ(record_errors(&run, trace.imported[DGV_WEST], 36, 1, 31, 64), 0);
+  CHECK_EQ(record_errors(&run, trace.imported[DGV_EAST], 36, 1, 64, 64), 0);
+  CHECK_EQ(record_errors(&run, trace.imported[DGV_NORTH], 32, 0, 32, 63), 0);
+  dgv_run_free(&run);
+  dgv_trace_free(&trace);
+  dgv_scene_free(&scene);
+}
+
 /* Block tile sweep: flat texture at the top of the cost range saturates every message */
 static void test_flat_tile(void)
 {
@@ -580,6 +737,7 @@ int main(void)
   test_envelope_definition();
   test_tile_one_iteration();
   test_seeds_read();
+  test_exchange_by_hand();
   test_flat_tile();
   test_fixed_vs_double();
   return test_summary("test_job");
