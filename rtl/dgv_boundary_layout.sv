@@ -1,0 +1,496 @@
+// =============================================================================
+// dgv_boundary_layout.sv
+// Scratch region bases and tile side addresses
+// =============================================================================
+
+// The region bases depend only on job fields, so they are worked out once per
+// job and kept until a tile comes with other fields. Each tile then takes
+// eight passes through a short multiply pipeline, one per import and export
+// side, whether or not the side is used.
+module dgv_boundary_layout
+  import dgv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    input logic      start,
+    input tile_cmd_t cmd,
+    input job_desc_t desc,
+
+    output logic                 ready,
+    output logic  [         4:0] record_beats,
+    output addr_t [NumEdges-1:0] import_addr,
+    output addr_t [NumEdges-1:0] export_addr,
+    output addr_t                seed_addr
+);
+
+  localparam int CountBits = 9;
+  localparam int DivWidth = 13;
+  localparam int OffsetWidth = 40;
+  localparam int PageBits = 12;
+  localparam int RowAlignBits = 4;
+  localparam int BeatBits = 4;
+  localparam int Passes = 2 * NumEdges;
+  localparam int PassWidth = $clog2(Passes);
+  localparam int LineWidth = 17;
+  localparam int RecordWidth = 29;
+  localparam int KeyWidth     = XWidth + YWidth + 2 + LevelWidth + 1 + DispCntWidth
+                              + NumLevels * XWidth + OverlapWidth;
+
+  typedef enum logic [4:0] {
+    StateIdle,
+    StateCountX,
+    StateCountY,
+    StateProducts,
+    StateScale,
+    StateSizes,
+    StateHorizontalSize,
+    StatePlaceVertical0,
+    StatePlaceHorizontal0,
+    StatePlaceVertical1,
+    StatePlaceHorizontal1,
+    StateNextLevel,
+    StateSeedFirst,
+    StateSeedSize,
+    StateSeedPlace,
+    StateSides,
+    StateDone
+  } state_e;
+
+  function automatic logic [OffsetWidth-1:0] round_page(logic [OffsetWidth-1:0] bytes);
+    return (bytes + OffsetWidth'((1 << PageBits) - 1)) & ~OffsetWidth'((1 << PageBits) - 1);
+  endfunction
+
+  state_e                  state_q;
+  logic                    sides_done;
+
+  // ---------------------------------------------------------------------------
+  // Job fields
+  // ---------------------------------------------------------------------------
+  logic   [LevelWidth-1:0] finest;
+  logic   [LevelWidth-1:0] coarsest;
+  logic   [  KeyWidth-1:0] key;
+  logic   [  KeyWidth-1:0] key_q;
+  logic                    cached_q;
+  logic                    cache_hit;
+
+  assign finest = LevelWidth'(desc.half_res);
+  assign coarsest = finest + ((desc.algorithm == AlgoHierarchical) ? desc.levels - 1'b1 : '0);
+  assign record_beats = 5'(({1'b0, desc.disp_range} + 9'd8) >> 3);
+
+  assign key = {
+    desc.width,
+    desc.height,
+    desc.algorithm,
+    desc.levels,
+    desc.half_res,
+    desc.disp_range,
+    desc.tile_width,
+    desc.overlap
+  };
+  assign cache_hit = cached_q && (key_q == key);
+
+  // ---------------------------------------------------------------------------
+  // Level geometry
+  // ---------------------------------------------------------------------------
+  logic [LevelWidth-1:0] level_q;
+  logic [    XWidth-1:0] level_width;
+  logic [    YWidth-1:0] level_height;
+  logic [    XWidth-1:0] tile_width;
+  logic [    XWidth-1:0] tile_height;
+  logic [           2:0] height_shift;
+
+  function automatic logic [2:0] tile_height_shift(logic [LevelWidth-1:0] level);
+    unique case (level)
+      3'd0, 3'd1: return 3'd6;
+      3'd2:       return 3'd5;
+      3'd3:       return 3'd4;
+      default:    return 3'd3;
+    endcase
+  endfunction
+
+  always_comb begin
+    logic [XWidth:0] width_round;
+    logic [YWidth:0] height_round;
+    width_round  = {1'b0, desc.width} + (XWidth + 1)'((1 << level_q) - 1);
+    height_round = {1'b0, desc.height} + (YWidth + 1)'((1 << level_q) - 1);
+    level_width  = XWidth'(width_round >> level_q);
+    level_height = YWidth'(height_round >> level_q);
+    tile_width   = '0;
+    for (int index = 0; index < NumLevels; index++) begin
+      if (level_q == LevelWidth'(index)) tile_width = desc.tile_width[index];
+    end
+    height_shift = tile_height_shift(level_q);
+    tile_height  = XWidth'(1) << height_shift;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tile counts
+  // ---------------------------------------------------------------------------
+  // 1 if the level fits one tile, else ceil((S - OV) / (Z - OV))
+  logic                div_start;
+  logic                div_busy;
+  logic                unused_div_done;
+  logic [DivWidth-1:0] div_dividend;
+  logic [DivWidth-1:0] div_divisor;
+  logic [DivWidth-1:0] quotient;
+  logic [DivWidth-1:0] unused_remainder;
+  logic                launched_q;
+  logic                fits_x;
+  logic                fits_y;
+  logic [DivWidth-1:0] pitch_x;
+  logic [DivWidth-1:0] pitch_y;
+
+  assign fits_x  = level_width <= tile_width;
+  assign fits_y  = XWidth'(level_height) <= tile_height;
+  assign pitch_x = DivWidth'(tile_width) - DivWidth'(desc.overlap);
+  assign pitch_y = DivWidth'(tile_height) - DivWidth'(desc.overlap);
+
+  always_comb begin
+    div_start    = 1'b0;
+    div_dividend = DivWidth'(level_width) - DivWidth'(desc.overlap) + pitch_x - 1'b1;
+    div_divisor  = pitch_x;
+    if (state_q == StateCountX) begin
+      div_start = !fits_x && !launched_q;
+    end else if (state_q == StateCountY) begin
+      div_start    = !fits_y && !launched_q;
+      div_dividend = DivWidth'(level_height) - DivWidth'(desc.overlap) + pitch_y - 1'b1;
+      div_divisor  = pitch_y;
+    end
+  end
+
+  dgv_div_iter #(
+      .Width(DivWidth)
+  ) u_divider (
+      .clk      (clk),
+      .rst_n    (rst_n && !flush),
+      .start    (div_start),
+      .dividend (div_dividend),
+      .divisor  (div_divisor),
+      .busy     (div_busy),
+      .done     (unused_div_done),
+      .quotient (quotient),
+      .remainder(unused_remainder)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Region sizes and bases
+  // ---------------------------------------------------------------------------
+  // Offsets from the scratch base, per level, parity and border kind
+  logic [  NumLevels-1:0][  CountBits-1:0]                  tiles_x_q;
+  logic [  NumLevels-1:0][  CountBits-1:0]                  tiles_y_q;
+  logic [  NumLevels-1:0][            1:0][OffsetWidth-1:0] vertical_base_q;
+  logic [  NumLevels-1:0][            1:0][OffsetWidth-1:0] horizontal_base_q;
+  logic [  NumLevels-1:0][OffsetWidth-1:0]                  seed_base_q;
+  logic [OffsetWidth-1:0]                                   total_q;
+  logic [  CountBits-1:0]                                   count_x_q;
+  logic [  CountBits-1:0]                                   count_y_q;
+  logic [2*CountBits-1:0]                                   vertical_lines_q;
+  logic [2*CountBits-1:0]                                   horizontal_lines_q;
+  logic [OffsetWidth-1:0]                                   vertical_size_q;
+  logic [OffsetWidth-1:0]                                   horizontal_size_q;
+  logic [OffsetWidth-1:0]                                   seed_size_q;
+  logic [     XWidth-1:0]                                   seed_row_bytes;
+
+  assign seed_row_bytes = (level_width + XWidth'((1 << RowAlignBits) - 1))
+                        & ~XWidth'((1 << RowAlignBits) - 1);
+
+  // The sizes of one level are formed over four states, one multiply each
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state_q <= StateIdle;
+    end else begin
+      unique case (state_q)
+        StateIdle, StateDone: begin
+          if (start) begin
+            if (cache_hit) begin
+              state_q <= StateSides;
+            end else begin
+              state_q <= StateCountX;
+              level_q <= coarsest;
+              total_q <= '0;
+            end
+          end
+        end
+        StateCountX: begin
+          if (fits_x || (launched_q && !div_busy)) begin
+            state_q   <= StateCountY;
+            count_x_q <= fits_x ? CountBits'(1) : CountBits'(quotient);
+          end
+        end
+        StateCountY: begin
+          if (fits_y || (launched_q && !div_busy)) begin
+            state_q   <= StateProducts;
+            count_y_q <= fits_y ? CountBits'(1) : CountBits'(quotient);
+          end
+        end
+        StateProducts: begin
+          state_q            <= StateScale;
+          tiles_x_q[level_q] <= count_x_q;
+          tiles_y_q[level_q] <= count_y_q;
+          vertical_lines_q   <= (2 * CountBits)'(count_x_q - 1'b1) * count_y_q;
+          horizontal_lines_q <= (2 * CountBits)'(count_y_q - 1'b1) * count_x_q;
+        end
+        StateScale: begin
+          state_q           <= StateSizes;
+          vertical_size_q   <= OffsetWidth'(vertical_lines_q * record_beats);
+          horizontal_size_q <= OffsetWidth'(horizontal_lines_q * tile_width);
+        end
+        StateSizes: begin
+          state_q           <= StateHorizontalSize;
+          // Two directions of H(l) records of 16 * record_beats bytes
+          vertical_size_q   <= vertical_size_q << (32'(height_shift) + 1 + BeatBits);
+          horizontal_size_q <= OffsetWidth'(horizontal_size_q[29:0] * record_beats);
+        end
+        StateHorizontalSize: begin
+          state_q           <= StatePlaceVertical0;
+          horizontal_size_q <= horizontal_size_q << (1 + BeatBits);
+        end
+        StatePlaceVertical0: begin
+          state_q                     <= StatePlaceHorizontal0;
+          vertical_base_q[level_q][0] <= total_q;
+          total_q                     <= total_q + round_page(vertical_size_q);
+        end
+        StatePlaceHorizontal0: begin
+          state_q                       <= StatePlaceVertical1;
+          horizontal_base_q[level_q][0] <= total_q;
+          total_q                       <= total_q + round_page(horizontal_size_q);
+        end
+        StatePlaceVertical1: begin
+          state_q                     <= StatePlaceHorizontal1;
+          vertical_base_q[level_q][1] <= total_q;
+          total_q                     <= total_q + round_page(vertical_size_q);
+        end
+        StatePlaceHorizontal1: begin
+          state_q                       <= StateNextLevel;
+          horizontal_base_q[level_q][1] <= total_q;
+          total_q                       <= total_q + round_page(horizontal_size_q);
+        end
+        StateNextLevel: begin
+          if (level_q == finest) begin
+            state_q <= StateSeedFirst;
+          end else begin
+            state_q <= StateCountX;
+            level_q <= level_q - 1'b1;
+          end
+        end
+        StateSeedFirst: begin
+          level_q <= finest + 1'b1;
+          state_q <= (coarsest == finest) ? StateSides : StateSeedSize;
+        end
+        StateSeedSize: begin
+          state_q     <= StateSeedPlace;
+          seed_size_q <= OffsetWidth'(seed_row_bytes * level_height);
+        end
+        StateSeedPlace: begin
+          seed_base_q[level_q] <= total_q;
+          total_q              <= total_q + round_page(seed_size_q);
+          if (level_q == coarsest) begin
+            state_q <= StateSides;
+          end else begin
+            state_q <= StateSeedSize;
+            level_q <= level_q + 1'b1;
+          end
+        end
+        StateSides: begin
+          if (sides_done) state_q <= StateDone;
+        end
+        default: begin
+          state_q <= StateIdle;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      launched_q <= 1'b0;
+    end else if (div_start) begin
+      launched_q <= 1'b1;
+    end else if (launched_q && !div_busy) begin
+      launched_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      cached_q <= 1'b0;
+    end else if (start && !cache_hit) begin
+      cached_q <= 1'b0;
+    end else if (state_q == StateSides) begin
+      cached_q <= 1'b1;
+      key_q    <= key;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Side addresses of the tile
+  // ---------------------------------------------------------------------------
+  // Record ((b * count + i) * 2 + direction) * length of the border kind,
+  // passes 0 to 3 for the imports of N, E, S, W and 4 to 7 for the exports.
+  // Exports go to parity outer_iter mod 2 and imports come from the other one.
+  tile_cmd_t               cmd_q;
+  logic      [PassWidth:0] pass_q;
+  logic                    issue_valid;
+  edge_e                   issue_edge;
+  logic                    issue_export;
+  logic                    issue_vertical;
+  logic                    issue_parity;
+  logic                    issue_direction;
+
+  always_ff @(posedge clk) begin
+    if (start) cmd_q <= cmd;
+  end
+
+  assign issue_valid     = (state_q == StateSides) && !pass_q[PassWidth];
+  assign issue_edge      = edge_e'(pass_q[1:0]);
+  assign issue_export    = pass_q[PassWidth-1];
+  assign issue_vertical  = (issue_edge == EdgeEast) || (issue_edge == EdgeWest);
+  assign issue_parity    = cmd_q.outer_iter[0] ^ !issue_export;
+  // Imports across E and S run towards decreasing coordinates, exports across
+  // them the other way
+  assign issue_direction = ((issue_edge == EdgeEast) || (issue_edge == EdgeSouth)) ^ issue_export;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || state_q != StateSides) begin
+      pass_q <= '0;
+    end else if (issue_valid) begin
+      pass_q <= pass_q + 1'b1;
+    end
+  end
+
+  // Stage 1: border, tile along it and region
+  logic                  line_valid_q;
+  logic  [PassWidth-1:0] line_pass_q;
+  logic  [CountBits-1:0] line_border_q;
+  logic  [CountBits-1:0] line_count_q;
+  logic  [   XWidth-1:0] line_index_q;
+  logic                  line_direction_q;
+  logic  [   XWidth-1:0] line_length_q;
+  addr_t                 line_base_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      line_valid_q <= 1'b0;
+    end else begin
+      line_valid_q <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [LevelWidth-1:0] level;
+    level = cmd_q.level;
+    line_pass_q      <= pass_q[PassWidth-1:0];
+    line_direction_q <= issue_direction;
+    unique case (issue_edge)
+      EdgeNorth: line_border_q <= CountBits'(cmd_q.tile_row) - 1'b1;
+      EdgeSouth: line_border_q <= CountBits'(cmd_q.tile_row);
+      EdgeEast:  line_border_q <= CountBits'(cmd_q.tile_col);
+      default:   line_border_q <= CountBits'(cmd_q.tile_col) - 1'b1;
+    endcase
+    if (issue_vertical) begin
+      line_count_q  <= tiles_y_q[level];
+      line_index_q  <= XWidth'(cmd_q.tile_row);
+      line_length_q <= XWidth'(1) << tile_height_shift(level);
+      line_base_q   <= desc.scratch_base + vertical_base_q[level][issue_parity];
+    end else begin
+      line_count_q  <= tiles_x_q[level];
+      line_index_q  <= cmd_q.tile_col;
+      line_length_q <= desc.tile_width[level];
+      line_base_q   <= desc.scratch_base + horizontal_base_q[level][issue_parity];
+    end
+  end
+
+  // Stage 2: line index with direction
+  logic                  record_valid_q;
+  logic  [PassWidth-1:0] record_pass_q;
+  logic  [LineWidth-1:0] record_line_q;
+  logic  [   XWidth-1:0] record_length_q;
+  addr_t                 record_base_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      record_valid_q <= 1'b0;
+    end else begin
+      record_valid_q <= line_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [LineWidth-2:0] line;
+    line = (LineWidth - 1)'(line_border_q * line_count_q) + (LineWidth - 1)'(line_index_q);
+    record_pass_q   <= line_pass_q;
+    record_line_q   <= {line, line_direction_q};
+    record_length_q <= line_length_q;
+    record_base_q   <= line_base_q;
+  end
+
+  // Stage 3: record index
+  logic                    beat_valid_q;
+  logic  [  PassWidth-1:0] beat_pass_q;
+  logic  [RecordWidth-1:0] beat_record_q;
+  addr_t                   beat_base_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= record_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_pass_q   <= record_pass_q;
+    beat_record_q <= RecordWidth'(record_line_q * record_length_q);
+    beat_base_q   <= record_base_q;
+  end
+
+  // Stage 4: beat offset
+  logic                  offset_valid_q;
+  logic  [PassWidth-1:0] offset_pass_q;
+  logic  [AddrWidth-1:0] offset_beats_q;
+  addr_t                 offset_base_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      offset_valid_q <= 1'b0;
+    end else begin
+      offset_valid_q <= beat_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    offset_pass_q  <= beat_pass_q;
+    offset_beats_q <= AddrWidth'(beat_record_q * record_beats);
+    offset_base_q  <= beat_base_q;
+  end
+
+  // Stage 5: address
+  assign sides_done = offset_valid_q && (offset_pass_q == PassWidth'(Passes - 1));
+
+  always_ff @(posedge clk) begin
+    if (offset_valid_q) begin
+      if (offset_pass_q[PassWidth-1]) begin
+        export_addr[offset_pass_q[1:0]] <= offset_base_q + (offset_beats_q << BeatBits);
+      end else begin
+        import_addr[offset_pass_q[1:0]] <= offset_base_q + (offset_beats_q << BeatBits);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Seed map of the parent level
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (state_q == StateSides) begin
+      seed_addr <= desc.scratch_base + seed_base_q[cmd_q.level+1'b1];
+    end
+  end
+
+  assign ready = (state_q == StateDone);
+
+  logic unused_inputs;
+  assign unused_inputs = ^{unused_remainder, unused_div_done, quotient[DivWidth-1:CountBits], desc, cmd_q};
+
+endmodule
