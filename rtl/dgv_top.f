@@ -51,6 +51,11 @@ rtl/dgv_select_div.sv
 rtl/dgv_select_layout.sv
 rtl/dgv_select_pack.sv
 rtl/dgv_select.sv
+rtl/dgv_boundary_layout.sv
+rtl/dgv_boundary_fetch.sv
+rtl/dgv_boundary_seed.sv
+rtl/dgv_boundary_export.sv
+rtl/dgv_boundary.sv
 rtl/dgv_engine.sv
 rtl/dgv_post_fifo.sv
 rtl/dgv_post_rob.sv
