@@ -79,6 +79,7 @@ module dgv_engine
   dgv_cost_if #(.Columns(2))         level_cost ();
   dgv_pe_if                          pe ();
   dgv_belief_if                      node_belief ();
+  dgv_bnd_if                         bnd ();
 
   dgv_cost u_cost (
       .clk     (clk),
@@ -101,8 +102,29 @@ module dgv_engine
       .rst_n  (rst_n),
       .tile   (unit_tile[UnitStore]),
       .cost_in(level_cost),
-      .pe     (pe)
+      .pe     (pe),
+      .bnd    (bnd)
   );
+
+  assign bnd.vert_valid  = 1'b0;
+  assign bnd.vert_side   = 1'b0;
+  assign bnd.vert_pos    = '0;
+  assign bnd.vert_beat   = '0;
+  assign bnd.vert_data   = '0;
+  assign bnd.horiz_valid = 1'b0;
+  assign bnd.horiz_side  = 1'b0;
+  assign bnd.horiz_pos   = '0;
+  assign bnd.horiz_beat  = '0;
+  assign bnd.horiz_data  = '0;
+  assign bnd.seed_valid  = 1'b0;
+  assign bnd.seed_col    = '0;
+  assign bnd.seed_data   = '0;
+  assign bnd.exp_ready   = 1'b1;
+
+  logic unused_boundary;
+
+  assign unused_boundary = ^{bnd.vert_ready, bnd.horiz_ready, bnd.seed_ready, bnd.exp_valid,
+                             bnd.exp_side, bnd.exp_pos, bnd.exp_beat, bnd.exp_data, bnd.exp_last};
 
   dgv_msg_array u_msg_array (
       .clk   (clk),

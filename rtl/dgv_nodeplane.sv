@@ -13,7 +13,8 @@ module dgv_nodeplane
     input logic              rst_n,
           dgv_tile_if.engine tile,
           dgv_cost_if.sink   cost_in,
-          dgv_pe_if.store    pe
+          dgv_pe_if.store    pe,
+          dgv_bnd_if.store   bnd
 );
 
   // ---------------------------------------------------------------------------
@@ -172,6 +173,28 @@ module dgv_nodeplane
                            bank_read_en, bank_read_addr};
   assign unused_ports = ^{tile.cmd, tile.desc, cost_in.level, cost_in.col, cost_in.col_count,
                           cost_in.last, pe.out_valid, pe.out_second, pe.out_d, pe.out_lane_valid};
+
+  // ---------------------------------------------------------------------------
+  // Boundary streams
+  // ---------------------------------------------------------------------------
+  logic                               unused_boundary;
+  logic [SeedRows-1:0][SeedWidth-1:0] seed_window;
+
+  assign bnd.vert_ready = 1'b1;
+  assign bnd.horiz_ready = 1'b1;
+  assign bnd.seed_ready = 1'b1;
+  assign bnd.exp_valid = 1'b0;
+  assign bnd.exp_side = EdgeNorth;
+  assign bnd.exp_pos = '0;
+  assign bnd.exp_beat = BndBeatWidth'(0);
+  assign bnd.exp_data = '0;
+  assign bnd.exp_last = 1'b0;
+
+  assign unused_boundary = ^{bnd.vert_valid, bnd.vert_side, bnd.vert_pos, bnd.vert_beat,
+                             bnd.vert_data, bnd.horiz_valid, bnd.horiz_side, bnd.horiz_pos,
+                             bnd.horiz_beat, bnd.horiz_data, bnd.seed_valid, bnd.seed_col,
+                             seed_window, bnd.exp_ready};
+  assign seed_window = bnd.seed_data;
 
   // ---------------------------------------------------------------------------
   // Norms

@@ -5,6 +5,7 @@
 
 module dgv_nodeplane_flat
   import dgv_pkg::*;
+  import dgv_np_pkg::*;
 #(
     parameter int Rows = NumPe
 ) (
@@ -54,12 +55,38 @@ module dgv_nodeplane_flat
     input  logic       [       NumPe-1:0]                               pe_out_lane_valid,
     input  logic       [       NumPe-1:0][ NumEdges-1:0][ MsgWidth-1:0] pe_out_msg,
     input  logic                                                        pe_norm_valid,
-    input  logic       [       NumPe-1:0][ NumEdges-1:0][NormWidth-1:0] pe_out_norm
+    input  logic       [       NumPe-1:0][ NumEdges-1:0][NormWidth-1:0] pe_out_norm,
+
+    // Boundary records and seeds
+    input  logic                                    vert_valid,
+    output logic                                    vert_ready,
+    input  logic                                    vert_side,
+    input  logic  [    RowWidth-1:0]                vert_pos,
+    input  logic  [BndBeatWidth-1:0]                vert_beat,
+    input  logic  [AxiDataWidth-1:0]                vert_data,
+    input  logic                                    horiz_valid,
+    output logic                                    horiz_ready,
+    input  logic                                    horiz_side,
+    input  logic  [      XWidth-1:0]                horiz_pos,
+    input  logic  [BndBeatWidth-1:0]                horiz_beat,
+    input  logic  [AxiDataWidth-1:0]                horiz_data,
+    input  logic                                    seed_valid,
+    output logic                                    seed_ready,
+    input  logic  [      XWidth-1:0]                seed_col,
+    input  logic  [    SeedRows-1:0][SeedWidth-1:0] seed_data,
+    output logic                                    exp_valid,
+    input  logic                                    exp_ready,
+    output edge_e                                   exp_side,
+    output logic  [      XWidth-1:0]                exp_pos,
+    output logic  [BndBeatWidth-1:0]                exp_beat,
+    output logic  [AxiDataWidth-1:0]                exp_data,
+    output logic                                    exp_last
 );
 
   dgv_tile_if tile ();
   dgv_cost_if #(.Columns(2)) cost_in ();
   dgv_pe_if pe ();
+  dgv_bnd_if bnd ();
 
   assign tile.cmd_valid    = cmd_valid;
   assign cmd_ready         = tile.cmd_ready;
@@ -103,6 +130,30 @@ module dgv_nodeplane_flat
   assign pe.norm_valid     = pe_norm_valid;
   assign pe.out_norm       = pe_out_norm;
 
+  assign bnd.vert_valid    = vert_valid;
+  assign vert_ready        = bnd.vert_ready;
+  assign bnd.vert_side     = vert_side;
+  assign bnd.vert_pos      = vert_pos;
+  assign bnd.vert_beat     = vert_beat;
+  assign bnd.vert_data     = vert_data;
+  assign bnd.horiz_valid   = horiz_valid;
+  assign horiz_ready       = bnd.horiz_ready;
+  assign bnd.horiz_side    = horiz_side;
+  assign bnd.horiz_pos     = horiz_pos;
+  assign bnd.horiz_beat    = horiz_beat;
+  assign bnd.horiz_data    = horiz_data;
+  assign bnd.seed_valid    = seed_valid;
+  assign seed_ready        = bnd.seed_ready;
+  assign bnd.seed_col      = seed_col;
+  assign bnd.seed_data     = seed_data;
+  assign exp_valid         = bnd.exp_valid;
+  assign bnd.exp_ready     = exp_ready;
+  assign exp_side          = bnd.exp_side;
+  assign exp_pos           = bnd.exp_pos;
+  assign exp_beat          = bnd.exp_beat;
+  assign exp_data          = bnd.exp_data;
+  assign exp_last          = bnd.exp_last;
+
   dgv_nodeplane #(
       .Rows(Rows)
   ) u_nodeplane (
@@ -110,7 +161,8 @@ module dgv_nodeplane_flat
       .rst_n  (rst_n),
       .tile   (tile),
       .cost_in(cost_in),
-      .pe     (pe)
+      .pe     (pe),
+      .bnd    (bnd)
   );
 
 endmodule

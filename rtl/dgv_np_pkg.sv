@@ -37,6 +37,12 @@ package dgv_np_pkg;
   localparam int DiagWidth = $clog2(MaxIter + 1);
 
   // ---------------------------------------------------------------------------
+  // Boundary streams
+  // ---------------------------------------------------------------------------
+  localparam int BndBeatWidth = 5;
+  localparam int SeedRows = NumPe / 2 + 2;
+
+  // ---------------------------------------------------------------------------
   // Sweep geometry
   // ---------------------------------------------------------------------------
   // Local columns run from -2 (fill) to cols + T (drain)

@@ -4,6 +4,7 @@ rtl/dgv_np_pkg.sv
 rtl/dgv_tile_if.sv
 rtl/dgv_cost_if.sv
 rtl/dgv_pe_if.sv
+rtl/dgv_bnd_if.sv
 rtl/dgv_belief_if.sv
 rtl/dgv_wr_if.sv
 rtl/dgv_ram_1r1w.sv

@@ -97,14 +97,39 @@ module tb_engine;
   dgv_pe_if pe ();
   dgv_belief_if belief_bus ();
   dgv_wr_if map_wr ();
+  dgv_bnd_if bnd_if ();
 
   dgv_nodeplane u_nodeplane (
       .clk    (clk),
       .rst_n  (rst_n),
       .tile   (tile_store),
       .cost_in(cost_bus),
-      .pe     (pe)
+      .pe     (pe),
+      .bnd    (bnd_if)
   );
+
+  initial begin
+    bnd_if.vert_valid  = 1'b0;
+    bnd_if.vert_side   = 1'b0;
+    bnd_if.vert_pos    = '0;
+    bnd_if.vert_beat   = '0;
+    bnd_if.vert_data   = '0;
+    bnd_if.horiz_valid = 1'b0;
+    bnd_if.horiz_side  = 1'b0;
+    bnd_if.horiz_pos   = '0;
+    bnd_if.horiz_beat  = '0;
+    bnd_if.horiz_data  = '0;
+    bnd_if.seed_valid  = 1'b0;
+    bnd_if.seed_col    = '0;
+    bnd_if.seed_data   = '0;
+    bnd_if.exp_ready   = 1'b1;
+  end
+
+  logic unused_boundary;
+
+  assign unused_boundary = ^{bnd_if.vert_ready, bnd_if.horiz_ready, bnd_if.seed_ready,
+                             bnd_if.exp_valid, bnd_if.exp_side, bnd_if.exp_pos, bnd_if.exp_beat,
+                             bnd_if.exp_data, bnd_if.exp_last};
 
   dgv_msg_array u_msg_array (
       .clk   (clk),

@@ -17,6 +17,7 @@ module tb_nodeplane;
   dgv_tile_if tile_if ();
   dgv_cost_if #(.Columns(2)) cost_if ();
   dgv_pe_if pe_if ();
+  dgv_bnd_if bnd_if ();
 
   tile_t current;
   bit    checking;
@@ -35,8 +36,32 @@ module tb_nodeplane;
       .rst_n  (rst_n),
       .tile   (tile_if),
       .cost_in(cost_if),
-      .pe     (pe_if)
+      .pe     (pe_if),
+      .bnd    (bnd_if)
   );
+
+  initial begin
+    bnd_if.vert_valid  = 1'b0;
+    bnd_if.vert_side   = 1'b0;
+    bnd_if.vert_pos    = '0;
+    bnd_if.vert_beat   = '0;
+    bnd_if.vert_data   = '0;
+    bnd_if.horiz_valid = 1'b0;
+    bnd_if.horiz_side  = 1'b0;
+    bnd_if.horiz_pos   = '0;
+    bnd_if.horiz_beat  = '0;
+    bnd_if.horiz_data  = '0;
+    bnd_if.seed_valid  = 1'b0;
+    bnd_if.seed_col    = '0;
+    bnd_if.seed_data   = '0;
+    bnd_if.exp_ready   = 1'b1;
+  end
+
+  logic unused_boundary;
+
+  assign unused_boundary = ^{bnd_if.vert_ready, bnd_if.horiz_ready, bnd_if.seed_ready,
+                             bnd_if.exp_valid, bnd_if.exp_side, bnd_if.exp_pos, bnd_if.exp_beat,
+                             bnd_if.exp_data, bnd_if.exp_last};
 
   tb_nodeplane_pe u_pe (
       .clk     (clk),
