@@ -190,12 +190,12 @@ module dgv_boundary_export
   logic [4:0] left_q;
   logic       burst_pop;
 
-  assign req_valid  = !burst_empty && !sending_q;
+  assign req_valid  = !burst_empty && !sending_q && !flush;
   assign req_addr   = burst_head.addr;
   assign req_beats  = burst_head.beats;
   assign req_tag    = TagWidth'(burst_head.tile_end);
 
-  assign data_valid = sending_q && !data_empty;
+  assign data_valid = sending_q && !data_empty && !flush;
   assign data_last  = (left_q == 5'd1);
   assign strb       = '1;
   assign burst_pop  = data_valid && data_ready && data_last;
