@@ -341,16 +341,32 @@ module dgv_boundary
   // ---------------------------------------------------------------------------
   // Read port
   // ---------------------------------------------------------------------------
-  // The upper tag bits name the source of a request
+  // The upper tag bits name the source of a request. A request that waits
+  // keeps its grant, so it does not change before it is taken.
+  logic [Sources-1:0] arbiter_grant;
+  logic [Sources-1:0] held_grant_q;
+  logic               hold_q;
+
   dgv_arb_rr #(
       .NumRequests(Sources)
   ) u_read_arbiter (
       .clk    (clk),
       .rst_n  (rst_n),
       .request(source_valid),
-      .advance(rd.req_ready && !flush),
-      .grant  (grant)
+      .advance(rd.req_ready && !hold_q && !flush),
+      .grant  (arbiter_grant)
   );
+
+  assign grant = hold_q ? held_grant_q : arbiter_grant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q       <= rd.req_valid && !rd.req_ready;
+      held_grant_q <= grant;
+    end
+  end
 
   always_comb begin
     rd.req_valid = (source_valid != '0) && !flush;

@@ -14,3 +14,4 @@ rtl/dgv_sched_checker.sv
 rtl/dgv_select_checker.sv
 rtl/dgv_cost_checker.sv
 rtl/dgv_pyramid_checker.sv
+rtl/dgv_boundary_checker.sv
