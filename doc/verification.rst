@@ -88,8 +88,12 @@ component                function
 =======================  ==================================================================================
 AXI4 memory              sparse memory with random latency (mean settable, 200 cycles for throughput
                          runs), random ready and valid on every channel, reordering across IDs, SLVERR and
-                         DECERR injection by address window or transaction count, protocol assertions, and
-                         a scoreboard that checks every scratch read against the last write of that line
+                         DECERR injection by address window or transaction count, protocol assertions, a
+                         scoreboard that checks every scratch read against the last write of that line,
+                         and a flag on every read that overlaps a write whose B response has not been sent
+boundary scoreboard      at the end of a tile-based or hierarchical job, compares every boundary record
+                         in the scratch area with the model's and prints the first that differ by level,
+                         parity, border, tile, direction, position and value index
 AXI4-Lite driver         register reads and writes with strobes and response checks
 map scoreboard           compares every pixel of both maps with the model and prints the first mismatches,
                          and checks guard bytes around the maps

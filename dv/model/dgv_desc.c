@@ -251,6 +251,29 @@ uint64_t dgv_scratch_size(const dgv_desc_t *desc)
   return total;
 }
 
+/* Seed maps follow the boundary regions, finer parent level first */
+int64_t dgv_seed_region(const dgv_desc_t *desc, int level)
+{
+  int finest = dgv_finest_level(desc);
+  int count = dgv_level_count(desc);
+  uint64_t offset = 0;
+
+  if (level <= finest || level >= finest + count) return -1;
+  if (exchanges(desc)) {
+    for (int l = finest; l < finest + count; l++) {
+      uint64_t vertical, horizontal;
+      boundary_sizes(desc, l, &vertical, &horizontal);
+      offset += 2u * (vertical + horizontal);
+    }
+  }
+  for (int l = finest + 1; l < level; l++) {
+    int width, height;
+    dgv_level_size(desc, l, &width, &height);
+    offset += round_4k(padded_row((uint64_t)width) * (uint64_t)height);
+  }
+  return (int64_t)offset;
+}
+
 /* Boundary regions come first, coarsest level first, and per parity vertical then horizontal */
 int64_t dgv_boundary_region(const dgv_desc_t *desc, int level, int parity, int horizontal)
 {

@@ -334,6 +334,14 @@ DGV_EXPORT int dgv_dpi_boundary_region(int level, int parity, int horizontal)
   return offset > 0x7FFFFFFF ? -1 : (int)offset;
 }
 
+DGV_EXPORT int dgv_dpi_seed_region(const int *regs, int level)
+{
+  dgv_desc_t desc;
+  decode_regs(regs, &desc);
+  int64_t offset = dgv_seed_region(&desc, level);
+  return offset > 0x7FFFFFFF ? -1 : (int)offset;
+}
+
 /* Shape of a border kind: 0 borders, 1 tiles along a border, 2 positions, 3 record bytes */
 DGV_EXPORT int dgv_dpi_boundary_shape(int level, int horizontal, int what)
 {

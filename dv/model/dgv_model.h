@@ -310,6 +310,9 @@ void dgv_run_free(dgv_run_t *run);
  * parity from the scratch base, or -1 when the job has no such region */
 int64_t dgv_boundary_region(const dgv_desc_t *desc, int level, int parity, int horizontal);
 
+/* Byte offset of the seed map of a parent level from the scratch base, or -1 */
+int64_t dgv_seed_region(const dgv_desc_t *desc, int level);
+
 /* One value of a scratch record as a run leaves it: 1 and the value when the job writes it,
  * else 0. Border b lies between tiles b and b + 1, tile counts along the border, direction 0
  * is towards increasing coordinate, index L is the norm. */
@@ -350,6 +353,7 @@ int  dgv_dpi_trace_belief(int x, int y, int d);
 int  dgv_dpi_trace_cost(int x, int y, int d);
 
 int  dgv_dpi_boundary_region(int level, int parity, int horizontal);
+int  dgv_dpi_seed_region(const int *regs, int level);
 int  dgv_dpi_boundary_shape(int level, int horizontal, int what);
 int  dgv_dpi_boundary_value(int level, int parity, int horizontal, int border, int tile,
                             int direction, int position, int index);

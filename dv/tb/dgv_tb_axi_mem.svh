@@ -108,6 +108,11 @@ class dgv_tb_axi_mem;
   int unsigned                             unwritten_scratch_reads;
   int unsigned                             violations;
 
+  // Read bursts that touch a window set by a test
+  longint                                  watch_low;
+  longint                                  watch_high;
+  int unsigned                             watch_reads;
+
   function new(virtual dgv_tb_axi_if bus);
     vif = bus;
     if (!$value$plusargs("MEM_RD_LAT=%d", read_latency)) read_latency = 24;
@@ -116,6 +121,9 @@ class dgv_tb_axi_mem;
     if (!$value$plusargs("MEM_VALID=%d", valid_percent)) valid_percent = 80;
     if (!$value$plusargs("MEM_INTERLEAVE=%d", interleave)) interleave = 0;
     hold_requests         = 0;
+    watch_low             = 0;
+    watch_high            = 0;
+    watch_reads           = 0;
     serving               = -1;
     cycle                 = 0;
     violations            = 0;
@@ -218,6 +226,84 @@ class dgv_tb_axi_mem;
       end
     end
     return kinds;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Boundary buffers left by a job, against the model's last run
+  // ---------------------------------------------------------------------------
+  // Returns the number of records that differ; prints the first few with their place in
+  // the layout, the first differing value index and how many values of the record differ
+  function int check_boundaries(input int job_id, input longint scratch_base,
+                                input int max_print = 10);
+    int records_checked = 0;
+    int records_wrong = 0;
+    for (int level = 0; level < NumLevels; level++) begin
+      for (int parity = 0; parity < 2; parity++) begin
+        for (int horizontal = 0; horizontal < 2; horizontal++) begin
+          int region = dgv_dpi_boundary_region(level, parity, horizontal);
+          int borders = dgv_dpi_boundary_shape(level, horizontal, 0);
+          int tiles = dgv_dpi_boundary_shape(level, horizontal, 1);
+          int length = dgv_dpi_boundary_shape(level, horizontal, 2);
+          int record_bytes = dgv_dpi_boundary_shape(level, horizontal, 3);
+          if (region < 0) continue;
+          for (int border = 0; border < borders; border++) begin
+            for (int tile = 0; tile < tiles; tile++) begin
+              for (int direction = 0; direction < 2; direction++) begin
+                for (int position = 0; position < length; position++) begin
+                  longint index = ((longint'(border) * tiles + tile) * 2 + direction) * length
+                                + position;
+                  longint address = scratch_base + region + index * record_bytes;
+                  int first_wrong = -1;
+                  int values_wrong = 0;
+                  int expect_first = 0;
+                  int got_first = 0;
+                  bit unwritten = 0;
+                  if (dgv_dpi_boundary_value(
+                          level, parity, horizontal, border, tile, direction, position, 0
+                      ) < 0) begin
+                    continue;
+                  end
+                  records_checked++;
+                  for (int value = 0; value * 2 < record_bytes; value++) begin
+                    int expected = dgv_dpi_boundary_value(
+                        level, parity, horizontal, border, tile, direction, position, value
+                    );
+                    longint byte_address = address + 2 * value;
+                    int got = int'(peek(byte_address)) | (int'(peek(byte_address + 1)) << 8);
+                    if (expected < 0) break;
+                    if (!was_written(byte_address) || !was_written(byte_address + 1)) unwritten = 1;
+                    if (got != expected) begin
+                      if (first_wrong < 0) begin
+                        first_wrong  = value;
+                        expect_first = expected;
+                        got_first    = got;
+                      end
+                      values_wrong++;
+                    end
+                  end
+                  if (first_wrong >= 0) begin
+                    if (records_wrong < max_print) begin
+                      $display({"  job %0d boundary record at %h: level %0d, parity %0d, %s ",
+                                "border %0d, tile %0d, direction %0d, position %0d: value %0d ",
+                                "is %h, expected %h, %0d values differ%s"}, job_id, address, level,
+                                 parity, horizontal ? "horizontal" : "vertical", border, tile,
+                                 direction, position, first_wrong, got_first, expect_first,
+                                 values_wrong, unwritten ? " (not written)" : "");
+                    end
+                    records_wrong++;
+                  end
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+    if (records_checked > 0) begin
+      $display("job %0d: %0d of %0d boundary records differ from the model", job_id, records_wrong,
+               records_checked);
+    end
+    return records_wrong;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -325,13 +411,22 @@ class dgv_tb_axi_mem;
 
     for (longint address = first; address <= last; address += LineBytes) begin
       line_t line = line_t'(address >> 4);
+      // Boundary hazard: the write's B response has not been sent yet
       if (writes_in_flight.exists(line)) begin
-        violation($sformatf("AR %h reads line %h with a write in flight", vif.araddr, address));
+        violation($sformatf(
+                  "AR %h reads %sline %h with a write in flight",
+                  vif.araddr,
+                  (region_kinds(
+                      address
+                  ) & RegionScratch) != 0 ? "scratch " : "",
+                  address
+                  ));
       end
       reads_in_flight[line] = reads_in_flight.exists(line) ? reads_in_flight[line] + 1 : 1;
       kinds |= region_kinds(address);
     end
     if ((kinds & (RegionRead | RegionScratch)) == 0) stray_reads++;
+    if (first < watch_high && last >= watch_low) watch_reads++;
 
     burst.id         = vif.arid;
     burst.addr       = vif.araddr;

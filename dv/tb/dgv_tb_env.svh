@@ -437,7 +437,31 @@ class dgv_tb_env;
       $display("job %0d: %0d pixels match the model", job.job_id, job.width * job.height);
     end
     check_guards(job);
+    check_boundaries(job);
     if (job.accuracy_tolerance > 0) report_accuracy(job);
+  endfunction
+
+  // Scratch boundary buffers after a tile-based or hierarchical job, unless a later job
+  // of the queue shares the area and may already have written it
+  function void check_boundaries(dgv_tb_job job);
+    int wrong;
+    if (job.algorithm == AlgoBlock || job.scratch_size == 0) return;
+    foreach (pending[i]) begin
+      if (pending[i].scratch_base == job.scratch_base) begin
+        $display("job %0d: boundary records not compared, job %0d shares the scratch area",
+                 job.job_id, pending[i].job_id);
+        return;
+      end
+    end
+    wrong = mem.check_boundaries(job.job_id, job.scratch_base);
+    if (wrong > 0) begin
+      fail($sformatf(
+           "job %0d: %0d boundary records differ from the model: %s",
+           job.job_id,
+           wrong,
+           job.describe()
+           ));
+    end
   endfunction
 
   function void report_accuracy(dgv_tb_job job);

@@ -49,6 +49,30 @@ package dgv_tb_pkg;
     input int disp
   );
   import "DPI-C" function int dgv_dpi_accuracy(input int tolerance_x16);
+  import "DPI-C" function int dgv_dpi_boundary_region(
+    input int level,
+    input int parity,
+    input int horizontal
+  );
+  import "DPI-C" function int dgv_dpi_seed_region(
+    input int regs [128],
+    input int level
+  );
+  import "DPI-C" function int dgv_dpi_boundary_shape(
+    input int level,
+    input int horizontal,
+    input int what
+  );
+  import "DPI-C" function int dgv_dpi_boundary_value(
+    input int level,
+    input int parity,
+    input int horizontal,
+    input int border,
+    input int tile,
+    input int direction,
+    input int position,
+    input int index
+  );
 
   // ---------------------------------------------------------------------------
   // Register image

@@ -160,6 +160,99 @@ class dgv_tb_tests extends dgv_tb_env;
   endtask
 
   // ---------------------------------------------------------------------------
+  // seeds_read: a hierarchical job whose maps depend on its seed map
+  // ---------------------------------------------------------------------------
+  task test_seeds_read();
+    dgv_tb_job job;
+    dgv_tb_job unseeded;
+    int        parent;
+    int        region;
+    int        differ = 0;
+    int        seeded_disp[];
+    enable_interrupts();
+    job = new_job(160, 96, 32, 8);
+    job.algorithm = AlgoHierarchical;
+    job.levels    = 2;
+    apply_plusargs(job);
+    place_job(job);
+    parent = job.finest_level() + 1;
+    region = dgv_dpi_seed_region(job.regs, parent);
+    if (job.algorithm != AlgoHierarchical || region < 0) begin
+      fail($sformatf("job has no seed map: %s", job.describe()));
+      return;
+    end
+    mem.watch_low = job.scratch_base + region;
+    mem.watch_high = mem.watch_low +
+        longint'(job.level_height(parent)) * round_up(job.level_width(parent), 16);
+    mem.watch_reads = 0;
+    submit_ok(job);
+    collect_all();
+    $display("job %0d: %0d read bursts in the level-%0d seed map", job.job_id, mem.watch_reads,
+             parent);
+    if (mem.watch_reads == 0) fail("the seed map was written but never read");
+
+    // Without the coarsest level the model must give other maps
+    dgv_dpi_scene(job.scene_seed, job.scene_kind, job.width, job.height, job.scene_max_disp);
+    dgv_dpi_run(job.regs, 0);
+    seeded_disp = new[job.width * job.height];
+    foreach (seeded_disp[i]) seeded_disp[i] = dgv_dpi_disp(i % job.width, i / job.width);
+    unseeded = job.clone();
+    unseeded.levels = job.levels - 1;
+    unseeded.pack();
+    dgv_dpi_run(unseeded.regs, 0);
+    foreach (seeded_disp[i]) differ += dgv_dpi_disp(i % job.width, i / job.width) != seeded_disp[i];
+    $display("model: %0d of %0d pixels change without the seed map", differ, seeded_disp.size());
+    if (differ == 0) fail("the model's maps do not depend on the seed map");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // behind_tile: jobs queued behind a tile-based job, then one on its scratch area
+  // ---------------------------------------------------------------------------
+  task test_behind_tile();
+    dgv_tb_job tile;
+    dgv_tb_job block;
+    dgv_tb_job hierarchical;
+    dgv_tb_job late;
+    enable_interrupts();
+
+    tile            = new_job(160, 96, 32, 8);
+    tile.algorithm  = AlgoTile;
+    tile.overlap    = 6;
+    tile.outer      = '{3, 3, 3, 3, 3};
+    tile.tile_width = '{64, 64, 64, 64, 64};
+    apply_plusargs(tile);
+    place_job(tile);
+
+    block = new_job(128, 64, 16, 4);
+    place_job(block);
+
+    hierarchical            = new_job(128, 64, 32, 8);
+    hierarchical.algorithm  = AlgoHierarchical;
+    hierarchical.levels     = 2;
+    hierarchical.overlap    = 2;
+    hierarchical.outer      = '{2, 2, 2, 2, 2};
+    hierarchical.tile_width = '{48, 32, 32, 32, 32};
+    place_job(hierarchical);
+
+    submit_ok(tile);
+    submit_ok(block);
+    submit_ok(hierarchical);
+    collect_all();
+
+    // The first job's boundary records are still in the area, at other record sizes
+    late            = new_job(160, 96, 16, 8);
+    late.algorithm  = AlgoTile;
+    late.overlap    = 6;
+    late.outer      = '{2, 2, 2, 2, 2};
+    late.tile_width = '{64, 64, 64, 64, 64};
+    place_job(late, tile);
+    if (late.scratch_base != tile.scratch_base)
+      fail("the last job does not share the scratch area");
+    submit_ok(late);
+    collect_all();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // read_error, write_error: an error response while other jobs are queued
   // ---------------------------------------------------------------------------
   task test_bus_error(input bit on_write);
@@ -1014,6 +1107,8 @@ class dgv_tb_tests extends dgv_tb_env;
       "queue_full":    test_queue_full();
       "five_jobs":     test_five_jobs();
       "half_res_luts": test_half_res_luts();
+      "seeds_read":    test_seeds_read();
+      "behind_tile":   test_behind_tile();
       "reject":        test_reject();
       "reset":         test_reset();
       "regs":          test_regs();

@@ -517,6 +517,18 @@ static void test_seeds_read(void)
   desc.tile_width[2] = 16;
   desc.scratch_size = (uint32_t)dgv_scratch_size(&desc);
   CHECK_EQ(dgv_desc_check(&desc), 0);
+
+  /* R is 80. Level 2 (32x16, TW 16, OV 4) comes first with 3 by 1 tiles, 2 * 2 * 32 * 80 =
+   * 10240 bytes, 12288 rounded, per parity. Level 1 (64x32, TW 32) has 3 by 1 tiles,
+   * 2 * 2 * 64 * 80 = 20480 per parity. Then the level-2 seed map and the two raw maps. */
+  CHECK_EQ(dgv_boundary_region(&desc, 2, 0, 0), 0);
+  CHECK_EQ(dgv_boundary_region(&desc, 2, 1, 0), 12288);
+  CHECK_EQ(dgv_boundary_region(&desc, 2, 0, 1), -1);
+  CHECK_EQ(dgv_boundary_region(&desc, 1, 0, 0), 24576);
+  CHECK_EQ(dgv_boundary_region(&desc, 1, 1, 0), 45056);
+  CHECK_EQ(dgv_seed_region(&desc, 2), 65536);
+  CHECK_EQ(dgv_seed_region(&desc, 1), -1);
+  CHECK_EQ(dgv_scratch_size(&desc), 65536 + 4096 + 4096 + 4096);
   dgv_run_job(&seeded, &desc, &scene, 0);
   CHECK(seeded.seed[2] != NULL);
   CHECK(seeded.seed[1] == NULL);
@@ -595,6 +607,7 @@ static void test_exchange_by_hand(void)
   CHECK_EQ(dgv_boundary_region(&desc, 0, 1, 0), 49152);
   CHECK_EQ(dgv_boundary_region(&desc, 0, 1, 1), 86016);
   CHECK_EQ(dgv_boundary_region(&desc, 1, 0, 0), -1);
+  CHECK_EQ(dgv_seed_region(&desc, 1), -1);
 
   /* second outer iteration of tile (1, 1): x0 28, y0 60, 32 by 40 */
   dgv_trace_select(&trace, 0, 2, 1, 1);
