@@ -15,8 +15,6 @@ module dgv_msg_array
 
   // Zigzag parameters, taken with first
   logic       [DispCntWidth-1:0] range_q;
-  logic       [  SlopeWidth-1:0] slope_q;
-  logic       [  TruncWidth-1:0] trunc_q;
   logic       [  RecipWidth-1:0] recip;
   logic                          descending_q;
   node_info_t                    info_q;
@@ -57,8 +55,6 @@ module dgv_msg_array
   always_ff @(posedge clk) begin
     if (port_first) begin
       range_q      <= pe.disp_range;
-      slope_q      <= pe.slope;
-      trunc_q      <= pe.trunc;
       descending_q <= pe.descending;
       info_q       <= pe.info;
     end
@@ -67,73 +63,54 @@ module dgv_msg_array
   // ---------------------------------------------------------------------------
   // Stage controls
   // ---------------------------------------------------------------------------
-  // Beat registers: in after stage 0, mid after stage 1, out after stage 2
+  // Entry s of the beat line holds the beat whose stage s runs this cycle
+  localparam int Stages = PeNormLatency - 1;
+
   typedef struct packed {
     logic                    first;
     logic                    second;
     logic                    start;
     logic                    last;
+    logic                    bypass;
     logic                    belief_last;
     logic [DispIdxWidth-1:0] d;
+    logic [NumPe-1:0]        lanes;
   } beat_t;
 
-  beat_t                    port_beat;
-  beat_t                    in_beat_q;
-  beat_t                    mid_beat_q;
-  logic                     in_valid_q;
-  logic                     mid_valid_q;
-  logic                     out_valid_q;
-  logic                     out_second_q;
-  logic                     out_last_q;
-  logic  [DispIdxWidth-1:0] out_d_q;
-  logic                     port_bypass;
-  logic                     in_bypass_q;
-  logic  [       NumPe-1:0] in_lanes_q;
-  logic  [       NumPe-1:0] mid_lanes_q;
-  logic  [       NumPe-1:0] out_lanes_q;
-  logic                     norm_load;
-  logic                     norm_valid_q;
-
-  // The bypass beats ignore the message port, whose value the store cannot
-  // yet have written back
-  assign port_bypass = pe.second && (port_index < IndexWidth'(PeBypassBeats));
+  beat_t            port_beat;
+  beat_t            beat_line    [1:Stages];
+  logic  [Stages:1] valid_line;
+  logic             norm_valid_q;
 
   always_comb begin
     port_beat.first       = pe.first;
     port_beat.second      = pe.second;
     port_beat.start       = port_start;
     port_beat.last        = pe.last;
+    // The bypass beats ignore the message port, whose value the store cannot
+    // yet have written back
+    port_beat.bypass      = pe.second && (port_index < IndexWidth'(PeBypassBeats));
     port_beat.belief_last = !pe.second && (port_index == IndexWidth'(port_range - 1'b1));
     port_beat.d           = pe.d;
+    port_beat.lanes       = pe.lane_valid;
   end
-
-  assign norm_load = out_valid_q && out_last_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_valid_q   <= 1'b0;
-      mid_valid_q  <= 1'b0;
-      out_valid_q  <= 1'b0;
+      valid_line   <= '0;
       norm_valid_q <= 1'b0;
     end else begin
-      in_valid_q   <= pe.valid;
-      mid_valid_q  <= in_valid_q;
-      out_valid_q  <= mid_valid_q;
-      norm_valid_q <= norm_load;
+      valid_line   <= {valid_line[Stages-1:1], pe.valid};
+      norm_valid_q <= valid_line[Stages] && beat_line[Stages].last;
     end
   end
 
   // Beat fields, qualified by the valid bits above
   always_ff @(posedge clk) begin
-    in_beat_q    <= port_beat;
-    mid_beat_q   <= in_beat_q;
-    out_second_q <= mid_beat_q.second;
-    out_last_q   <= mid_beat_q.last;
-    out_d_q      <= mid_beat_q.d;
-    in_bypass_q  <= port_bypass;
-    in_lanes_q   <= pe.lane_valid;
-    mid_lanes_q  <= in_lanes_q;
-    out_lanes_q  <= mid_lanes_q;
+    beat_line[1] <= port_beat;
+    for (int s = 2; s <= Stages; s++) begin
+      beat_line[s] <= beat_line[s-1];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -144,18 +121,16 @@ module dgv_msg_array
   for (genvar lane = 0; lane < NumPe; lane++) begin : g_lane
     dgv_pe u_pe (
         .clk        (clk),
+        .rst_n      (rst_n),
         .port_first (port_first),
         .port_second(pe.second),
-        .back_valid (in_valid_q),
-        .back_second(in_beat_q.second),
-        .back_start (in_beat_q.start),
-        .back_bypass(in_bypass_q),
-        .fwd_valid  (mid_valid_q),
-        .fwd_second (mid_beat_q.second),
-        .fwd_start  (mid_beat_q.start),
-        .norm_load  (norm_load),
-        .slope      (slope_q),
-        .trunc      (trunc_q),
+        .beat_valid (valid_line[1]),
+        .beat_second(beat_line[1].second),
+        .beat_start (beat_line[1].start),
+        .beat_bypass(beat_line[1].bypass),
+        .beat_last  (beat_line[1].last),
+        .slope      (pe.slope),
+        .trunc      (pe.trunc),
         .recip      (recip),
         .cost       (pe.cost[lane]),
         .msg        (pe.msg[lane]),
@@ -170,17 +145,20 @@ module dgv_msg_array
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign pe.out_valid      = out_valid_q;
-  assign pe.out_second     = out_second_q;
-  assign pe.out_d          = out_d_q;
-  assign pe.out_lane_valid = out_lanes_q;
+  localparam int OutStage = PeMsgLatency;
+  localparam int BeliefStage = PeBeliefLatency;
+
+  assign pe.out_valid      = valid_line[OutStage];
+  assign pe.out_second     = beat_line[OutStage].second;
+  assign pe.out_d          = beat_line[OutStage].d;
+  assign pe.out_lane_valid = beat_line[OutStage].lanes;
   assign pe.norm_valid     = norm_valid_q;
 
-  assign belief.valid      = mid_valid_q && !mid_beat_q.second;
-  assign belief.first      = mid_valid_q && mid_beat_q.first;
-  assign belief.last       = mid_valid_q && mid_beat_q.belief_last;
+  assign belief.valid      = valid_line[BeliefStage] && !beat_line[BeliefStage].second;
+  assign belief.first      = valid_line[BeliefStage] && beat_line[BeliefStage].first;
+  assign belief.last       = valid_line[BeliefStage] && beat_line[BeliefStage].belief_last;
   assign belief.descending = descending_q;
-  assign belief.d          = mid_beat_q.d;
+  assign belief.d          = beat_line[BeliefStage].d;
   assign belief.belief     = lane_belief;
   assign belief.info       = info_q;
 

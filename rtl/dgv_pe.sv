@@ -2,32 +2,22 @@
 // dgv_pe.sv  Buffer-free message-passing processing element
 // =============================================================================
 
-// Stages, named by the cycle after the in-beat in which they compute:
-//   0  incoming messages m = sat16(M - n), from the port
-//   1  first pass: total and h; second pass: backward recursion and truncation
-//   2  first pass: forward recursion and minimum; second pass: message sums
-//   3  norms
-// The backward loop runs one stage ahead of the forward loop, so a second pass
-// that follows its first pass without a gap takes f of the last first-pass
-// beat straight from the forward loop.
 module dgv_pe
   import dgv_pkg::*;
 #(
     parameter int BypassBeats = PeBypassBeats
 ) (
     input logic clk,
+    input logic rst_n,
 
-    // Stage controls, shared by every lane
+    // Port beat and the beat in stage 1, shared by every lane
     input logic                  port_first,
     input logic                  port_second,
-    input logic                  back_valid,
-    input logic                  back_second,
-    input logic                  back_start,
-    input logic                  back_bypass,
-    input logic                  fwd_valid,
-    input logic                  fwd_second,
-    input logic                  fwd_start,
-    input logic                  norm_load,
+    input logic                  beat_valid,
+    input logic                  beat_second,
+    input logic                  beat_start,
+    input logic                  beat_bypass,
+    input logic                  beat_last,
     input logic [SlopeWidth-1:0] slope,
     input logic [TruncWidth-1:0] trunc,
     input logic [RecipWidth-1:0] recip,
@@ -45,6 +35,13 @@ module dgv_pe
   // Widths of the exact intermediate results
   localparam int DiffWidth = MsgWidth + 1;
   localparam int TotalWidth = 19;
+
+  // The norm multiply takes the sum in parts of PartWidth bits, the top one
+  // signed
+  localparam int PartWidth = 8;
+  localparam int Parts = (SumWidth + PartWidth - 1) / PartWidth;
+  localparam int TopBit = PartWidth * (Parts - 1);
+  localparam int PartProductWidth = PartWidth + RecipWidth + 2;
   localparam int ProductWidth = SumWidth + RecipWidth + 1;
 
   typedef logic signed [MsgWidth-1:0] msg_t;
@@ -53,11 +50,67 @@ module dgv_pe
     return (a < b) ? a : b;
   endfunction
 
-  function automatic msg_t add_slope(msg_t value, logic [SlopeWidth-1:0] step);
+  function automatic msg_t add_unsigned(msg_t value, logic [MsgWidth-2:0] step);
     logic signed [DiffWidth-1:0] sum;
     sum = DiffWidth'(value) + DiffWidth'($signed({1'b0, step}));
     return sat16(24'(sum));
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Controls of the later stages
+  // ---------------------------------------------------------------------------
+  // Every lane keeps its own copy, so no control net fans out to the data
+  // registers of all 64 lanes
+  logic loop_valid;
+  logic loop_second;
+  logic loop_start;
+  logic loop_bypass;
+  logic loop_last;
+  logic sum_valid;
+  logic sum_start;
+  logic sum_last;
+  logic product_load;
+  logic norm_load;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loop_valid   <= 1'b0;
+      sum_valid    <= 1'b0;
+      sum_last     <= 1'b0;
+      product_load <= 1'b0;
+      norm_load    <= 1'b0;
+    end else begin
+      loop_valid   <= beat_valid;
+      sum_valid    <= loop_valid && loop_second;
+      sum_last     <= loop_valid && loop_last;
+      product_load <= sum_last;
+      norm_load    <= product_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    loop_second <= beat_second;
+    loop_start  <= beat_start;
+    loop_bypass <= beat_bypass;
+    loop_last   <= beat_last;
+    sum_start   <= loop_start;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Zigzag parameters
+  // ---------------------------------------------------------------------------
+  // Taken with the first beat
+  logic [SlopeWidth-1:0] slope_q;
+  logic [TruncWidth-1:0] trunc_q;
+  logic [RecipWidth-1:0] recip_q;
+
+  always_ff @(posedge clk) begin
+    if (port_first) begin
+      slope_q <= slope;
+      trunc_q <= trunc;
+      recip_q <= recip;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 0: incoming messages
@@ -100,108 +153,84 @@ module dgv_pe
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: total and h, or backward recursion
+  // Stage 1: total and h, or the stored f carried on
   // ---------------------------------------------------------------------------
-  msg_t back_q         [   NumEdges];
-  msg_t mid_q          [   NumEdges];
+  msg_t h_q     [NumEdges];
   msg_t total_q;
-  msg_t back_next      [   NumEdges];
-  msg_t mid_next       [   NumEdges];
-  msg_t total;
 
-  // Forward stage values that the first backward beat may need
-  msg_t lifo           [BypassBeats] [NumEdges];
-  msg_t fwd_next       [   NumEdges];
-  msg_t hmin_q         [   NumEdges];
-  logic fwd_first_pass;
-
-  assign fwd_first_pass = fwd_valid && !fwd_second;
-
-  always_comb begin
+  always_ff @(posedge clk) begin
     logic signed [TotalWidth-1:0] sum_all;
     sum_all = TotalWidth'({1'b0, cost_q});
     for (int j = 0; j < NumEdges; j++) begin
       sum_all = sum_all + TotalWidth'(inc_q[j]);
     end
-    total = sat16(24'(sum_all));
-
+    total_q <= sat16(24'(sum_all));
     for (int t = 0; t < NumEdges; t++) begin
-      msg_t h;
-      msg_t back_in;
-      msg_t hmin_used;
-      msg_t threshold;
-
-      h = sat16(24'(sum_all - TotalWidth'(inc_q[t])));
-
-      // The bypass beats take f from this PE. When the passes run back to back
-      // the first one finds the last f still in the forward stage.
-      if (!back_bypass) begin
-        back_in = inc_q[t];
-      end else if (fwd_first_pass) begin
-        back_in = fwd_next[t];
-      end else begin
-        back_in = lifo[0][t];
-      end
-      back_next[t] = back_start ? back_in : minimum(back_in, add_slope(back_q[t], slope));
-
-      // Truncation outside the loop, thr = sat16(hmin + K)
-      hmin_used = fwd_first_pass ? minimum(hmin_q[t], mid_q[t]) : hmin_q[t];
-      threshold = sat16(24'(hmin_used) + 24'(trunc));
-      mid_next[t] = back_second ? minimum(back_next[t], threshold) : h;
+      h_q[t] <= beat_second ? inc_q[t] : sat16(24'(sum_all - TotalWidth'(inc_q[t])));
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (back_valid && back_second) begin
-      back_q <= back_next;
-    end
-    mid_q   <= mid_next;
-    total_q <= total;
-  end
-
   // ---------------------------------------------------------------------------
-  // Stage 2: forward recursion, or message sums
+  // Stage 2: min-plus recursion of both passes
   // ---------------------------------------------------------------------------
-  msg_t                       fwd_q     [NumEdges];
-  msg_t                       out_q     [NumEdges];
-  logic signed [SumWidth-1:0] sum_q     [NumEdges];
-  logic                       lifo_push;
-  logic                       lifo_pop;
+  // One adder and one comparator per edge close the loop. The second pass
+  // truncates outside it: min(b, thr) is formed as min(min(f, thr), b_prev + s),
+  // so the threshold compare runs beside the slope adder.
+  msg_t loop_q   [   NumEdges];
+  msg_t thr_q    [   NumEdges];
+  msg_t out_q    [   NumEdges];
+  msg_t lifo     [BypassBeats] [NumEdges];
+  msg_t loop_in  [   NumEdges];
+  msg_t loop_next[   NumEdges];
+  msg_t out_next [   NumEdges];
+  msg_t thr_next [   NumEdges];
 
   always_comb begin
     for (int t = 0; t < NumEdges; t++) begin
-      fwd_next[t] = fwd_start ? mid_q[t] : minimum(mid_q[t], add_slope(fwd_q[t], slope));
+      msg_t stepped;
+      msg_t capped;
+      msg_t candidate;
+
+      // The bypass beats take f from this PE's own copies
+      loop_in[t]   = loop_bypass ? lifo[0][t] : h_q[t];
+      stepped      = add_unsigned(loop_q[t], (MsgWidth - 1)'(slope_q));
+      loop_next[t] = loop_start ? loop_in[t] : minimum(loop_in[t], stepped);
+
+      // Truncation
+      capped       = minimum(loop_in[t], thr_q[t]);
+      if (!loop_second) begin
+        out_next[t] = loop_next[t];
+      end else if (loop_start) begin
+        out_next[t] = capped;
+      end else begin
+        out_next[t] = minimum(capped, stepped);
+      end
+
+      // Threshold thr = sat16(min h + K), kept as the minimum of sat16(h + K)
+      candidate   = add_unsigned(h_q[t], (MsgWidth - 1)'(trunc_q));
+      thr_next[t] = loop_start ? candidate : minimum(thr_q[t], candidate);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fwd_first_pass) begin
-      fwd_q <= fwd_next;
-      for (int t = 0; t < NumEdges; t++) begin
-        hmin_q[t] <= fwd_start ? mid_q[t] : minimum(hmin_q[t], mid_q[t]);
-      end
+    if (loop_valid) begin
+      loop_q <= loop_next;
     end
-    if (fwd_valid && fwd_second) begin
-      for (int t = 0; t < NumEdges; t++) begin
-        sum_q[t] <= (fwd_start ? SumWidth'(0) : sum_q[t]) + SumWidth'(mid_q[t]);
-      end
+    if (loop_valid && !loop_second) begin
+      thr_q <= thr_next;
     end
-    out_q <= fwd_second ? mid_q : fwd_next;
+    out_q <= out_next;
   end
 
   // Own copies of the last first-pass values, popped in reverse order by the
-  // first second-pass beats because the store's copy is not yet readable. A
-  // push and a pop in one cycle pass the value straight through.
-  assign lifo_push = fwd_first_pass;
-  assign lifo_pop  = back_valid && back_second;
-
+  // first second-pass beats because the store's copy is not yet readable
   always_ff @(posedge clk) begin
-    if (lifo_push && !lifo_pop) begin
-      lifo[0] <= fwd_next;
+    if (loop_valid && !loop_second) begin
+      lifo[0] <= loop_next;
       for (int i = 1; i < BypassBeats; i++) begin
         lifo[i] <= lifo[i-1];
       end
-    end else if (lifo_pop && !lifo_push) begin
+    end else if (loop_valid && loop_bypass) begin
       for (int i = 0; i < BypassBeats - 1; i++) begin
         lifo[i] <= lifo[i+1];
       end
@@ -209,21 +238,47 @@ module dgv_pe
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: norms, n' = sat16((S * RECIP[L]) >>> 18)
+  // Stage 3: message sums
   // ---------------------------------------------------------------------------
-  // Each lane keeps its own copy of RECIP[L], so the multiply does not start
-  // behind a fan-out tree to every lane
-  logic [RecipWidth-1:0] recip_q;
-  msg_t                  norm_out_q[NumEdges];
+  logic signed [SumWidth-1:0] sum_q[NumEdges];
 
   always_ff @(posedge clk) begin
-    if (port_first) begin
-      recip_q <= recip;
+    if (sum_valid) begin
+      for (int t = 0; t < NumEdges; t++) begin
+        sum_q[t] <= (sum_start ? SumWidth'(0) : sum_q[t]) + SumWidth'(out_q[t]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 4 and 5: norms, n' = sat16((S * RECIP[L]) >>> 18)
+  // ---------------------------------------------------------------------------
+  // Each part of the sum is multiplied in stage 4 and the part products are
+  // added in stage 5, because the full product does not fit in one cycle
+  logic signed [PartProductWidth-1:0] part_q    [NumEdges] [Parts];
+  logic signed [        RecipWidth:0] factor;
+  msg_t                               norm_out_q[NumEdges];
+
+  assign factor = $signed({1'b0, recip_q});
+
+  always_ff @(posedge clk) begin
+    if (product_load) begin
+      for (int t = 0; t < NumEdges; t++) begin
+        logic signed [PartWidth:0] top;
+        for (int k = 0; k < Parts - 1; k++) begin
+          part_q[t][k] <= $signed({1'b0, sum_q[t][PartWidth*k+:PartWidth]}) * factor;
+        end
+        top = (PartWidth + 1)'($signed(sum_q[t][SumWidth-1:TopBit]));
+        part_q[t][Parts-1] <= top * factor;
+      end
     end
     if (norm_load) begin
       for (int t = 0; t < NumEdges; t++) begin
         logic signed [ProductWidth-1:0] product;
-        product = sum_q[t] * $signed({1'b0, recip_q});
+        product = '0;
+        for (int k = 0; k < Parts; k++) begin
+          product = product + (ProductWidth'(part_q[t][k]) <<< (PartWidth * k));
+        end
         norm_out_q[t] <= sat16(24'(product >>> RecipShift));
       end
     end

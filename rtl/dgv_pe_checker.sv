@@ -13,6 +13,7 @@ module dgv_pe_checker
     input logic                                   second,
     input logic                                   descending,
     input logic [DispIdxWidth-1:0]                d,
+    input logic                                   bypass,
     input logic [DispCntWidth-1:0]                disp_range,
     input logic [       NumPe-1:0]                lane_valid,
     input logic [       NumPe-1:0][CostWidth-1:0] cost,
@@ -32,6 +33,18 @@ module dgv_pe_checker
   localparam int GapWidth = 4;
 
   // ---------------------------------------------------------------------------
+  // Pipeline constants
+  // ---------------------------------------------------------------------------
+  // The recursion runs in stage 2, the sums in stage 3 and the split norm
+  // multiply in stages 4 and 5
+  initial begin
+    assert (PeMsgLatency == 3 && PeBeliefLatency == 2 && PeNormLatency == PeMsgLatency + 3)
+    else $error("PE latencies do not match the message array's stages");
+    assert (PeBypassBeats <= MinDisp)
+    else $error("more bypass beats than the shortest pass");
+  end
+
+  // ---------------------------------------------------------------------------
   // Expected beat sequence
   // ---------------------------------------------------------------------------
   logic                    busy_q;
@@ -40,6 +53,7 @@ module dgv_pe_checker
   logic [DispCntWidth-1:0] range_q;
   logic [DispCntWidth-1:0] count_q;
   logic [    GapWidth-1:0] since_last_q;
+  logic [DispCntWidth-1:0] expected_index;
   logic [DispIdxWidth-1:0] expected_d;
   logic                    expected_second;
   logic                    expected_last;
@@ -47,18 +61,17 @@ module dgv_pe_checker
   // Beat count_q of the pass in progress, in pass order
   always_comb begin
     logic pass_descending;
-    logic [DispCntWidth-1:0] index;
     expected_second = busy_q && (second_q || count_q == range_q);
-    index           = (busy_q && !second_q && count_q == range_q) ? '0 : count_q;
+    expected_index  = (busy_q && !second_q && count_q == range_q) ? '0 : count_q;
     pass_descending = expected_second ? !descending_q : descending_q;
     if (!busy_q) begin
       expected_d = descending ? DispIdxWidth'(disp_range - 1'b1) : '0;
     end else if (pass_descending) begin
-      expected_d = DispIdxWidth'(range_q - 1'b1 - index);
+      expected_d = DispIdxWidth'(range_q - 1'b1 - expected_index);
     end else begin
-      expected_d = DispIdxWidth'(index);
+      expected_d = DispIdxWidth'(expected_index);
     end
-    expected_last = expected_second && index == range_q - 1'b1;
+    expected_last = expected_second && expected_index == range_q - 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -144,6 +157,13 @@ module dgv_pe_checker
   assert property (valid |-> last == expected_last)
   else $error("last not on the last second-pass beat");
 
+  // The first second-pass beats take f from the lanes' own copies, which hold
+  // exactly PeBypassBeats values
+  a_bypass :
+  assert property (valid |-> bypass == (expected_second
+                                        && expected_index < DispCntWidth'(PeBypassBeats)))
+  else $error("bypass not on the first %0d second-pass beats", PeBypassBeats);
+
   a_turnaround :
   assert property (valid && first |-> since_last_q >= GapWidth'(Turnaround))
   else
@@ -205,6 +225,7 @@ bind dgv_msg_array dgv_pe_checker u_pe_checker (
     .second      (pe.second),
     .descending  (pe.descending),
     .d           (pe.d),
+    .bypass      (port_beat.bypass),
     .disp_range  (pe.disp_range),
     .lane_valid  (pe.lane_valid),
     .cost        (pe.cost),

@@ -30,6 +30,7 @@ module tb_pe;
   localparam int RangeList[Ranges] = '{16, 17, 64, 127, 128};
   localparam int Kinds = 6;
   localparam int MaxErrorsShown = 20;
+  localparam int PeriodLimitExtra = 6;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the array
@@ -166,15 +167,6 @@ module tb_pe;
     end
   endtask
 
-  // The new norms of the zigzag before, as the store would forward them
-  task automatic take_norms(input bit slot);
-    for (int lane = 0; lane < NumPe; lane++) begin
-      for (int j = 0; j < NumEdges; j++) begin
-        zz[slot].norm[lane][j] = int'($signed(last_norm[lane][j]));
-      end
-    end
-  endtask
-
   task automatic compute_expected(input bit slot);
     for (int lane = 0; lane < NumPe; lane++) begin
       dgv_dpi_node_update(zz[slot].range, zz[slot].slope, zz[slot].trunc, zz[slot].descending,
@@ -198,6 +190,15 @@ module tb_pe;
 
   // With norm_forward = 0 the new norms go straight from out_norm to the port
   assign pe.norm = forward_now ? pe.out_norm : driven_norm;
+
+  // The new norms of the zigzag before, as the store would forward them
+  task automatic take_norms(input bit slot);
+    for (int lane = 0; lane < NumPe; lane++) begin
+      for (int j = 0; j < NumEdges; j++) begin
+        zz[slot].norm[lane][j] = int'($signed(last_norm[lane][j]));
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Driver
@@ -551,10 +552,20 @@ module tb_pe;
 
     repeat (20) drive_idle();
 
+    // The store presents the new norms one cycle after norm_valid, so with
+    // norm_forward = 1 the period is the one a tile runs at
     foreach (period_min[range]) begin
       $display(
           "minimum zigzag period at L = %0d: %0d cycles (2L + %0d), norms presented %0d cycles after norm_valid",
           range, period_min[range], period_min[range] - 2 * range, norm_forward);
+      if (norm_forward == 1 && period_min[range] > 2 * range + PeriodLimitExtra) begin
+        fail($sformatf(
+             "zigzag period %0d at L = %0d above 2L + %0d",
+             period_min[range],
+             range,
+             PeriodLimitExtra
+             ));
+      end
     end
     $display("%0d zigzags, %0d message beats, %0d belief beats, %0d norm sets", zigzag_count,
              msg_beats, belief_beats, norms_seen);
