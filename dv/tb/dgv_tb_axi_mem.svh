@@ -283,12 +283,24 @@ class dgv_tb_axi_mem;
                   end
                   if (first_wrong >= 0) begin
                     if (records_wrong < max_print) begin
-                      $display({"  job %0d boundary record at %h: level %0d, parity %0d, %s ",
-                                "border %0d, tile %0d, direction %0d, position %0d: value %0d ",
-                                "is %h, expected %h, %0d values differ%s"}, job_id, address, level,
-                                 parity, horizontal ? "horizontal" : "vertical", border, tile,
-                                 direction, position, first_wrong, got_first, expect_first,
-                                 values_wrong, unwritten ? " (not written)" : "");
+                      string place = $sformatf(
+                          "level %0d, parity %0d, %s border %0d, tile %0d, direction %0d",
+                          level,
+                          parity,
+                          horizontal ? "horizontal" : "vertical",
+                          border,
+                          tile,
+                          direction
+                      );
+                      string values = $sformatf(
+                          "value %0d is %h, expected %h, %0d values differ",
+                          first_wrong,
+                          16'(got_first),
+                          16'(expect_first),
+                          values_wrong
+                      );
+                      $display("  job %0d boundary record at %h: %s, position %0d: %s%s", job_id,
+                               address, place, position, values, unwritten ? " (not written)" : "");
                     end
                     records_wrong++;
                   end

@@ -168,7 +168,7 @@ class dgv_tb_tests extends dgv_tb_env;
     int        parent;
     int        region;
     int        differ = 0;
-    int        seeded_disp[];
+    longint    seeded_maps[];
     enable_interrupts();
     job = new_job(160, 96, 32, 8);
     job.algorithm = AlgoHierarchical;
@@ -194,14 +194,22 @@ class dgv_tb_tests extends dgv_tb_env;
     // Without the coarsest level the model must give other maps
     dgv_dpi_scene(job.scene_seed, job.scene_kind, job.width, job.height, job.scene_max_disp);
     dgv_dpi_run(job.regs, 0);
-    seeded_disp = new[job.width * job.height];
-    foreach (seeded_disp[i]) seeded_disp[i] = dgv_dpi_disp(i % job.width, i / job.width);
+    seeded_maps = new[job.width * job.height];
+    foreach (seeded_maps[i]) begin
+      int x = i % job.width;
+      int y = i / job.width;
+      seeded_maps[i] = {dgv_dpi_disp(x, y), dgv_dpi_conf(x, y)};
+    end
     unseeded = job.clone();
     unseeded.levels = job.levels - 1;
     unseeded.pack();
     dgv_dpi_run(unseeded.regs, 0);
-    foreach (seeded_disp[i]) differ += dgv_dpi_disp(i % job.width, i / job.width) != seeded_disp[i];
-    $display("model: %0d of %0d pixels change without the seed map", differ, seeded_disp.size());
+    foreach (seeded_maps[i]) begin
+      int x = i % job.width;
+      int y = i / job.width;
+      differ += {dgv_dpi_disp(x, y), dgv_dpi_conf(x, y)} != seeded_maps[i];
+    end
+    $display("model: %0d of %0d pixels change without the seed map", differ, seeded_maps.size());
     if (differ == 0) fail("the model's maps do not depend on the seed map");
   endtask
 
