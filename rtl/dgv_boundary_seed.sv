@@ -5,8 +5,9 @@
 
 // The parent window is read in chunks of 16 parent columns, one beat of each
 // parent row, into one of two chunk slots of a RAM. A column is then gathered
-// from the RAM a row per cycle. A parent column pair lasts at least four
-// zigzags in the store, so gathering at 34 cycles a column keeps ahead.
+// from the RAM a row per cycle. One parent column serves a column pair of the
+// tile, on which the store spends T zigzags of 2L + 4 cycles or more, so about
+// 37 cycles a column keeps ahead of the front once the window is full.
 module dgv_boundary_seed
   import dgv_pkg::*;
 #(
@@ -53,6 +54,7 @@ module dgv_boundary_seed
   localparam int SlotAddr = RowBits + 1;
   localparam int ChunkBits = 4;
   localparam int RowStrideWidth = XWidth;
+  localparam int RowOffsetWidth = YWidth + RowStrideWidth;
 
   typedef enum logic [2:0] {
     StateIdle,
@@ -113,7 +115,7 @@ module dgv_boundary_seed
       stride_q <= (parent_width + RowStrideWidth'(15)) & ~RowStrideWidth'(15);
     end
     if (state_q == StateOffset) begin
-      row_offset_q <= addr_t'(first_row_q * stride_q) + addr_t'({first_col_q[XWidth-1:ChunkBits], 4'b0});
+      row_offset_q <= addr_t'(RowOffsetWidth'(first_row_q) * RowOffsetWidth'(stride_q)) + addr_t'({first_col_q[XWidth-1:ChunkBits], 4'b0});
     end
   end
 
