@@ -54,6 +54,12 @@ module tb_cost;
   localparam int Regs = 128;
   localparam int Columns = CostLanes;
 
+  // Read footprint: 64-byte chunks under the 9x7 census window, in which the
+  // smaller windows are also formed
+  localparam int ChunkBytes = 64;
+  localparam int WindowHalfCols = 4;
+  localparam int WindowHalfRows = 3;
+
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
@@ -80,6 +86,8 @@ module tb_cost;
   int stride_pad;
   int watchdog;
   int check_rate;
+  int check_reads;
+  int reset_after;
   longint left_base;
   longint right_base;
   int stride;
@@ -113,6 +121,8 @@ module tb_cost;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     // Steady-state issue rate at levels 0 to 2, checked against ceil(L/8) per row
     if (!$value$plusargs("check_rate=%d", check_rate)) check_rate = 0;
+    if (!$value$plusargs("check_reads=%d", check_reads)) check_reads = 0;
+    if (!$value$plusargs("reset_after=%d", reset_after)) reset_after = 0;
   end
 
   // ---------------------------------------------------------------------------
@@ -351,6 +361,46 @@ module tb_cost;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Expected reads
+  // ---------------------------------------------------------------------------
+  // Beats of one image row from the chunk that holds column low to the chunk
+  // that holds column high, cut at the row's last 16-byte word
+  function automatic longint span_beats(int low, int high);
+    int row_end;
+    int first;
+    int last;
+    row_end = ((width + BeatBytes - 1) / BeatBytes) * BeatBytes;
+    if (low < 0) low = 0;
+    if (high > width - 1) high = width - 1;
+    first = (low / ChunkBytes) * ChunkBytes;
+    last  = (high / ChunkBytes + 1) * ChunkBytes;
+    if (last > row_end) last = row_end;
+    return longint'((last - first) / BeatBytes);
+  endfunction
+
+  // The census windows of a tile's level-0 columns, in the left image and up to
+  // L - 1 columns further left in the right image, over the tile's rows and the
+  // halo rows around them. A halo row outside the image is read again from the
+  // edge row.
+  function automatic longint tile_read_beats(tile_cmd_t cmd);
+    int     scale;
+    int     first_col;
+    int     last_col;
+    int     rows0;
+    longint left_beats;
+    longint right_beats;
+    scale     = 1 << int'(cmd.level);
+    first_col = int'(cmd.x0) * scale;
+    last_col  = first_col + ((int'(cmd.cols) + 1) / 2) * 2 * scale - 1;
+    rows0     = int'(cmd.rows) * scale;
+    if (rows0 > height - int'(cmd.y0) * scale) rows0 = height - int'(cmd.y0) * scale;
+    left_beats = span_beats(first_col - WindowHalfCols, last_col + WindowHalfCols);
+    right_beats =
+        span_beats(first_col - disp_range + 1 - WindowHalfCols, last_col + WindowHalfCols);
+    return longint'(rows0 + 2 * WindowHalfRows) * (left_beats + right_beats);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Command drivers
   // ---------------------------------------------------------------------------
   int cost_sent;
@@ -568,6 +618,20 @@ module tb_cost;
     @(posedge clk);
   endtask
 
+  // A reset of one cycle, in the cycle after the pyramid takes a beat. The
+  // memory model is reset with the units and forgets its reads, as the
+  // interconnect does.
+  task automatic pulse_reset();
+    do @(negedge clk); while (!(level0.valid && level0.ready));
+    @(negedge clk);
+    driving = 1'b0;
+    rst_n   = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    if (!cost_tile.idle || !pyramid_tile.idle)
+      fail("units not idle in the first cycle after reset");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -584,7 +648,9 @@ module tb_cost;
   endtask
 
   longint start_cycle;
+  longint start_beats;
   longint ideal_cycles;
+  longint expected_beats;
 
   initial begin
     void'($urandom(seed));
@@ -621,7 +687,16 @@ module tb_cost;
       $display("tb_cost: flushed after %0d level-0 beats", level0_beats);
     end
 
+    // A one-cycle reset part way through the first tiles, then the whole set again
+    if (reset_after > 0) begin
+      run_tiles();
+      wait (level0_beats >= reset_after);
+      pulse_reset();
+      $display("tb_cost: reset after %0d level-0 beats", level0_beats);
+    end
+
     start_cycle = cycle;
+    start_beats = u_mem.beats;
     run_tiles();
     wait (cost_done == tiles.size() && pyramid_done == tiles.size());
     driving = 1'b0;
@@ -665,6 +740,16 @@ module tb_cost;
             && 100 * pair_cycles[level] > 101 * pair_rows[level] * group_count) begin
           fail($sformatf("level %0d runs below one row per ceil(L/8) cycles", level));
         end
+      end
+    end
+
+    if (check_reads != 0) begin
+      expected_beats = 0;
+      foreach (tiles[index]) expected_beats += tile_read_beats(tiles[index]);
+      if (u_mem.beats - start_beats != expected_beats) begin
+        fail($sformatf(
+             "%0d beats read for the tiles, %0d expected", u_mem.beats - start_beats, expected_beats
+             ));
       end
     end
 

@@ -18,7 +18,7 @@
 // due, so the beats of different requests interleave. Data is never held back
 // by the client. Requests are checked against the port rules and the readable
 // regions set by the testbench. While stopped, as the read DMA is during a
-// flush, no request is taken.
+// flush, no request is taken, and a reset drops every request.
 module tb_cost_mem #(
     parameter int TagWidth = 8
 ) (
@@ -93,7 +93,10 @@ module tb_cost_mem #(
   end
 
   always @(posedge clk) begin
-    if (rst_n && port.req_valid && port.req_ready) begin
+    if (!rst_n) begin
+      pending.delete();
+      tag_busy.delete();
+    end else if (port.req_valid && port.req_ready) begin
       request_t request;
       longint   address;
       int       beat_count;
