@@ -22,7 +22,9 @@ VERILATOR_BUILD = [
     "-O2", "-CFLAGS", "-O2",
     "--x-assign", "unique", "--x-initial", "unique",
 ]
-VERILATOR_COVERAGE = ["--coverage-line"]
+# Line coverage also records if, else, case and ?: branches; user coverage
+# counts the cover properties
+VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user"]
 
 
 def parse_args():
