@@ -64,7 +64,7 @@ module dgv_msg_array
   // Stage controls
   // ---------------------------------------------------------------------------
   // Entry s of the beat line holds the beat whose stage s runs this cycle
-  localparam int Stages = PeNormLatency - 1;
+  localparam int Stages = PeNormLatency;
 
   typedef struct packed {
     logic                    first;
@@ -78,9 +78,8 @@ module dgv_msg_array
   } beat_t;
 
   beat_t            port_beat;
-  beat_t            beat_line    [1:Stages];
+  beat_t            beat_line  [1:Stages];
   logic  [Stages:1] valid_line;
-  logic             norm_valid_q;
 
   always_comb begin
     port_beat.first       = pe.first;
@@ -97,11 +96,9 @@ module dgv_msg_array
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_line   <= '0;
-      norm_valid_q <= 1'b0;
+      valid_line <= '0;
     end else begin
-      valid_line   <= {valid_line[Stages-1:1], pe.valid};
-      norm_valid_q <= valid_line[Stages] && beat_line[Stages].last;
+      valid_line <= {valid_line[Stages-1:1], pe.valid};
     end
   end
 
@@ -152,7 +149,7 @@ module dgv_msg_array
   assign pe.out_second     = beat_line[OutStage].second;
   assign pe.out_d          = beat_line[OutStage].d;
   assign pe.out_lane_valid = beat_line[OutStage].lanes;
-  assign pe.norm_valid     = norm_valid_q;
+  assign pe.norm_valid     = valid_line[Stages] && beat_line[Stages].last;
 
   assign belief.valid      = valid_line[BeliefStage] && !beat_line[BeliefStage].second;
   assign belief.first      = valid_line[BeliefStage] && beat_line[BeliefStage].first;

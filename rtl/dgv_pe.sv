@@ -70,7 +70,6 @@ module dgv_pe
   logic sum_start;
   logic sum_last;
   logic product_load;
-  logic norm_load;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -78,13 +77,11 @@ module dgv_pe
       sum_valid    <= 1'b0;
       sum_last     <= 1'b0;
       product_load <= 1'b0;
-      norm_load    <= 1'b0;
     end else begin
       loop_valid   <= beat_valid;
       sum_valid    <= loop_valid && loop_second;
       sum_last     <= loop_valid && loop_last;
       product_load <= sum_last;
-      norm_load    <= product_load;
     end
   end
 
@@ -253,11 +250,13 @@ module dgv_pe
   // ---------------------------------------------------------------------------
   // Stages 4 and 5: norms, n' = sat16((S * RECIP[L]) >>> 18)
   // ---------------------------------------------------------------------------
-  // Each part of the sum is multiplied in stage 4 and the part products are
-  // added in stage 5, because the full product does not fit in one cycle
-  logic signed [PartProductWidth-1:0] part_q    [NumEdges] [Parts];
+  // Each part of the sum is multiplied in stage 4. The part products are added
+  // in stage 5 and leave the PE without a register, which saves a cycle of
+  // zigzag period. The new norms arrive about 1.5 ns into the cycle of
+  // norm_valid, so the store must register them before any wide logic.
+  logic signed [PartProductWidth-1:0] part_q   [NumEdges] [Parts];
   logic signed [        RecipWidth:0] factor;
-  msg_t                               norm_out_q[NumEdges];
+  msg_t                               norm_next[NumEdges];
 
   assign factor = $signed({1'b0, recip_q});
 
@@ -272,15 +271,16 @@ module dgv_pe
         part_q[t][Parts-1] <= top * factor;
       end
     end
-    if (norm_load) begin
-      for (int t = 0; t < NumEdges; t++) begin
-        logic signed [ProductWidth-1:0] product;
-        product = '0;
-        for (int k = 0; k < Parts; k++) begin
-          product = product + (ProductWidth'(part_q[t][k]) <<< (PartWidth * k));
-        end
-        norm_out_q[t] <= sat16(24'(product >>> RecipShift));
+  end
+
+  always_comb begin
+    for (int t = 0; t < NumEdges; t++) begin
+      logic signed [ProductWidth-1:0] product;
+      product = '0;
+      for (int k = 0; k < Parts; k++) begin
+        product = product + (ProductWidth'(part_q[t][k]) <<< (PartWidth * k));
       end
+      norm_next[t] = sat16(24'(product >>> RecipShift));
     end
   end
 
@@ -290,7 +290,7 @@ module dgv_pe
   always_comb begin
     for (int t = 0; t < NumEdges; t++) begin
       out_msg[t]  = out_q[t];
-      out_norm[t] = norm_out_q[t];
+      out_norm[t] = norm_next[t];
     end
   end
 

@@ -35,10 +35,10 @@ module dgv_pe_checker
   // ---------------------------------------------------------------------------
   // Pipeline constants
   // ---------------------------------------------------------------------------
-  // The recursion runs in stage 2, the sums in stage 3 and the split norm
-  // multiply in stages 4 and 5
+  // The recursion runs in stage 2, the sums in stage 3, the part products in
+  // stage 4, and the norms leave the adder of stage 5
   initial begin
-    assert (PeMsgLatency == 3 && PeBeliefLatency == 2 && PeNormLatency == PeMsgLatency + 3)
+    assert (PeMsgLatency == 3 && PeBeliefLatency == 2 && PeNormLatency == PeMsgLatency + 2)
     else $error("PE latencies do not match the message array's stages");
     assert (PeBypassBeats <= MinDisp)
     else $error("more bypass beats than the shortest pass");

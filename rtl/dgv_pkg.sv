@@ -273,7 +273,7 @@ package dgv_pkg;
   // Second-pass beats whose message input the PE replaces by its own copy
   localparam int PeBypassBeats   = 4;
   // Last second-pass in-beat to norm_valid
-  localparam int PeNormLatency   = 6;
+  localparam int PeNormLatency   = 5;
   // Cycles after the first beat at which the incoming norms are sampled
   localparam int PeNormSkew      = 0;
   // In-beat to belief-beat latency
