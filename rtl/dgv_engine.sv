@@ -1,6 +1,6 @@
 // =============================================================================
 // dgv_engine.sv
-// One engine: cost channel, pyramid, store, PEs, selection
+// One engine: cost channel, pyramid, store, PEs, selection, boundary
 // =============================================================================
 
 module dgv_engine
@@ -18,11 +18,12 @@ module dgv_engine
   // ---------------------------------------------------------------------------
   // Each unit pops its own copy of the tile command, so the cost channel can run
   // ahead into the next tile while the store drains the current one.
-  localparam int NumUnits       = 4;
+  localparam int NumUnits       = 5;
   localparam int UnitCost       = 0;
   localparam int UnitPyramid    = 1;
   localparam int UnitStore      = 2;
   localparam int UnitSelect     = 3;
+  localparam int UnitBoundary   = 4;
   localparam int CmdDepth       = 2;
   localparam int CmdCountWidth  = $clog2(CmdDepth + 1);
 
@@ -81,11 +82,20 @@ module dgv_engine
   dgv_belief_if                      node_belief ();
   dgv_bnd_if                         bnd ();
 
+  // Each unit's client has one tag bit less than the engine's
+  localparam int ReadTagWidth  = img_rd.TagWidth;
+  localparam int WriteTagWidth = map_wr.TagWidth;
+
+  dgv_rd_if #(.TagWidth(ReadTagWidth - 1))  cost_rd ();
+  dgv_rd_if #(.TagWidth(ReadTagWidth - 1))  boundary_rd ();
+  dgv_wr_if #(.TagWidth(WriteTagWidth - 1)) select_wr ();
+  dgv_wr_if #(.TagWidth(WriteTagWidth - 1)) boundary_wr ();
+
   dgv_cost u_cost (
       .clk     (clk),
       .rst_n   (rst_n),
       .tile    (unit_tile[UnitCost]),
-      .img_rd  (img_rd),
+      .img_rd  (cost_rd),
       .cost_out(level0_cost)
   );
 
@@ -106,25 +116,14 @@ module dgv_engine
       .bnd    (bnd)
   );
 
-  assign bnd.vert_valid  = 1'b0;
-  assign bnd.vert_side   = 1'b0;
-  assign bnd.vert_pos    = '0;
-  assign bnd.vert_beat   = '0;
-  assign bnd.vert_data   = '0;
-  assign bnd.horiz_valid = 1'b0;
-  assign bnd.horiz_side  = 1'b0;
-  assign bnd.horiz_pos   = '0;
-  assign bnd.horiz_beat  = '0;
-  assign bnd.horiz_data  = '0;
-  assign bnd.seed_valid  = 1'b0;
-  assign bnd.seed_col    = '0;
-  assign bnd.seed_data   = '0;
-  assign bnd.exp_ready   = 1'b1;
-
-  logic unused_boundary;
-
-  assign unused_boundary = ^{bnd.vert_ready, bnd.horiz_ready, bnd.seed_ready, bnd.exp_valid,
-                             bnd.exp_side, bnd.exp_pos, bnd.exp_beat, bnd.exp_data, bnd.exp_last};
+  dgv_boundary u_boundary (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .tile (unit_tile[UnitBoundary]),
+      .bnd  (bnd),
+      .rd   (boundary_rd),
+      .wr   (boundary_wr)
+  );
 
   dgv_msg_array u_msg_array (
       .clk   (clk),
@@ -138,27 +137,161 @@ module dgv_engine
       .rst_n (rst_n),
       .tile  (unit_tile[UnitSelect]),
       .belief(node_belief),
-      .map_wr(map_wr)
+      .map_wr(select_wr)
   );
+
+  // ---------------------------------------------------------------------------
+  // Read client
+  // ---------------------------------------------------------------------------
+  // The top tag bit names the unit, 0 for the cost channel and 1 for the
+  // boundary unit. Requests pass through a register, which holds a request
+  // that waits, so neither unit sees its request change once taken.
+  logic  read_load;
+  logic  read_pick_boundary;
+  logic  read_last_boundary;
+  logic  read_to_boundary;
+
+  always_comb begin
+    read_pick_boundary = boundary_rd.req_valid;
+    if (cost_rd.req_valid && boundary_rd.req_valid) read_pick_boundary = !read_last_boundary;
+  end
+
+  assign read_load = (!img_rd.req_valid || img_rd.req_ready) && !tile.flush
+                  && (cost_rd.req_valid || boundary_rd.req_valid);
+  assign cost_rd.req_ready     = read_load && !read_pick_boundary;
+  assign boundary_rd.req_ready = read_load && read_pick_boundary;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tile.flush) begin
+      img_rd.req_valid   <= 1'b0;
+      read_last_boundary <= 1'b0;
+    end else if (read_load) begin
+      img_rd.req_valid   <= 1'b1;
+      read_last_boundary <= read_pick_boundary;
+    end else if (img_rd.req_ready) begin
+      img_rd.req_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_load) begin
+      img_rd.req_addr  <= read_pick_boundary ? boundary_rd.req_addr : cost_rd.req_addr;
+      img_rd.req_beats <= read_pick_boundary ? boundary_rd.req_beats : cost_rd.req_beats;
+      img_rd.req_tag   <= read_pick_boundary ? {1'b1, boundary_rd.req_tag}
+                                             : {1'b0, cost_rd.req_tag};
+    end
+  end
+
+  assign read_to_boundary       = img_rd.data_tag[ReadTagWidth-1];
+  assign cost_rd.data_valid     = img_rd.data_valid && !read_to_boundary;
+  assign cost_rd.data           = img_rd.data;
+  assign cost_rd.data_last      = img_rd.data_last;
+  assign cost_rd.data_tag       = img_rd.data_tag[ReadTagWidth-2:0];
+  assign boundary_rd.data_valid = img_rd.data_valid && read_to_boundary;
+  assign boundary_rd.data       = img_rd.data;
+  assign boundary_rd.data_last  = img_rd.data_last;
+  assign boundary_rd.data_tag   = img_rd.data_tag[ReadTagWidth-2:0];
+
+  // ---------------------------------------------------------------------------
+  // Write client
+  // ---------------------------------------------------------------------------
+  // The unit of every request taken is queued, and the data channel serves
+  // the head unit until the request's last beat, so beats follow requests in
+  // order. Responses return in request order and carry the unit in the top
+  // tag bit.
+  localparam int WriteOrderDepth = 4;
+
+  logic write_load;
+  logic write_pick_boundary;
+  logic write_last_boundary;
+  logic order_full;
+  logic order_empty;
+  logic order_boundary;
+  logic write_beat;
+  logic write_to_boundary;
+
+  always_comb begin
+    write_pick_boundary = boundary_wr.req_valid;
+    if (select_wr.req_valid && boundary_wr.req_valid) write_pick_boundary = !write_last_boundary;
+  end
+
+  assign write_load = (!map_wr.req_valid || map_wr.req_ready) && !order_full && !tile.flush
+                   && (select_wr.req_valid || boundary_wr.req_valid);
+  assign select_wr.req_ready   = write_load && !write_pick_boundary;
+  assign boundary_wr.req_ready = write_load && write_pick_boundary;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tile.flush) begin
+      map_wr.req_valid    <= 1'b0;
+      write_last_boundary <= 1'b0;
+    end else if (write_load) begin
+      map_wr.req_valid    <= 1'b1;
+      write_last_boundary <= write_pick_boundary;
+    end else if (map_wr.req_ready) begin
+      map_wr.req_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_load) begin
+      map_wr.req_addr  <= write_pick_boundary ? boundary_wr.req_addr : select_wr.req_addr;
+      map_wr.req_beats <= write_pick_boundary ? boundary_wr.req_beats : select_wr.req_beats;
+      map_wr.req_tag   <= write_pick_boundary ? {1'b1, boundary_wr.req_tag}
+                                              : {1'b0, select_wr.req_tag};
+    end
+  end
+
+  dgv_fifo #(
+      .Width(1),
+      .Depth(WriteOrderDepth)
+  ) u_write_order (
+      .clk      (clk),
+      .rst_n    (rst_n && !tile.flush),
+      .push     (write_load),
+      .push_data(write_pick_boundary),
+      .pop      (write_beat && map_wr.data_last),
+      .pop_data (order_boundary),
+      .empty    (order_empty),
+      .full     (order_full)
+  );
+
+  assign map_wr.data_valid     = !order_empty && !tile.flush
+                               && (order_boundary ? boundary_wr.data_valid : select_wr.data_valid);
+  assign map_wr.data           = order_boundary ? boundary_wr.data : select_wr.data;
+  assign map_wr.strb           = order_boundary ? boundary_wr.strb : select_wr.strb;
+  assign map_wr.data_last      = order_boundary ? boundary_wr.data_last : select_wr.data_last;
+  assign write_beat            = map_wr.data_valid && map_wr.data_ready;
+  assign select_wr.data_ready  = !order_empty && !order_boundary && map_wr.data_ready && !tile.flush;
+  assign boundary_wr.data_ready = !order_empty && order_boundary && map_wr.data_ready
+                               && !tile.flush;
+
+  assign write_to_boundary      = map_wr.done_tag[WriteTagWidth-1];
+  assign select_wr.done_valid   = map_wr.done_valid && !write_to_boundary;
+  assign select_wr.done_tag     = map_wr.done_tag[WriteTagWidth-2:0];
+  assign boundary_wr.done_valid = map_wr.done_valid && write_to_boundary;
+  assign boundary_wr.done_tag   = map_wr.done_tag[WriteTagWidth-2:0];
 
   // ---------------------------------------------------------------------------
   // Tile completion
   // ---------------------------------------------------------------------------
-  // A tile is done when the store has written its last norms and selection has
-  // every map write acknowledged. Both finish tiles in command order.
+  // A tile is done when the store has written its last norms, selection has
+  // every map write acknowledged and the boundary unit every export write. All
+  // three finish tiles in command order.
   logic [CmdCountWidth:0]         store_pending;
   logic [CmdCountWidth:0]         select_pending;
+  logic [CmdCountWidth:0]         boundary_pending;
   logic [CmdDepth-1:0][CountWidth-1:0] update_fifo;
   logic                           update_head;
   logic                           engine_done;
 
-  assign engine_done = (store_pending != '0) && (select_pending != '0);
+  assign engine_done = (store_pending != '0) && (select_pending != '0) && (boundary_pending != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || tile.flush) begin
-      store_pending  <= '0;
-      select_pending <= '0;
-      update_head    <= 1'b0;
+      store_pending    <= '0;
+      select_pending   <= '0;
+      boundary_pending <= '0;
+      update_head      <= 1'b0;
     end else begin
       if (unit_tile[UnitStore].done) begin
         update_fifo[update_head + 1'(store_pending)] <= unit_tile[UnitStore].updates;
@@ -170,12 +303,14 @@ module dgv_engine
                       - (CmdCountWidth + 1)'(engine_done);
       select_pending <= select_pending + (CmdCountWidth + 1)'(unit_tile[UnitSelect].done)
                       - (CmdCountWidth + 1)'(engine_done);
+      boundary_pending <= boundary_pending + (CmdCountWidth + 1)'(unit_tile[UnitBoundary].done)
+                        - (CmdCountWidth + 1)'(engine_done);
     end
   end
 
   assign tile.done    = engine_done;
   assign tile.updates = update_fifo[update_head];
   assign tile.idle    = &unit_idle && !(|queue_nonempty) && store_pending == '0
-                      && select_pending == '0;
+                      && select_pending == '0 && boundary_pending == '0;
 
 endmodule
