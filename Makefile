@@ -29,7 +29,7 @@ RUNNER_ARGS   = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 # Team tool commands and the elab, synth and pnr targets
 include tools/tools.mk
 
-.PHONY: help lint test coverage mutants mutants-ci format clean
+.PHONY: help lint test coverage mutants mutants-ci prove format clean
 
 help:
 	@echo "make lint                      Verilator and slang lint of every lint build"
@@ -42,6 +42,7 @@ help:
 	@echo "make coverage                  line and branch coverage, at least COVERAGE_MIN=$(COVERAGE_MIN)%"
 	@echo "make mutants [MUTANT=id]       run rows of dv/mutants/mutants.tsv"
 	@echo "make mutants-ci                run the rows of units listed in dv/mutants/ci_units.list"
+	@echo "make prove MUTANT=id           prove a surviving mutant equivalent"
 	@echo "make format                    report files that Verible would reformat"
 	@echo "make clean                     remove build/"
 
@@ -119,6 +120,9 @@ mutants:
 
 mutants-ci:
 	dv/mutants/run.sh ci
+
+prove:
+	dv/mutants/prove.sh $(MUTANT)
 
 # -----------------------------------------------------------------------------
 # Housekeeping

@@ -95,7 +95,8 @@ awk '{ $1 = ""; sub(/^ /, ""); count[$0]++ } END { for (s in count) printf "muta
 if [ "$selection" != ci ]; then
   awk -F '\t' -v OFS='\t' 'NR == FNR { id = status = $0; sub(/ .*/, "", id); sub(/^[^ ]+ /, "", status)
       result[id] = status; next }
-    $1 in result { $8 = result[$1] } { print }' "$results" "$table" > "$table.new"
+    $1 in result && !($8 == "equivalent" && result[$1] == "survived") { $8 = result[$1] }
+    { print }' "$results" "$table" > "$table.new"
   mv "$table.new" "$table"
 fi
 
