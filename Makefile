@@ -29,7 +29,7 @@ RUNNER_ARGS   = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 # Team tool commands and the elab, synth and pnr targets
 include tools/tools.mk
 
-.PHONY: help lint test coverage mutants mutants-ci prove format clean
+.PHONY: help lint test coverage mutants mutants-ci format clean
 
 help:
 	@echo "make lint                      Verilator and slang lint of every lint build"
@@ -40,9 +40,9 @@ help:
 	@echo "make synth [TOP=t FILELIST=f]  synthesis at the slow corner into build/synth/TOP"
 	@echo "make pnr [TOP=t]               place and route of the synthesized netlist"
 	@echo "make coverage                  line and branch coverage, at least COVERAGE_MIN=$(COVERAGE_MIN)%"
+	@echo "make formal [PROOF=name]       the proofs of dv/formal, each must pass (BUILD_DIR=folder)"
 	@echo "make mutants [MUTANT=id]       run rows of dv/mutants/mutants.tsv"
 	@echo "make mutants-ci                run the rows of units listed in dv/mutants/ci_units.list"
-	@echo "make prove MUTANT=id           prove a surviving mutant equivalent"
 	@echo "make format                    report files that Verible would reformat"
 	@echo "make clean                     remove build/"
 
@@ -112,6 +112,17 @@ endef
 export COVERAGE_REPORT
 
 # -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+
+PROOF ?=
+
+.PHONY: formal
+
+formal:
+	dv/formal/run.sh $(or $(BUILD_DIR),build/formal) $(PROOF)
+
+# -----------------------------------------------------------------------------
 # Mutation
 # -----------------------------------------------------------------------------
 
@@ -120,9 +131,6 @@ mutants:
 
 mutants-ci:
 	dv/mutants/run.sh ci
-
-prove:
-	dv/mutants/prove.sh $(MUTANT)
 
 # -----------------------------------------------------------------------------
 # Housekeeping

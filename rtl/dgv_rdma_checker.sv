@@ -3,6 +3,9 @@
 // Assertions of the read DMA
 // =============================================================================
 
+// Every property carries its own clock and disable condition, and implications
+// are written with the -> operator and $past, because the prover's front end
+// takes neither default clocking nor sequence operators.
 module dgv_rdma_checker
   import dgv_pkg::*;
 #(
@@ -26,32 +29,30 @@ module dgv_rdma_checker
   localparam int BeatIndexWidth = hazard.BeatIndexWidth;
   localparam int PageBeats = 1 << BeatIndexWidth;
 
-  default clocking @(posedge clk);
-  endclocking
-
   // Attempts start once every sampled value is from out of reset, because the
   // reset input may change at the same clock edge as the sampling
   logic settled;
+  logic checking;
 
   always_ff @(posedge clk) begin
     settled <= rst_n;
   end
 
-  default disable iff (!rst_n || !settled);
+  assign checking = rst_n && settled;
 
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
   a_reset_arvalid :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !axi.arvalid)
+  assert property (@(posedge clk) !rst_n -> !axi.arvalid)
   else $error("arvalid high in reset");
 
   a_reset_rready :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !axi.rready)
+  assert property (@(posedge clk) !rst_n -> !axi.rready)
   else $error("rready high in reset");
 
   a_rready_high :
-  assert property (axi.rready)
+  assert property (@(posedge clk) disable iff (!checking) axi.rready)
   else $error("rready low out of reset");
 
   // ---------------------------------------------------------------------------
@@ -59,7 +60,7 @@ module dgv_rdma_checker
   // ---------------------------------------------------------------------------
   // Flush comes only with stop
   a_flush_with_stop :
-  assert property (ctrl.flush |-> ctrl.stop)
+  assert property (@(posedge clk) disable iff (!checking) ctrl.flush -> ctrl.stop)
   else $error("flush raised without stop");
 
   for (genvar index = 0; index < NumClients; index++) begin : g_client
@@ -69,33 +70,35 @@ module dgv_rdma_checker
         + (BeatIndexWidth + 1)'(client[index].req_beats);
 
     a_request_aligned :
-    assert property (client[index].req_valid |-> client[index].req_addr[BeatShift-1:0] == '0)
+    assert property (@(posedge clk) disable iff (!checking)
+        client[index].req_valid -> client[index].req_addr[BeatShift-1:0] == '0)
     else $error("client %0d request address %h not 16-byte aligned", index, client[index].req_addr);
 
     a_request_beats :
-    assert property (client[index].req_valid
-        |-> client[index].req_beats inside {[1 : MaxBurstBeats]})
+    assert property (@(posedge clk) disable iff (!checking)
+        client[index].req_valid -> client[index].req_beats inside {[1 : MaxBurstBeats]})
     else $error("client %0d request of %0d beats", index, client[index].req_beats);
 
     a_request_page :
-    assert property (client[index].req_valid |-> end_beat <= (BeatIndexWidth + 1)'(PageBeats))
+    assert property (@(posedge clk) disable iff (!checking)
+        client[index].req_valid -> end_beat <= (BeatIndexWidth + 1)'(PageBeats))
     else $error("client %0d request at %h crosses 4 KB", index, client[index].req_addr);
 
     // A flushed client withdraws a request that stop held off
     a_request_stable :
-    assert property (disable iff (!rst_n || !settled || ctrl.stop)
-        client[index].req_valid && !client[index].req_ready
-        |=> client[index].req_valid && $stable(
+    assert property (@(posedge clk) disable iff (!checking || ctrl.stop) $past(
+        checking && !ctrl.stop && client[index].req_valid && !client[index].req_ready
+    ) -> client[index].req_valid && client[index].req_addr == $past(
         client[index].req_addr
-    ) && $stable(
+    ) && client[index].req_beats == $past(
         client[index].req_beats
-    ) && $stable(
+    ) && client[index].req_tag == $past(
         client[index].req_tag
     ))
     else $error("client %0d request changed before it was taken", index);
 
     a_stop_holds_clients :
-    assert property (ctrl.stop |-> !client[index].req_ready)
+    assert property (@(posedge clk) disable iff (!checking) ctrl.stop -> !client[index].req_ready)
     else $error("client %0d request taken during stop", index);
   end
 
@@ -103,45 +106,49 @@ module dgv_rdma_checker
   // AR channel
   // ---------------------------------------------------------------------------
   logic [BeatIndexWidth:0] ar_end_beat;
-  logic                    ar_new;
 
   assign ar_end_beat = {1'b0, axi.araddr[PageShift-1:BeatShift]}
       + (BeatIndexWidth + 1)'(axi.arlen) + 1'b1;
 
   a_ar_stable :
-  assert property (axi.arvalid && !axi.arready |=> axi.arvalid && $stable(
+  assert property (@(posedge clk) disable iff (!checking) $past(
+      checking && axi.arvalid && !axi.arready
+  ) -> axi.arvalid && axi.arid == $past(
       axi.arid
-  ) && $stable(
+  ) && axi.araddr == $past(
       axi.araddr
-  ) && $stable(
+  ) && axi.arlen == $past(
       axi.arlen
   ))
   else $error("AR payload changed or valid dropped before arready");
 
   a_ar_fields :
-  assert property (axi.arvalid
-      |-> axi.araddr[BeatShift-1:0] == '0 && int'(axi.arlen) < MaxBurstBeats
+  assert property (@(posedge clk) disable iff (!checking) axi.arvalid
+      -> axi.araddr[BeatShift-1:0] == '0 && int'(axi.arlen) < MaxBurstBeats
       && axi.arsize == 3'(BeatShift) && axi.arburst == 2'b01 && axi.arcache == 4'b0011
       && axi.arprot == 3'b000 && !axi.arlock)
   else $error("illegal AR fields: addr %h len %0d", axi.araddr, axi.arlen);
 
   a_ar_page :
-  assert property (axi.arvalid |-> ar_end_beat <= (BeatIndexWidth + 1)'(PageBeats))
+  assert property (@(posedge clk) disable iff (!checking)
+      axi.arvalid -> ar_end_beat <= (BeatIndexWidth + 1)'(PageBeats))
   else $error("AR at %h len %0d crosses 4 KB", axi.araddr, axi.arlen);
 
   // A new AR was loaded in the previous cycle
-  assign ar_new = axi.arvalid && !$past(axi.arvalid && !axi.arready);
-
   a_stop_blocks_ar :
-  assert property (ar_new |-> !$past(ctrl.stop))
+  assert property (@(posedge clk) disable iff (!checking) axi.arvalid && !$past(
+      axi.arvalid && !axi.arready
+  ) -> !$past(
+      ctrl.stop
+  ))
   else $error("AR loaded while stop was high");
 
   // ---------------------------------------------------------------------------
   // Bursts in flight
   // ---------------------------------------------------------------------------
-  logic [Slots-1:0] outstanding;
-  logic [      4:0] burst_len   [Slots];
-  logic [      4:0] burst_beats [Slots];
+  logic [Slots-1:0]      outstanding;
+  logic [Slots-1:0][4:0] burst_len;
+  logic [Slots-1:0][4:0] burst_beats;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -162,20 +169,21 @@ module dgv_rdma_checker
   end
 
   a_ar_id_free :
-  assert property (axi.arvalid |-> !outstanding[axi.arid])
+  assert property (@(posedge clk) disable iff (!checking) axi.arvalid -> !outstanding[axi.arid])
   else $error("AR ID %0d reused while its burst is outstanding", axi.arid);
 
   a_r_id_known :
-  assert property (axi.rvalid |-> outstanding[axi.rid])
+  assert property (@(posedge clk) disable iff (!checking) axi.rvalid -> outstanding[axi.rid])
   else $error("R beat for ID %0d with no burst outstanding", axi.rid);
 
   a_r_last :
-  assert property (axi.rvalid |-> axi.rlast == (burst_beats[axi.rid] + 5'd1 == burst_len[axi.rid]))
+  assert property (@(posedge clk) disable iff (!checking)
+      axi.rvalid -> axi.rlast == (burst_beats[axi.rid] + 5'd1 == burst_len[axi.rid]))
   else
     $error("rlast of ID %0d at beat %0d of %0d", axi.rid, burst_beats[axi.rid], burst_len[axi.rid]);
 
   a_slots_match :
-  assert property (((outstanding | slot_busy) & ~slot_busy) == '0)
+  assert property (@(posedge clk) disable iff (!checking) ((outstanding | slot_busy) & ~slot_busy) == '0)
   else $error("a burst is outstanding on a slot the DMA marks free");
 
   // ---------------------------------------------------------------------------
@@ -198,13 +206,21 @@ module dgv_rdma_checker
   end
 
   a_read_after_write :
-  assert property (axi.arvalid |-> ar_overlap == '0)
+  assert property (@(posedge clk) disable iff (!checking) axi.arvalid -> ar_overlap == '0)
   else
     $error("read at %h len %0d issued while it overlaps a write in flight", axi.araddr, axi.arlen);
 
   a_hold_respected :
-  assert property (ar_load |-> !hazard_hold)
+  assert property (@(posedge clk) disable iff (!checking) ar_load -> !hazard_hold)
   else $error("AR loaded while the hazard check holds it");
+
+  c_hold_then_load :
+  cover property (@(posedge clk) disable iff (!checking) $past(hazard_hold) && ar_load);
+
+  c_ar_backpressure :
+  cover property (@(posedge clk) disable iff (!checking) $past(
+      axi.arvalid && !axi.arready
+  ) && axi.arvalid && axi.arready);
 
   // ---------------------------------------------------------------------------
   // R routing, error and idle
@@ -215,7 +231,8 @@ module dgv_rdma_checker
     assign data_valid[index] = client[index].data_valid;
 
     a_data_copy :
-    assert property (client[index].data_valid |-> client[index].data == $past(
+    assert property (@(posedge clk) disable iff (!checking)
+        client[index].data_valid -> client[index].data == $past(
         axi.rdata, 2
     ) && client[index].data_last == $past(
         axi.rlast, 2
@@ -224,27 +241,42 @@ module dgv_rdma_checker
   end
 
   a_data_onehot :
-  assert property ($onehot0(data_valid))
+  assert property (@(posedge clk) disable iff (!checking) (data_valid & (data_valid - 1'b1)) == '0)
   else $error("one R beat delivered to several clients");
 
+  // Two-cycle properties also require the middle cycle out of reset, because
+  // simulators differ in when they evaluate the disable condition
   a_beat_delivered :
-  assert property (axi.rvalid && axi.rready |-> ##2 data_valid != '0)
+  assert property (@(posedge clk) disable iff (!checking) $past(
+      checking && axi.rvalid && axi.rready, 2
+  ) && $past(
+      checking
+  ) -> data_valid != '0)
   else $error("R beat not delivered to a client");
 
   a_beat_source :
-  assert property (data_valid != '0 |-> $past(axi.rvalid && axi.rready, 2))
+  assert property (@(posedge clk) disable iff (!checking) data_valid != '0 -> $past(
+      axi.rvalid && axi.rready, 2
+  ))
   else $error("client beat without an R beat");
 
   a_error_raised :
-  assert property (axi.rvalid && axi.rready && axi.rresp[1] |-> ##2 ctrl.error)
+  assert property (@(posedge clk) disable iff (!checking) $past(
+      checking && axi.rvalid && axi.rready && axi.rresp[1], 2
+  ) && $past(
+      checking
+  ) -> ctrl.error)
   else $error("error response on R not reported");
 
   a_error_source :
-  assert property (ctrl.error |-> $past(axi.rvalid && axi.rready && axi.rresp[1], 2))
+  assert property (@(posedge clk) disable iff (!checking) ctrl.error -> $past(
+      axi.rvalid && axi.rready && axi.rresp[1], 2
+  ))
   else $error("error reported without an error response");
 
   a_idle :
-  assert property (ctrl.idle |-> outstanding == '0 && !axi.arvalid && data_valid == '0)
+  assert property (@(posedge clk) disable iff (!checking)
+      ctrl.idle -> outstanding == '0 && !axi.arvalid && data_valid == '0)
   else $error("idle while a burst is outstanding");
 
 endmodule

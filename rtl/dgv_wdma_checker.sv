@@ -3,6 +3,11 @@
 // Assertions of the write DMA
 // =============================================================================
 
+// Every property carries its own clock and disable condition, and implications
+// are written with the -> operator and $past, because the prover's front end
+// takes neither default clocking nor sequence operators. The queue-based
+// checks run in simulation only, and tracked-request properties stand in for
+// them in the proofs.
 module dgv_wdma_checker
   import dgv_pkg::*;
 #(
@@ -26,81 +31,155 @@ module dgv_wdma_checker
   localparam int BeatIndexWidth = hazard.BeatIndexWidth;
   localparam int PageBeats = 1 << BeatIndexWidth;
 
-  default clocking @(posedge clk);
-  endclocking
-
   // Attempts start once every sampled value is from out of reset, because the
   // reset input may change at the same clock edge as the sampling
   logic settled;
+  logic checking;
 
   always_ff @(posedge clk) begin
     settled <= rst_n;
   end
 
-  default disable iff (!rst_n || !settled);
+  assign checking = rst_n && settled;
 
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
   a_reset_valid :
-  assert property (@(posedge clk) disable iff (1'b0)
-      !rst_n |-> !axi.awvalid && !axi.wvalid && !axi.bready)
+  assert property (@(posedge clk) !rst_n -> !axi.awvalid && !axi.wvalid && !axi.bready)
   else $error("AXI valid or ready high in reset");
 
   a_bready_high :
-  assert property (axi.bready)
+  assert property (@(posedge clk) disable iff (!checking) axi.bready)
   else $error("bready low out of reset");
 
   // ---------------------------------------------------------------------------
   // Client requests, beats and responses
   // ---------------------------------------------------------------------------
   // Flush comes only with stop
+  // ---------------------------------------------------------------------------
+  // Tracked requests and bursts
+  // ---------------------------------------------------------------------------
+  // One request of each client and one AW burst are followed at a time. The
+  // prover picks them freely. The simulation follows each one that starts
+  // while none is followed.
+`ifdef FORMAL
+  (* anyseq *) logic [NumClients:0] pick;
+`else
+  logic [NumClients:0] pick;
+
+  assign pick = '1;
+`endif
+
+  // A flush with an empty write table drops every request still buffered
+  logic dropped;
+
+  assign dropped = ctrl.flush && (hazard.write_valid == '0);
+
   a_flush_with_stop :
-  assert property (ctrl.flush |-> ctrl.stop)
+  assert property (@(posedge clk) disable iff (!checking) ctrl.flush -> ctrl.stop)
   else $error("flush raised without stop");
 
   for (genvar index = 0; index < NumClients; index++) begin : g_client
     logic [BeatIndexWidth:0] end_beat;
-    int                      request_beats[$];
-    logic [    TagWidth-1:0] request_tags [$];
-    int                      burst_beats  [$];
-    int                      beats_seen;
 
     assign end_beat = {1'b0, client[index].req_addr[PageShift-1:BeatShift]}
         + (BeatIndexWidth + 1)'(client[index].req_beats);
 
     a_request_aligned :
-    assert property (client[index].req_valid |-> client[index].req_addr[BeatShift-1:0] == '0)
+    assert property (@(posedge clk) disable iff (!checking)
+        client[index].req_valid -> client[index].req_addr[BeatShift-1:0] == '0)
     else $error("client %0d request address %h not 16-byte aligned", index, client[index].req_addr);
 
     a_request_beats :
-    assert property (client[index].req_valid
-        |-> client[index].req_beats inside {[1 : MaxBurstBeats]})
+    assert property (@(posedge clk) disable iff (!checking)
+        client[index].req_valid -> client[index].req_beats inside {[1 : MaxBurstBeats]})
     else $error("client %0d request of %0d beats", index, client[index].req_beats);
 
     a_request_page :
-    assert property (client[index].req_valid |-> end_beat <= (BeatIndexWidth + 1)'(PageBeats))
+    assert property (@(posedge clk) disable iff (!checking)
+        client[index].req_valid -> end_beat <= (BeatIndexWidth + 1)'(PageBeats))
     else $error("client %0d request at %h crosses 4 KB", index, client[index].req_addr);
 
     // A flushed client withdraws a request that stop held off
     a_request_stable :
-    assert property (disable iff (!rst_n || !settled || ctrl.stop)
-        client[index].req_valid && !client[index].req_ready
-        |=> client[index].req_valid && $stable(
+    assert property (@(posedge clk) disable iff (!checking || ctrl.stop)
+        $past(
+        checking && !ctrl.stop && client[index].req_valid && !client[index].req_ready
+    ) -> client[index].req_valid && client[index].req_addr == $past(
         client[index].req_addr
-    ) && $stable(
+    ) && client[index].req_beats == $past(
         client[index].req_beats
-    ) && $stable(
+    ) && client[index].req_tag == $past(
         client[index].req_tag
     ))
     else $error("client %0d request changed before it was taken", index);
 
     a_stop_holds_clients :
-    assert property (ctrl.stop |-> !client[index].req_ready)
+    assert property (@(posedge clk) disable iff (!checking) ctrl.stop -> !client[index].req_ready)
     else $error("client %0d request taken during stop", index);
 
+    // Responses in request order, one for each request
+    logic                accept;
+    logic                done;
+    int                  open;
+    logic                tracking;
+    logic [TagWidth-1:0] token_tag;
+    int                  ahead;
+
+    assign accept = client[index].req_valid && client[index].req_ready;
+    assign done   = client[index].done_valid;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || dropped) begin
+        open     <= 0;
+        tracking <= 1'b0;
+      end else begin
+        open <= open + int'(accept) - int'(done);
+        if (tracking && done && (ahead == 0)) begin
+          tracking <= 1'b0;
+        end else if (!tracking && accept && pick[index]) begin
+          tracking  <= 1'b1;
+          token_tag <= client[index].req_tag;
+          ahead     <= open - int'(done);
+        end else if (tracking && done) begin
+          ahead <= ahead - 1;
+        end
+      end
+    end
+
+    a_done_expected :
+    assert property (@(posedge clk) disable iff (!checking) done -> open > 0)
+    else $error("client %0d response with no request open", index);
+
+    a_token_open :
+    assert property (@(posedge clk) disable iff (!checking)
+        tracking -> ahead >= 0 && ahead < open)
+    else $error("client %0d tracked request lost", index);
+
+    a_token_done :
+    assert property (@(posedge clk) disable iff (!checking)
+        tracking && done && (ahead == 0) -> client[index].done_tag == token_tag)
+    else
+      $error(
+          "client %0d response tag %h where the tracked request %h is next",
+          index,
+          client[index].done_tag,
+          token_tag
+      );
+
+    c_token_done :
+    cover property (@(posedge clk) disable iff (!checking)
+        tracking && done && (ahead == 1));
+
+`ifndef FORMAL
     // Beats per request and responses in request order. Beats may run ahead
     // of their request, so burst lengths and requests are paired in order.
+    int                  request_beats[$];
+    logic [TagWidth-1:0] request_tags [$];
+    int                  burst_beats  [$];
+    int                  beats_seen;
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         request_beats.delete();
@@ -144,8 +223,18 @@ module dgv_wdma_checker
             void'(request_tags.pop_front());
           end
         end
+
+        // Requests and beats that were never paired, and the responses still
+        // awaited, go with a flush
+        if (dropped) begin
+          request_beats.delete();
+          request_tags.delete();
+          burst_beats.delete();
+          beats_seen <= 0;
+        end
       end
     end
+`endif
   end
 
   // ---------------------------------------------------------------------------
@@ -154,31 +243,45 @@ module dgv_wdma_checker
   logic [BeatIndexWidth:0] aw_end_beat;
   logic                    aw_new;
 
+  logic                    aw_waiting;
+
   assign aw_end_beat = {1'b0, axi.awaddr[PageShift-1:BeatShift]}
       + (BeatIndexWidth + 1)'(axi.awlen) + 1'b1;
-  assign aw_new = axi.awvalid && !$past(axi.awvalid && !axi.awready);
+
+  // An AW valid that was not up and waiting in the previous cycle is new
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_waiting <= 1'b0;
+    end else begin
+      aw_waiting <= axi.awvalid && !axi.awready;
+    end
+  end
+
+  assign aw_new = axi.awvalid && !aw_waiting;
 
   a_aw_stable :
-  assert property (axi.awvalid && !axi.awready |=> axi.awvalid && $stable(
+  assert property (@(posedge clk) disable iff (!checking)
+      $past(checking && axi.awvalid && !axi.awready) -> axi.awvalid && axi.awaddr == $past(
       axi.awaddr
-  ) && $stable(
+  ) && axi.awlen == $past(
       axi.awlen
   ))
   else $error("AW payload changed or valid dropped before awready");
 
   a_aw_fields :
-  assert property (axi.awvalid
-      |-> axi.awaddr[BeatShift-1:0] == '0 && int'(axi.awlen) < MaxBurstBeats
+  assert property (@(posedge clk) disable iff (!checking) axi.awvalid
+      -> axi.awaddr[BeatShift-1:0] == '0 && int'(axi.awlen) < MaxBurstBeats
       && axi.awid == '0 && axi.awsize == 3'(BeatShift) && axi.awburst == 2'b01
       && axi.awcache == 4'b0011 && axi.awprot == 3'b000 && !axi.awlock)
   else $error("illegal AW fields: addr %h len %0d", axi.awaddr, axi.awlen);
 
   a_aw_page :
-  assert property (axi.awvalid |-> aw_end_beat <= (BeatIndexWidth + 1)'(PageBeats))
+  assert property (@(posedge clk) disable iff (!checking)
+      axi.awvalid -> aw_end_beat <= (BeatIndexWidth + 1)'(PageBeats))
   else $error("AW at %h len %0d crosses 4 KB", axi.awaddr, axi.awlen);
 
   a_stop_blocks_select :
-  assert property (select |-> !ctrl.stop)
+  assert property (@(posedge clk) disable iff (!checking) select -> !ctrl.stop)
   else $error("write chosen for AW while stop was high");
 
   // ---------------------------------------------------------------------------
@@ -195,37 +298,97 @@ module dgv_wdma_checker
       && (aw_first <= hazard.read_last) && (hazard.read_first <= aw_last);
 
   a_move_clear :
-  assert property (p_move |-> !read_overlap)
+  assert property (@(posedge clk) disable iff (!checking) p_move -> !read_overlap)
   else $error("write moved to AW over a pending read of its range");
 
+  c_write_waits :
+  cover property (@(posedge clk) disable iff (!checking) $past(read_overlap) && p_move);
+
   a_aw_read_exclusive :
-  assert property (axi.awvalid |-> !aw_read_overlap)
+  assert property (@(posedge clk) disable iff (!checking) axi.awvalid -> !aw_read_overlap)
   else $error("AW at %h up while an overlapping read waits on AR", axi.awaddr);
 
   a_table_issued :
-  assert property ((hazard.write_issued & ~hazard.write_valid) == '0)
+  assert property (@(posedge clk) disable iff (!checking)
+      (hazard.write_issued & ~hazard.write_valid) == '0)
   else $error("write table entry issued but not valid");
 
   // ---------------------------------------------------------------------------
   // W channel
   // ---------------------------------------------------------------------------
-  int aw_beats  [$];
+  logic w_beat;
+  logic w_end;
+  int   in_flight;
+  int   aw_open;
+  logic w_tracking;
+  int   w_ahead;
+  int   w_token_beats;
+  int   w_token_seen;
+
+  assign w_beat = axi.wvalid && axi.wready;
+  assign w_end  = w_beat && axi.wlast;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= 0;
+    end else begin
+      in_flight <= in_flight + int'(axi.awvalid && axi.awready) - int'(axi.bvalid && axi.bready);
+    end
+  end
+
+  // Bursts in AW order, and the beats of the tracked one
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_open    <= 0;
+      w_tracking <= 1'b0;
+    end else begin
+      aw_open <= aw_open + int'(aw_new) - int'(w_end);
+      if (w_tracking && w_end && (w_ahead == 0)) begin
+        w_tracking <= 1'b0;
+      end else if (!w_tracking && aw_new && pick[NumClients]) begin
+        w_tracking    <= 1'b1;
+        w_token_beats <= int'(axi.awlen) + 1;
+        w_token_seen  <= 0;
+        w_ahead       <= aw_open - int'(w_end);
+      end else if (w_tracking && w_end) begin
+        w_ahead <= w_ahead - 1;
+      end else if (w_tracking && w_beat && (w_ahead == 0)) begin
+        w_token_seen <= w_token_seen + 1;
+      end
+    end
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!checking) w_beat -> aw_open + int'(aw_new) > 0)
+  else $error("W beat with no AW raised before it");
+
+  a_w_token_last :
+  assert property (@(posedge clk) disable iff (!checking)
+      w_tracking && w_beat && (w_ahead == 0) -> axi.wlast == (w_token_seen + 1 == w_token_beats))
+  else $error("wlast at beat %0d of the tracked %0d-beat burst", w_token_seen + 1, w_token_beats);
+
+  a_w_token_open :
+  assert property (@(posedge clk) disable iff (!checking)
+      w_tracking -> w_ahead >= 0 && w_ahead < aw_open && w_token_seen < w_token_beats)
+  else $error("tracked W burst lost");
+
+  c_w_token_last :
+  cover property (@(posedge clk) disable iff (!checking)
+      w_tracking && w_end && (w_ahead == 0) && (w_token_beats > 2) && !$past(axi.wready));
+
+`ifndef FORMAL
+  int aw_beats[$];
   int w_beats;
-  int in_flight;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_beats.delete();
-      w_beats   <= 0;
-      in_flight <= 0;
+      w_beats <= 0;
     end else begin
       if (aw_new) begin
         aw_beats.push_back(int'(axi.awlen) + 1);
       end
       if (axi.wvalid && axi.wready) begin
-        a_w_after_aw :
-        assert (aw_beats.size() > 0)
-        else $error("W beat with no AW raised before it");
         if (aw_beats.size() > 0) begin
           a_wlast :
           assert (axi.wlast == (w_beats + 1 == aw_beats[0]))
@@ -240,30 +403,32 @@ module dgv_wdma_checker
           w_beats <= w_beats + 1;
         end
       end
-      in_flight <= in_flight + int'(axi.awvalid && axi.awready) - int'(axi.bvalid && axi.bready);
     end
   end
+`endif
 
   a_w_stable :
-  assert property (axi.wvalid && !axi.wready |=> axi.wvalid && $stable(
+  assert property (@(posedge clk) disable iff (!checking)
+      $past(checking && axi.wvalid && !axi.wready) -> axi.wvalid && axi.wdata == $past(
       axi.wdata
-  ) && $stable(
+  ) && axi.wstrb == $past(
       axi.wstrb
-  ) && $stable(
+  ) && axi.wlast == $past(
       axi.wlast
   ))
   else $error("W payload changed or valid dropped before wready");
 
   a_w_no_gap :
-  assert property (axi.wvalid && axi.wready && !axi.wlast |=> axi.wvalid)
+  assert property (@(posedge clk) disable iff (!checking)
+      $past(checking && axi.wvalid && axi.wready && !axi.wlast) -> axi.wvalid)
   else $error("W burst stalled for data");
 
   a_in_flight :
-  assert property (in_flight <= Slots)
+  assert property (@(posedge clk) disable iff (!checking) in_flight >= 0 && in_flight <= Slots)
   else $error("%0d writes in flight", in_flight);
 
   a_b_expected :
-  assert property (axi.bvalid |-> in_flight > 0)
+  assert property (@(posedge clk) disable iff (!checking) axi.bvalid -> in_flight > 0)
   else $error("B response with no write in flight");
 
   // ---------------------------------------------------------------------------
@@ -276,28 +441,34 @@ module dgv_wdma_checker
   end
 
   a_done_onehot :
-  assert property ($onehot0(done_valid))
+  assert property (@(posedge clk) disable iff (!checking) (done_valid & (done_valid - 1'b1)) == '0)
   else $error("one B response routed to several clients");
 
+  // Two-cycle properties also require the middle cycle out of reset, because
+  // simulators differ in when they evaluate the disable condition
   a_done_delivered :
-  assert property (axi.bvalid && axi.bready |-> ##2 done_valid != '0)
+  assert property (@(posedge clk) disable iff (!checking)
+      $past(checking && axi.bvalid && axi.bready, 2) && $past(checking) -> done_valid != '0)
   else $error("B response not routed to a client");
 
   a_done_source :
-  assert property (done_valid != '0 |-> $past(axi.bvalid && axi.bready, 2))
+  assert property (@(posedge clk) disable iff (!checking)
+      done_valid != '0 -> $past(axi.bvalid && axi.bready, 2))
   else $error("response to a client without a B response");
 
   a_error_raised :
-  assert property (axi.bvalid && axi.bready && axi.bresp[1] |-> ##2 ctrl.error)
+  assert property (@(posedge clk) disable iff (!checking)
+      $past(checking && axi.bvalid && axi.bready && axi.bresp[1], 2) && $past(checking) -> ctrl.error)
   else $error("error response on B not reported");
 
   a_error_source :
-  assert property (ctrl.error |-> $past(axi.bvalid && axi.bready && axi.bresp[1], 2))
+  assert property (@(posedge clk) disable iff (!checking)
+      ctrl.error -> $past(axi.bvalid && axi.bready && axi.bresp[1], 2))
   else $error("error reported without an error response");
 
   a_idle :
-  assert property (ctrl.idle |-> in_flight == 0 && !axi.awvalid && !axi.wvalid
-      && hazard.write_valid == '0)
+  assert property (@(posedge clk) disable iff (!checking)
+      ctrl.idle -> in_flight == 0 && !axi.awvalid && !axi.wvalid && hazard.write_valid == '0)
   else $error("idle while a write is outstanding");
 
 endmodule

@@ -1,0 +1,294 @@
+// =============================================================================
+// dgv_dma_formal.sv
+// Proof harness of the read and write DMAs together
+// =============================================================================
+
+module dgv_dma_formal
+  import dgv_pkg::*;
+#(
+    parameter int NumReadClients  = 2,
+    parameter int NumWriteClients = 2,
+    parameter int TagWidth        = 3,
+    parameter int PageBits        = 1,
+    parameter int DataBits        = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Read clients
+    input logic  [NumReadClients-1:0]               rd_req_valid,
+    input addr_t [NumReadClients-1:0]               rd_req_addr,
+    input logic  [NumReadClients-1:0][         4:0] rd_req_beats,
+    input logic  [NumReadClients-1:0][TagWidth-1:0] rd_req_tag,
+    input logic                                     rd_stop,
+    input logic                                     rd_flush,
+
+    // Write clients
+    input logic  [NumWriteClients-1:0]                   wr_req_valid,
+    input addr_t [NumWriteClients-1:0]                   wr_req_addr,
+    input logic  [NumWriteClients-1:0][             4:0] wr_req_beats,
+    input logic  [NumWriteClients-1:0][    TagWidth-1:0] wr_req_tag,
+    input logic  [NumWriteClients-1:0]                   wr_data_valid,
+    input logic  [NumWriteClients-1:0][AxiDataWidth-1:0] wr_data,
+    input logic  [NumWriteClients-1:0][AxiStrbWidth-1:0] wr_strb,
+    input logic  [NumWriteClients-1:0]                   wr_data_last,
+    input logic                                          wr_stop,
+    input logic                                          wr_flush,
+
+    // Length of every request of a write client, constant over the run
+    input logic [NumWriteClients-1:0][4:0] burst_beats,
+
+    // AXI4 slave
+    input logic                    m_axi_awready,
+    input logic                    m_axi_wready,
+    input logic [  AxiIdWidth-1:0] m_axi_bid,
+    input logic [             1:0] m_axi_bresp,
+    input logic                    m_axi_bvalid,
+    input logic                    m_axi_arready,
+    input logic [  AxiIdWidth-1:0] m_axi_rid,
+    input logic [AxiDataWidth-1:0] m_axi_rdata,
+    input logic [             1:0] m_axi_rresp,
+    input logic                    m_axi_rlast,
+    input logic                    m_axi_rvalid
+);
+
+  // ---------------------------------------------------------------------------
+  // Address and data narrowing
+  // ---------------------------------------------------------------------------
+  // Requests stay within the lowest pages, so that reads and writes meet. Data
+  // bits above DataBits are tied to zero, because the DMAs move every data bit
+  // alike and no property looks at their values beyond a copy.
+  localparam int PageShift = 12;
+  localparam int LowAddrBits = PageShift + PageBits;
+
+  addr_t [ NumReadClients-1:0]                   rd_addr;
+  addr_t [NumWriteClients-1:0]                   wr_addr;
+  logic  [NumWriteClients-1:0][AxiDataWidth-1:0] wr_data_low;
+  logic  [NumWriteClients-1:0][AxiStrbWidth-1:0] wr_strb_low;
+  logic  [   AxiDataWidth-1:0]                   rdata_low;
+
+  for (genvar index = 0; index < NumReadClients; index++) begin : g_read_narrow
+    assign rd_addr[index] = AddrWidth'(rd_req_addr[index][LowAddrBits-1:0]);
+  end
+
+  for (genvar index = 0; index < NumWriteClients; index++) begin : g_write_narrow
+    assign wr_addr[index]     = AddrWidth'(wr_req_addr[index][LowAddrBits-1:0]);
+    assign wr_data_low[index] = AxiDataWidth'(wr_data[index][DataBits-1:0]);
+    assign wr_strb_low[index] = AxiStrbWidth'(wr_strb[index][DataBits/8-1:0]);
+  end
+
+  assign rdata_low = AxiDataWidth'(m_axi_rdata[DataBits-1:0]);
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+  logic  [ NumReadClients-1:0] rd_req_ready;
+  logic  [ NumReadClients-1:0] rd_data_valid;
+  logic  [   AxiDataWidth-1:0] rd_data;
+  logic                        rd_data_last;
+  logic  [       TagWidth-1:0] rd_data_tag;
+  logic                        rd_error;
+  logic                        rd_idle;
+  logic  [NumWriteClients-1:0] wr_req_ready;
+  logic  [NumWriteClients-1:0] wr_data_ready;
+  logic  [NumWriteClients-1:0] wr_done_valid;
+  logic  [       TagWidth-1:0] wr_done_tag;
+  logic                        wr_error;
+  logic                        wr_idle;
+  logic  [     AxiIdWidth-1:0] m_axi_awid;
+  addr_t                       m_axi_awaddr;
+  logic  [    AxiLenWidth-1:0] m_axi_awlen;
+  logic  [                2:0] m_axi_awsize;
+  logic  [                1:0] m_axi_awburst;
+  logic                        m_axi_awlock;
+  logic  [                3:0] m_axi_awcache;
+  logic  [                2:0] m_axi_awprot;
+  logic                        m_axi_awvalid;
+  logic  [   AxiDataWidth-1:0] m_axi_wdata;
+  logic  [   AxiStrbWidth-1:0] m_axi_wstrb;
+  logic                        m_axi_wlast;
+  logic                        m_axi_wvalid;
+  logic                        m_axi_bready;
+  logic  [     AxiIdWidth-1:0] m_axi_arid;
+  addr_t                       m_axi_araddr;
+  logic  [    AxiLenWidth-1:0] m_axi_arlen;
+  logic  [                2:0] m_axi_arsize;
+  logic  [                1:0] m_axi_arburst;
+  logic                        m_axi_arlock;
+  logic  [                3:0] m_axi_arcache;
+  logic  [                2:0] m_axi_arprot;
+  logic                        m_axi_arvalid;
+  logic                        m_axi_rready;
+
+  dgv_dma_flat #(
+      .NumReadClients (NumReadClients),
+      .NumWriteClients(NumWriteClients),
+      .TagWidth       (TagWidth)
+  ) u_dma (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_req_valid (rd_req_valid),
+      .rd_req_ready (rd_req_ready),
+      .rd_req_addr  (rd_addr),
+      .rd_req_beats (rd_req_beats),
+      .rd_req_tag   (rd_req_tag),
+      .rd_data_valid(rd_data_valid),
+      .rd_data      (rd_data),
+      .rd_data_last (rd_data_last),
+      .rd_data_tag  (rd_data_tag),
+      .rd_stop      (rd_stop),
+      .rd_flush     (rd_flush),
+      .rd_error     (rd_error),
+      .rd_idle      (rd_idle),
+      .wr_req_valid (wr_req_valid),
+      .wr_req_ready (wr_req_ready),
+      .wr_req_addr  (wr_addr),
+      .wr_req_beats (wr_req_beats),
+      .wr_req_tag   (wr_req_tag),
+      .wr_data_valid(wr_data_valid),
+      .wr_data_ready(wr_data_ready),
+      .wr_data      (wr_data_low),
+      .wr_strb      (wr_strb_low),
+      .wr_data_last (wr_data_last),
+      .wr_done_valid(wr_done_valid),
+      .wr_done_tag  (wr_done_tag),
+      .wr_stop      (wr_stop),
+      .wr_flush     (wr_flush),
+      .wr_error     (wr_error),
+      .wr_idle      (wr_idle),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (rdata_low),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  // The client and AXI rules that the DMA checkers state are taken as
+  // assumptions by the proof script. The rules below add what those checkers
+  // leave to the testbench.
+  logic first_cycle = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  // The checkers start one cycle after reset, so their rules hold from then
+  // on and the inputs are quiet in that cycle
+  logic reset_released;
+  logic rst_n_q;
+
+  always_ff @(posedge clk) begin
+    rst_n_q <= rst_n;
+  end
+
+  assign reset_released = rst_n && !rst_n_q;
+
+  always_comb begin
+    if (first_cycle) begin
+      assume (!rst_n);
+    end
+    if (reset_released) begin
+      assume (rd_req_valid == '0 && !rd_flush && !m_axi_rvalid);
+      assume (wr_req_valid == '0 && wr_data_valid == '0 && !wr_flush && !m_axi_bvalid);
+    end
+  end
+
+  // Each write client sends requests of one length, and a beat is its last
+  // exactly when it completes that many
+  for (genvar index = 0; index < NumWriteClients; index++) begin : g_write_client
+    logic [4:0] beats_sent;
+    logic [4:0] burst_beats_q;
+
+    always_ff @(posedge clk) begin
+      burst_beats_q <= burst_beats[index];
+      if (!rst_n || wr_flush) begin
+        beats_sent <= '0;
+      end else if (wr_data_valid[index] && wr_data_ready[index]) begin
+        beats_sent <= wr_data_last[index] ? 5'd0 : beats_sent + 5'd1;
+      end
+    end
+
+    always_comb begin
+      assume (first_cycle || burst_beats[index] == burst_beats_q);
+      assume (burst_beats[index] >= 5'd1 && burst_beats[index] <= 5'(MaxBurstBeats));
+      assume (wr_req_beats[index] == burst_beats[index]);
+      assume (wr_data_last[index] == (beats_sent + 5'd1 == burst_beats[index]));
+    end
+  end
+
+  // The scheduler holds flush until the write DMA is idle, and the write
+  // clients, flushed with it, send nothing meanwhile and start afresh
+  logic wr_flush_q;
+  logic wr_idle_q;
+
+  always_ff @(posedge clk) begin
+    wr_flush_q <= rst_n && wr_flush;
+    wr_idle_q  <= wr_idle;
+  end
+
+  always_comb begin
+    if (rst_n && wr_flush_q && !wr_flush) begin
+      assume (wr_idle_q);
+    end
+    if (wr_flush) begin
+      assume (wr_data_valid == '0);
+    end
+  end
+
+  // A write response follows the AW and the last W beat of its write
+  int aw_taken;
+  int w_bursts;
+  int b_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_taken <= 0;
+      w_bursts <= 0;
+      b_taken  <= 0;
+    end else begin
+      aw_taken <= aw_taken + int'(m_axi_awvalid && m_axi_awready);
+      w_bursts <= w_bursts + int'(m_axi_wvalid && m_axi_wready && m_axi_wlast);
+      b_taken  <= b_taken + int'(m_axi_bvalid && m_axi_bready);
+    end
+  end
+
+  always_comb begin
+    if (m_axi_bvalid) begin
+      assume (aw_taken > b_taken && w_bursts > b_taken);
+    end
+  end
+
+endmodule
