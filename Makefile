@@ -29,7 +29,7 @@ RUNNER_ARGS   = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 # Team tool commands and the elab, synth and pnr targets
 include tools/tools.mk
 
-.PHONY: help lint test coverage mutants mutants-ci format clean
+.PHONY: help lint test coverage mutants mutants-ci prove format clean
 
 help:
 	@echo "make lint                      Verilator and slang lint of every lint build"
@@ -43,6 +43,7 @@ help:
 	@echo "make formal [PROOF=name]       the proofs of dv/formal, each must pass (BUILD_DIR=folder)"
 	@echo "make mutants [MUTANT=id]       run rows of dv/mutants/mutants.tsv"
 	@echo "make mutants-ci                run the rows of units listed in dv/mutants/ci_units.list"
+	@echo "make prove MUTANT=id           prove a surviving mutant equivalent"
 	@echo "make format                    report files that Verible would reformat"
 	@echo "make clean                     remove build/"
 
@@ -78,38 +79,20 @@ test:
 	$(if $(SUITE),,$(MAKE) -C dv/model check)
 	$(PYTHON) tools/run_tests.py --sim $(SIM) $(RUNNER_ARGS)
 
-coverage:
-	rm -rf build/coverage
-	$(PYTHON) tools/run_tests.py --coverage $(RUNNER_ARGS) --summary build/coverage/test_summary.txt
-	verilator_coverage --write build/coverage/merged.dat build/coverage/*/*.dat
-	verilator_coverage --write-info build/coverage/merged.info build/coverage/merged.dat
-	awk -v minimum=$(COVERAGE_MIN) "$$COVERAGE_REPORT" build/coverage/merged.info \
-	  | tee build/coverage/report.txt
+# Tests that fail still leave their data, so the report is written either way
+COVERAGE_DIR = $(if $(BUILD_DIR),$(BUILD_DIR),build)/coverage
 
-# Line and branch coverage of each RTL file from the lcov records; the models of
-# the macros are left out because they are not shipped
-define COVERAGE_REPORT
-/^SF:/ { file = substr($$0, 4); sub(/.*\/rtl\//, "rtl/", file) }
-/^DA:/ { split(substr($$0, 4), field, ","); lines++; if (field[2] > 0) lines_hit++ }
-/^BRDA:/ { split(substr($$0, 6), field, ","); branches++; if (field[4] != "-" && field[4] > 0) branches_hit++ }
-/^end_of_record/ {
-  if (file ~ /^rtl\// && file !~ /^rtl\/mem\//) {
-    line_share = lines ? 100 * lines_hit / lines : 100
-    branch_share = branches ? 100 * branches_hit / branches : 100
-    mark = (line_share < minimum || branch_share < minimum) ? "  BELOW" : ""
-    if (mark != "") low++
-    printf "%-40s line %6.1f%%  branch %6.1f%%%s\n", file, line_share, branch_share, mark
-    files++
-  }
-  lines = lines_hit = branches = branches_hit = 0
-}
-END {
-  if (files == 0) { print "coverage: FAILED, no RTL file was measured"; exit 1 }
-  if (low) { printf "coverage: FAILED, %d files below %d%%\n", low, minimum; exit 1 }
-  printf "coverage: passed, every file at %d%% or more\n", minimum
-}
-endef
-export COVERAGE_REPORT
+coverage:
+	rm -rf $(COVERAGE_DIR)
+	status=0; \
+	$(PYTHON) tools/run_tests.py --coverage $(RUNNER_ARGS) \
+	  --summary $(COVERAGE_DIR)/test_summary.txt || status=1; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*/*.dat; \
+	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat; \
+	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --minimum $(COVERAGE_MIN) \
+	  --exclusions dv/coverage/exclusions.txt --missed $(COVERAGE_DIR)/missed.txt \
+	  | tee $(COVERAGE_DIR)/report.txt || status=1; \
+	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi
 
 # -----------------------------------------------------------------------------
 # Formal proofs
@@ -131,6 +114,9 @@ mutants:
 
 mutants-ci:
 	dv/mutants/run.sh ci
+
+prove:
+	dv/mutants/prove.sh $(MUTANT)
 
 # -----------------------------------------------------------------------------
 # Housekeeping
