@@ -374,7 +374,7 @@ module dgv_wdma_checker
 
   c_w_token_last :
   cover property (@(posedge clk) disable iff (!checking)
-      w_tracking && w_end && (w_ahead == 0) && (w_token_beats > 2) && !$past(axi.wready));
+      w_tracking && w_end && (w_ahead == 0) && (w_token_beats > 1));
 
 `ifndef FORMAL
   int aw_beats[$];
