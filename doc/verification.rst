@@ -67,16 +67,19 @@ After a run the model gives the contents that the job leaves in its scratch boun
 one level and parity hold the exports of the last outer iteration of that parity that exported. The functions
 are listed below.
 
-============================================================  ===============================================
-function                                                      result
-============================================================  ===============================================
-dgv_dpi_boundary_region(level, parity, horizontal)            byte offset of the region from the scratch
-                                                              base, −1 when the job has no such region
-dgv_dpi_boundary_shape(level, horizontal, what)               0 borders, 1 tiles along a border, 2 records
-                                                              per tile (H(l) or TW(l)), 3 record bytes R
-dgv_dpi_boundary_value(level, parity, horizontal, border,     value i of the record (0 to 65535), −1 when the
-tile, direction, position, i)                                 job never writes it
-============================================================  ===============================================
+=======================================================================  ====================================
+function                                                                 result
+=======================================================================  ====================================
+dgv_dpi_boundary_region(level, parity, horizontal)                       byte offset of the region from the
+                                                                         scratch base, −1 when there is none
+dgv_dpi_seed_region(regs, level)                                         byte offset of the seed map of a
+                                                                         parent level, −1 when there is none
+dgv_dpi_boundary_shape(level, horizontal, what)                          0 borders, 1 tiles along a border,
+                                                                         2 records per tile (H(l) or TW(l)),
+                                                                         3 record bytes R
+dgv_dpi_boundary_value(level, parity, horizontal, b, tile, dir, pos, i)  value i of the record (0 to 65535),
+                                                                         −1 when the job never writes it
+=======================================================================  ====================================
 
 3 Testbench components
 ======================

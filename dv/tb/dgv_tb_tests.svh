@@ -261,6 +261,106 @@ class dgv_tb_tests extends dgv_tb_env;
   endtask
 
   // ---------------------------------------------------------------------------
+  // boundary_scoreboard: the scoreboard against records placed by the testbench
+  // ---------------------------------------------------------------------------
+  // The records go where this testbench's own reading of the scratch layout puts them,
+  // so the check also compares that reading with the model's region offsets
+  task test_boundary_scoreboard();
+    dgv_tb_job job;
+    longint    region_offset        [NumLevels][2][2];
+    longint    total = 0;
+    longint    record_bytes;
+    longint    corrupt_address = -1;
+    int        placed = 0;
+    int        wrong;
+
+    job            = new_job(160, 100, 16, 4);
+    job.algorithm  = AlgoHierarchical;
+    job.levels     = 2;
+    job.overlap    = 4;
+    job.outer      = '{3, 3, 3, 3, 3};
+    job.tile_width = '{64, 32, 32, 32, 32};
+    apply_plusargs(job);
+    place_job(job);
+    record_bytes = 16 * ceil_div(job.disp_range + 1, 8);
+
+    // Coarsest level first, parity 0 then 1, vertical then horizontal borders
+    for (
+        int level = job.finest_level() + job.job_levels() - 1; level >= job.finest_level(); level--
+    ) begin
+      int nx = tile_count(job.level_width(level), job.tile_width[level], job.overlap);
+      int ny = tile_count(job.level_height(level), TileHeight[level], job.overlap);
+      for (int parity = 0; parity < 2; parity++) begin
+        region_offset[level][parity][0] = total;
+        total += round_up(longint'(nx - 1) * ny * 2 * TileHeight[level] * record_bytes, 4096);
+        region_offset[level][parity][1] = total;
+        total += round_up(longint'(ny - 1) * nx * 2 * job.tile_width[level] * record_bytes, 4096);
+      end
+    end
+
+    dgv_dpi_scene(job.scene_seed, job.scene_kind, job.width, job.height, job.scene_max_disp);
+    dgv_dpi_run(job.regs, 0);
+    for (
+        int level = job.finest_level(); level < job.finest_level() + job.job_levels(); level++
+    ) begin
+      for (int parity = 0; parity < 2; parity++) begin
+        for (int horizontal = 0; horizontal < 2; horizontal++) begin
+          int region = dgv_dpi_boundary_region(level, parity, horizontal);
+          int borders = dgv_dpi_boundary_shape(level, horizontal, 0);
+          int tiles = dgv_dpi_boundary_shape(level, horizontal, 1);
+          int length = horizontal ? job.tile_width[level] : TileHeight[level];
+          if (borders > 0 && longint'(region) != region_offset[level][parity][horizontal]) begin
+            fail($sformatf(
+                 "level %0d parity %0d %0s region at %0d, the model has %0d",
+                 level,
+                 parity,
+                 horizontal ? "horizontal" : "vertical",
+                 region_offset[level][parity][horizontal],
+                 region
+                 ));
+          end
+          for (int border = 0; border < borders; border++) begin
+            for (int tile = 0; tile < tiles; tile++) begin
+              for (int direction = 0; direction < 2; direction++) begin
+                for (int position = 0; position < length; position++) begin
+                  longint address = job.scratch_base + region_offset[level][parity][horizontal] +
+                      (((longint'(border) * tiles + tile) * 2 + direction) * length + position) *
+                      record_bytes;
+                  for (int index = 0; index <= job.disp_range; index++) begin
+                    int value = dgv_dpi_boundary_value(
+                        level, parity, horizontal, border, tile, direction, position, index
+                    );
+                    if (value < 0) break;
+                    mem.poke(address + 2 * index, 8'(value));
+                    mem.poke(address + 2 * index + 1, 8'(value >> 8));
+                    if (index == 3 && corrupt_address < 0 && level == job.finest_level() &&
+                        parity == 0 && horizontal == 1 && tile == 1 && direction == 1 &&
+                        position == 5) begin
+                      corrupt_address = address + 2 * index;
+                    end
+                    placed++;
+                  end
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+    $display("%0d boundary values placed", placed);
+    if (placed == 0 || corrupt_address < 0) fail("no boundary records to place");
+
+    wrong = mem.check_boundaries(job.job_id, job.scratch_base);
+    if (wrong != 0) fail($sformatf("%0d placed records reported as wrong", wrong));
+    mem.poke(corrupt_address, mem.peek(corrupt_address) ^ 8'h10);
+    $display("expected below: level %0d, parity 0, horizontal border 0, tile 1, direction 1, %s",
+             job.finest_level(), "position 5, value 3");
+    wrong = mem.check_boundaries(job.job_id, job.scratch_base);
+    if (wrong != 1) fail($sformatf("one corrupt record reported as %0d", wrong));
+    mem.remove_regions(job.job_id);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // read_error, write_error: an error response while other jobs are queued
   // ---------------------------------------------------------------------------
   task test_bus_error(input bit on_write);
@@ -1106,21 +1206,22 @@ class dgv_tb_tests extends dgv_tb_env;
     if (test != "regs") repeat (random_range(0, 3)) @(posedge ctrl.clk);
 
     case (test)
-      "job":           test_job();
-      "random":        test_random();
-      "queue":         test_queue();
-      "read_error":    test_bus_error(0);
-      "write_error":   test_bus_error(1);
-      "abort":         test_abort();
-      "queue_full":    test_queue_full();
-      "five_jobs":     test_five_jobs();
-      "half_res_luts": test_half_res_luts();
-      "seeds_read":    test_seeds_read();
-      "behind_tile":   test_behind_tile();
-      "reject":        test_reject();
-      "reset":         test_reset();
-      "regs":          test_regs();
-      default:         fail($sformatf("unknown test %s", test));
+      "job":                 test_job();
+      "random":              test_random();
+      "queue":               test_queue();
+      "read_error":          test_bus_error(0);
+      "write_error":         test_bus_error(1);
+      "abort":               test_abort();
+      "queue_full":          test_queue_full();
+      "five_jobs":           test_five_jobs();
+      "half_res_luts":       test_half_res_luts();
+      "seeds_read":          test_seeds_read();
+      "behind_tile":         test_behind_tile();
+      "boundary_scoreboard": test_boundary_scoreboard();
+      "reject":              test_reject();
+      "reset":               test_reset();
+      "regs":                test_regs();
+      default:               fail($sformatf("unknown test %s", test));
     endcase
     finish_test();
   endtask
