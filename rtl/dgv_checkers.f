@@ -15,3 +15,9 @@ rtl/dgv_select_checker.sv
 rtl/dgv_cost_checker.sv
 rtl/dgv_pyramid_checker.sv
 rtl/dgv_boundary_checker.sv
+rtl/dgv_rdma_cover.sv
+rtl/dgv_wdma_cover.sv
+rtl/dgv_sched_cover.sv
+rtl/dgv_select_cover.sv
+rtl/dgv_postfilter_cover.sv
+rtl/dgv_upsample_cover.sv

@@ -3,6 +3,8 @@ rtl/dgv_fifo_checker.sv
 rtl/dgv_arb_rr_checker.sv
 rtl/dgv_rdma_checker.sv
 rtl/dgv_wdma_checker.sv
+rtl/dgv_rdma_cover.sv
+rtl/dgv_wdma_cover.sv
 dv/unit/rdma/tb_dma_pkg.sv
 dv/unit/rdma/tb_axi_mem.sv
 dv/unit/rdma/tb_w_scoreboard.sv

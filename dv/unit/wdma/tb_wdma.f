@@ -2,6 +2,7 @@
 rtl/dgv_fifo_checker.sv
 rtl/dgv_arb_rr_checker.sv
 rtl/dgv_wdma_checker.sv
+rtl/dgv_wdma_cover.sv
 dv/unit/rdma/tb_dma_pkg.sv
 dv/unit/rdma/tb_axi_mem.sv
 dv/unit/rdma/tb_w_scoreboard.sv
