@@ -25,9 +25,14 @@ module tb_rd_client
   addr_t region_base = ReadBase;
   int    region_size = ReadSize;
 
+  // A flush count above the one handled drops the reads that never issued
+  int    flushes = 0;
+  int    flushes_handled = 0;
+
   // Results
   int    requests_taken;
   int    requests_done;
+  int    requests_dropped;
   int    beats_received;
   int    error_beats;
   int    first_cycle_requests;
@@ -110,6 +115,10 @@ module tb_rd_client
         if (port.data_valid) begin
           check_beat();
         end
+        if (flushes != flushes_handled) begin
+          drop_unissued();
+          flushes_handled = flushes;
+        end
       end
     end
   end
@@ -164,10 +173,25 @@ module tb_rd_client
     end
   endtask
 
+  // After a flush the DMA is idle, so a read with no beat back never issued
+  task automatic drop_unissued();
+    int tags[$];
+    foreach (outstanding[tag]) tags.push_back(tag);
+    foreach (tags[index]) begin
+      if (outstanding[tags[index]].received != 0) begin
+        $error("client %0d tag %0d: %0d of %0d beats back when the flush ended", Index,
+               tags[index], outstanding[tags[index]].received, outstanding[tags[index]].beats);
+      end
+      outstanding.delete(tags[index]);
+      requests_dropped++;
+    end
+  endtask
+
   initial begin
     port.req_valid       = 1'b0;
     requests_taken       = 0;
     requests_done        = 0;
+    requests_dropped     = 0;
     beats_received       = 0;
     error_beats          = 0;
     first_cycle_requests = 0;

@@ -21,6 +21,7 @@ module tb_rdma;
   int     hazard_hold_cycles;
   int     hazard_reads;
   int     stops_done;
+  int     flushes_done;
   int     resets_done;
   int     scale;
 
@@ -101,6 +102,7 @@ module tb_rdma;
   int read_error_beats[NumReadClients];
   int read_first_cycle[NumReadClients];
   int reads_open      [NumReadClients];
+  int reads_dropped   [NumReadClients];
 
   for (genvar index = 0; index < NumReadClients; index++) begin : g_read
     tb_rd_client #(
@@ -119,10 +121,12 @@ module tb_rdma;
         u_client.error_percent   = read_error_pct[index];
         u_client.max_beats       = read_max_beats[index];
         u_client.full_bursts     = read_full[index];
+        u_client.flushes         = flushes_done;
         reads_taken[index]       = u_client.requests_taken;
         reads_done[index]        = u_client.requests_done;
         read_error_beats[index]  = u_client.error_beats;
         read_first_cycle[index]  = u_client.first_cycle_requests;
+        reads_dropped[index]     = u_client.requests_dropped;
         reads_open[index]        = u_client.in_flight() + int'(read_port[index].req_valid);
       end
     end
@@ -287,6 +291,33 @@ module tb_rdma;
     stops_done++;
   endtask
 
+  // Flush of the read DMA in the middle of traffic. Reads taken but not yet
+  // issued are dropped, and every issued burst still comes back; the clients
+  // then drop the reads that got no beat.
+  task automatic flush_round();
+    int waited = 0;
+    repeat ($urandom_range(300, 20)) @(posedge clk);
+    read_ctrl.stop  <= 1'b1;
+    read_ctrl.flush <= 1'b1;
+    write_ctrl.stop <= 1'b1;
+    repeat (3) @(posedge clk);
+    while (!(read_ctrl.idle && write_ctrl.idle) && waited < DrainCycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == DrainCycles) $fatal(1, "no idle after flush");
+    @(negedge clk);
+    if (u_memory.reads_outstanding != 0) begin
+      fail($sformatf("idle with %0d reads still at the memory", u_memory.reads_outstanding));
+    end
+    flushes_done++;
+    repeat (3) @(posedge clk);
+    read_ctrl.flush <= 1'b0;
+    repeat ($urandom_range(20)) @(posedge clk);
+    read_ctrl.stop  <= 1'b0;
+    write_ctrl.stop <= 1'b0;
+  endtask
+
   // Reset in the middle of traffic; clients present requests at once after it
   task automatic reset_round();
     repeat ($urandom_range(400, 50)) @(posedge clk);
@@ -320,6 +351,7 @@ module tb_rdma;
     hazard_hold_cycles = 0;
     hazard_reads       = 0;
     stops_done         = 0;
+    flushes_done       = 0;
     resets_done        = 0;
     read_ctrl.stop     = 1'b0;
     write_ctrl.stop    = 1'b0;
@@ -364,6 +396,14 @@ module tb_rdma;
     repeat (8 * scale) stop_round();
     drain();
 
+    // Flush with every slot in use, so that taken reads wait for AR
+    $display("phase: flush");
+    memory_timing(80, 90, 100, 250);
+    set_reads(1'b1, 80, 5, MaxBurstBeats);
+    repeat (6 * scale) flush_round();
+    memory_timing(60, 70, 1, 80);
+    drain();
+
     // Reset in the middle of reads and writes
     $display("phase: reset");
     set_reads(1'b1, 60, 5, MaxBurstBeats);
@@ -405,11 +445,13 @@ module tb_rdma;
   task automatic finish();
     int error_beats = 0;
     int first_cycle = 0;
+    int dropped = 0;
     for (int index = 0; index < NumReadClients; index++) begin
       error_beats += read_error_beats[index];
       first_cycle += read_first_cycle[index];
-      $display("read client %0d: %0d requests, %0d done", index, reads_taken[index],
-               reads_done[index]);
+      dropped += reads_dropped[index];
+      $display("read client %0d: %0d requests, %0d done, %0d dropped by a flush", index,
+               reads_taken[index], reads_done[index], reads_dropped[index]);
     end
     $display(
         "memory: %0d ARs, %0d R beats, most reads outstanding %0d, %0d reordered, %0d interleaved",
@@ -440,6 +482,7 @@ module tb_rdma;
     if (error_beats == 0) fail("no error response was delivered");
     if (hazard_hold_cycles == 0) fail("no read was held by the hazard check");
     if (stops_done == 0) fail("no stop was exercised");
+    if (flushes_done == 0 || dropped == 0) fail("no flush dropped a read");
     if (resets_done == 0 || first_cycle == 0) begin
       fail("no request was taken in the first cycle after a reset");
     end

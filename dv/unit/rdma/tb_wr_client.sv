@@ -30,8 +30,15 @@ module tb_wr_client
   addr_t           region_base = WriteBase;
   int              region_size = WriteSize;
 
+  // Hold stops the port during a flush; a flush count above the one handled
+  // drops every open write
+  bit              hold = 1'b0;
+  int              flushes = 0;
+  int              flushes_handled = 0;
+
   // Results
   int              writes_made;
+  int              writes_dropped;
   int              requests_taken;
   int              writes_done;
   int              error_writes;
@@ -190,6 +197,19 @@ module tb_wr_client
     end
     in_reset = 1'b0;
 
+    // A flushed client withdraws its request and beats, and once the DMA is
+    // idle it drops every write that has no response
+    if (flushes != flushes_handled) begin
+      writes_dropped += writes_open();
+      forget_writes();
+      flushes_handled = flushes;
+    end
+    if (hold) begin
+      port.req_valid  <= 1'b0;
+      port.data_valid <= 1'b0;
+      return;
+    end
+
     make_writes();
     if (!(port.req_valid && !port.req_ready)) drive_request();
     if (!(port.data_valid && !port.data_ready)) drive_beat();
@@ -199,6 +219,7 @@ module tb_wr_client
     port.req_valid       = 1'b0;
     port.data_valid      = 1'b0;
     writes_made          = 0;
+    writes_dropped       = 0;
     requests_taken       = 0;
     writes_done          = 0;
     error_writes         = 0;

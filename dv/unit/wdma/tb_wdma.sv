@@ -24,6 +24,10 @@ module tb_wdma;
   int     in_flight;
   int     max_in_flight;
   int     stops_done;
+  int     flushes_done;
+  int     flush_phase;
+  int     selected_flushes;
+  bit     flushing;
   int     resets_done;
   int     scale;
   int     failures;
@@ -108,6 +112,7 @@ module tb_wdma;
   int write_error_cnt[NumWriteClients];
   int write_first    [NumWriteClients];
   int writes_open    [NumWriteClients];
+  int writes_dropped [NumWriteClients];
 
   for (genvar index = 0; index < NumWriteClients; index++) begin : g_write
     tb_wr_client #(
@@ -129,11 +134,14 @@ module tb_wdma;
         u_client.max_beats       = write_max_beats[index];
         u_client.full_bursts     = write_full[index];
         u_client.data_percent    = write_data_pct[index];
+        u_client.hold            = flushing;
+        u_client.flushes         = flushes_done;
         writes_made[index]       = u_client.writes_made;
         writes_done[index]       = u_client.writes_done;
         write_error_cnt[index]   = u_client.error_writes;
         write_first[index]       = u_client.first_cycle_requests;
         writes_open[index]       = u_client.writes_open();
+        writes_dropped[index]    = u_client.writes_dropped;
       end
     end
   end
@@ -285,6 +293,54 @@ module tb_wdma;
     stops_done++;
   endtask
 
+  // Flush as the scheduler does after an error: writes in the table still
+  // finish, and the clients, flushed as well, then drop every write without a
+  // response
+  task automatic flush_now();
+    int waited = 0;
+    write_ctrl.stop  <= 1'b1;
+    write_ctrl.flush <= 1'b1;
+    flushing = 1'b1;
+    repeat (3) @(posedge clk);
+    while (!write_ctrl.idle && waited < DrainCycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == DrainCycles) $fatal(1, "no idle after flush");
+    @(negedge clk);
+    if (u_memory.writes_outstanding != 0) begin
+      fail($sformatf("idle with %0d writes still at the memory", u_memory.writes_outstanding));
+    end
+    flushes_done++;
+    repeat (3) @(posedge clk);
+    write_ctrl.flush <= 1'b0;
+    flushing = 1'b0;
+    repeat ($urandom_range(20)) @(posedge clk);
+    write_ctrl.stop <= 1'b0;
+  endtask
+
+  // Flush in the middle of writes, dropping those never selected
+  task automatic flush_round();
+    repeat ($urandom_range(300, 20)) @(posedge clk);
+    flush_now();
+  endtask
+
+  // Flush once every open write is in the table, so that the table drains
+  // under the flush and nothing is dropped
+  task automatic flush_selected_round();
+    int waited = 0;
+    set_writes(1'b1, 60, 0, MaxBurstBeats, 1'b0, 90);
+    repeat ($urandom_range(200, 20)) @(posedge clk);
+    set_writes(1'b0, 0, 0, MaxBurstBeats, 1'b0, 90);
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (open_writes() != $countones(hazard.write_valid) && waited < DrainCycles);
+    if (waited == DrainCycles) $fatal(1, "writes were not all selected");
+    if (hazard.write_valid != '0) selected_flushes++;
+    flush_now();
+  endtask
+
   task automatic reset_round();
     repeat ($urandom_range(400, 50)) @(posedge clk);
     rst_n <= 1'b0;
@@ -317,12 +373,16 @@ module tb_wdma;
     int rate;
 
     if (!$value$plusargs("scale=%d", scale)) scale = 1;
+    if (!$value$plusargs("flush=%d", flush_phase)) flush_phase = 0;
     cycle             = 0;
     write_errors_seen = 0;
     interlock_cycles  = 0;
     in_flight         = 0;
     max_in_flight     = 0;
     stops_done        = 0;
+    flushes_done      = 0;
+    selected_flushes  = 0;
+    flushing          = 1'b0;
     resets_done       = 0;
     failures          = 0;
     write_ctrl.stop   = 1'b0;
@@ -365,6 +425,21 @@ module tb_wdma;
     set_writes(1'b1, 50, 5, MaxBurstBeats, 1'b0, 80);
     repeat (8 * scale) stop_round();
     drain();
+
+    // Flush with writes left only in the table
+    $display("phase: flush after selection");
+    memory_timing(70, 80, 100, 300);
+    repeat (4 * scale) flush_selected_round();
+    drain();
+
+    // Flush with a full table and requests waiting behind it
+    if (flush_phase != 0) begin
+      $display("phase: flush");
+      memory_timing(70, 80, 60, 200);
+      set_writes(1'b1, 60, 5, MaxBurstBeats, 1'b0, 90);
+      repeat (6 * scale) flush_round();
+      drain();
+    end
 
     // Reset in the middle of writes
     $display("phase: reset");
@@ -412,12 +487,14 @@ module tb_wdma;
     int bytes = 0;
     int skipped = 0;
     int wrong = 0;
+    int dropped = 0;
 
     for (int index = 0; index < NumWriteClients; index++) begin
       error_writes += write_error_cnt[index];
       first_cycle += write_first[index];
-      $display("write client %0d: %0d writes made, %0d done", index, writes_made[index],
-               writes_done[index]);
+      dropped += writes_dropped[index];
+      $display("write client %0d: %0d writes made, %0d done, %0d dropped by a flush", index,
+               writes_made[index], writes_done[index], writes_dropped[index]);
     end
 
     // Every byte written against the reference
@@ -457,6 +534,9 @@ module tb_wdma;
     if (error_writes == 0) fail("no error response was answered");
     if (interlock_cycles == 0) fail("no write waited for a pending read");
     if (stops_done == 0) fail("no stop was exercised");
+    if (selected_flushes == 0) fail("no flush met writes in the table");
+    if (flush_phase == 0 && dropped != 0) fail("a flush after selection dropped a write");
+    if (flush_phase != 0 && dropped == 0) fail("no flush dropped a write");
     if (resets_done == 0 || first_cycle == 0) begin
       fail("no request was taken in the first cycle after a reset");
     end
