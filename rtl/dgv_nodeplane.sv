@@ -20,36 +20,58 @@ module dgv_nodeplane
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
-  np_tile_t                            tile_const;
-  np_tile_t                            writer_tile;
-  logic                                start;
-  logic                                writer_reset;
-  logic                                writer_next;
-  logic                                promote;
-  logic                                writer_free;
-  logic                                tile_active;
-  logic                                flushing;
-  logic     [           PairWidth-1:0] pairs_in;
-  logic     [           PairWidth-1:0] pairs_freed;
-  logic                                plan_valid;
-  np_zig_t                             plan_zig;
-  logic                                launch;
-  logic                                prefetch_ready;
-  np_zig_t                             zig_cost;
-  logic                                fetch_a;
-  logic                                fetch_b;
-  logic     [$clog2(CostRamDepth)-1:0] fetch_addr;
-  np_beat_t                            beat_s2;
-  np_beat_t                            beat_s3;
-  np_beat_t                            beat_s4;
-  np_zig_t                             zig_s2;
-  np_zig_t                             zig_s4;
-  np_beat_t                            beat_out;
-  np_zig_t                             zig_out;
-  np_beat_t                            beat_write;
-  np_zig_t                             zig_write;
-  logic     [           DiagWidth-1:0] capture_diag;
-  logic                                sample;
+  np_tile_t                                                         tile_const;
+  np_tile_t                                                         writer_tile;
+  logic                                                             start;
+  logic                                                             writer_reset;
+  logic                                                             writer_next;
+  logic                                                             promote;
+  logic                                                             writer_free;
+  logic                                                             tile_active;
+  logic                                                             flushing;
+  logic     [           PairWidth-1:0]                              pairs_in;
+  logic     [           PairWidth-1:0]                              pairs_freed;
+  logic                                                             plan_valid;
+  np_zig_t                                                          plan_zig;
+  logic                                                             launch;
+  logic                                                             prefetch_ready;
+  logic                                                             boundary_ready;
+  np_beat_t                                                         beat_s1;
+  np_zig_t                                                          zig_s1;
+  logic     [               NumPe-1:0][NumEdges-1:0][ MsgWidth-1:0] outer_msg;
+  logic     [               NumPe-1:0][NumEdges-1:0][NormWidth-1:0] outer_norm;
+  logic     [            NumEdges-1:0]                              border_bank;
+  logic                                                             horiz_export_ok;
+  logic     [                     1:0]                              vert_export_ready;
+  logic     [                     1:0][  RowWidth:0]                vert_export_rows;
+  logic                                                             vert_drain_req;
+  logic                                                             vert_drain_side;
+  logic     [            RowWidth-1:0]                              vert_drain_row;
+  logic                                                             vert_drain_done;
+  logic                                                             vert_drain_grant;
+  logic     [        AxiDataWidth-1:0]                              vert_drain_data;
+  logic     [        BndBeatWidth-1:0]                              drain_beat;
+  logic     [                     1:0]                              vert_capture_full;
+  logic                                                             seed_ok;
+  logic     [               NumPe-1:0][NumEdges-1:0][ MsgWidth-1:0] init_msg;
+  logic     [                     1:0]                              vert_capture_write;
+  logic     [                     1:0]                              horiz_capture_write;
+  logic     [                     1:0]                              horiz_capture_busy;
+  np_zig_t                                                          zig_cost;
+  logic                                                             fetch_a;
+  logic                                                             fetch_b;
+  logic     [$clog2(CostRamDepth)-1:0]                              fetch_addr;
+  np_beat_t                                                         beat_s2;
+  np_beat_t                                                         beat_s3;
+  np_beat_t                                                         beat_s4;
+  np_zig_t                                                          zig_s2;
+  np_zig_t                                                          zig_s4;
+  np_beat_t                                                         beat_out;
+  np_zig_t                                                          zig_out;
+  np_beat_t                                                         beat_write;
+  np_zig_t                                                          zig_write;
+  logic     [           DiagWidth-1:0]                              capture_diag;
+  logic                                                             sample;
 
   dgv_np_seq #(
       .Rows(Rows)
@@ -72,12 +94,15 @@ module dgv_nodeplane
       .plan_zig      (plan_zig),
       .launch        (launch),
       .prefetch_ready(prefetch_ready),
+      .boundary_ready(boundary_ready),
       .zig_cost      (zig_cost),
       .fetch_a       (fetch_a),
       .fetch_b       (fetch_b),
       .fetch_addr    (fetch_addr),
       .beat_s2       (beat_s2),
       .beat_s3       (beat_s3),
+      .beat_s1       (beat_s1),
+      .zig_s1        (zig_s1),
       .zig_s2        (zig_s2),
       .zig_s4        (zig_s4),
       .beat_s4       (beat_s4),
@@ -155,6 +180,9 @@ module dgv_nodeplane
       .zig_s2         (zig_s2),
       .zig_s4         (zig_s4),
       .lane_msg       (pe.msg),
+      .outer_msg      (outer_msg),
+      .border_bank    (border_bank),
+      .init_msg       (init_msg),
       .beat_write     (beat_write),
       .zig_write      (zig_write),
       .out_msg        (pe.out_msg),
@@ -175,26 +203,242 @@ module dgv_nodeplane
                           cost_in.last, pe.out_valid, pe.out_second, pe.out_d, pe.out_lane_valid};
 
   // ---------------------------------------------------------------------------
-  // Boundary streams
+  // Imports
   // ---------------------------------------------------------------------------
-  logic                               unused_boundary;
-  logic [SeedRows-1:0][SeedWidth-1:0] seed_window;
+  logic                                            vert_ok;
+  logic                                            horiz_ok;
+  logic [Rows/2-1:0][ MsgWidth-1:0]                pair_value;
+  logic [       1:0][     Rows-1:0][NormWidth-1:0] side_norm;
+  logic [       1:0][ MsgWidth-1:0]                horiz_value;
+  logic [       1:0][NormWidth-1:0]                horiz_norm;
+  logic                                            vert_take;
+  logic                                            vert_take_next;
+  logic                                            west_dead;
+  logic [       1:0]                               vert_loaded;
+  logic                                            horiz_take;
+  logic [  XWidth:0]                               horiz_columns;
 
-  assign bnd.vert_ready = 1'b1;
-  assign bnd.horiz_ready = 1'b1;
-  assign bnd.seed_ready = 1'b1;
-  assign bnd.exp_valid = 1'b0;
-  assign bnd.exp_side = EdgeNorth;
-  assign bnd.exp_pos = '0;
-  assign bnd.exp_beat = BndBeatWidth'(0);
-  assign bnd.exp_data = '0;
-  assign bnd.exp_last = 1'b0;
+  dgv_np_vimp #(
+      .Rows(Rows)
+  ) u_vimp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .vert_valid   (bnd.vert_valid),
+      .vert_ready   (bnd.vert_ready),
+      .vert_side    (bnd.vert_side),
+      .vert_pos     (bnd.vert_pos),
+      .vert_beat    (bnd.vert_beat),
+      .vert_data    (bnd.vert_data),
+      .tile         (tile_const),
+      .writer_tile  (writer_tile),
+      .writer_next  (writer_next),
+      .start        (start),
+      .promote      (promote),
+      .tile_active  (tile_active),
+      .flushing     (flushing),
+      .plan_zig     (plan_zig),
+      .launch       (launch),
+      .plan_ok      (vert_ok),
+      .beat_s2      (beat_s2),
+      .zig_s2       (zig_s2),
+      .pair_value   (pair_value),
+      .side_norm    (side_norm),
+      .beat_write   (beat_write),
+      .zig_write    (zig_write),
+      .out_msg      (pe.out_msg),
+      .norm_valid   (pe.norm_valid),
+      .out_norm     (pe.out_norm),
+      .export_ready (vert_export_ready),
+      .export_rows  (vert_export_rows),
+      .drain_req    (vert_drain_req),
+      .drain_side   (vert_drain_side),
+      .drain_row    (vert_drain_row),
+      .drain_beat   (drain_beat),
+      .drain_done   (vert_drain_done),
+      .drain_grant  (vert_drain_grant),
+      .drain_data   (vert_drain_data),
+      .take         (vert_take),
+      .take_next    (vert_take_next),
+      .west_dead    (west_dead),
+      .loaded       (vert_loaded),
+      .capture_full (vert_capture_full),
+      .capture_write(vert_capture_write)
+  );
 
-  assign unused_boundary = ^{bnd.vert_valid, bnd.vert_side, bnd.vert_pos, bnd.vert_beat,
-                             bnd.vert_data, bnd.horiz_valid, bnd.horiz_side, bnd.horiz_pos,
-                             bnd.horiz_beat, bnd.horiz_data, bnd.seed_valid, bnd.seed_col,
-                             seed_window, bnd.exp_ready};
-  assign seed_window = bnd.seed_data;
+  dgv_np_himp u_himp (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .horiz_valid(bnd.horiz_valid),
+      .horiz_ready(bnd.horiz_ready),
+      .horiz_side (bnd.horiz_side),
+      .horiz_pos  (bnd.horiz_pos),
+      .horiz_beat (bnd.horiz_beat),
+      .horiz_data (bnd.horiz_data),
+      .tile       (tile_const),
+      .start      (start),
+      .promote    (promote),
+      .tile_active(tile_active),
+      .flushing   (flushing),
+      .plan_zig   (plan_zig),
+      .launch     (launch),
+      .plan_ok    (horiz_ok),
+      .beat_s1    (beat_s1),
+      .zig_s1     (zig_s1),
+      .beat_s2    (beat_s2),
+      .zig_s2     (zig_s2),
+      .beat_s3    (beat_s3),
+      .beat_write (beat_write),
+      .out_msg    (pe.out_msg),
+      .value      (horiz_value),
+      .norm       (horiz_norm),
+      .take       (horiz_take),
+      .columns_in (horiz_columns)
+  );
+
+  assign boundary_ready = vert_ok && horiz_ok && horiz_export_ok && seed_ok;
+
+  // Outer values by side source: an import, or the initial message, which is
+  // zero in an unseeded tile. The north and south second pass reads back the
+  // border copies.
+  always_comb begin
+    logic [NumEdges-1:0] imported;
+    logic [NumEdges-1:0] kept;
+    for (int j = 0; j < NumEdges; j++) begin
+      imported[j]    = (tile_const.side[j] == SideImport);
+      kept[j]        = (tile_const.side[j] != SideZero);
+      border_bank[j] = kept[j] && ((j == int'(EdgeEast)) || (j == int'(EdgeWest)));
+    end
+    outer_msg  = '0;
+    outer_norm = '0;
+    for (int r = 0; r < Rows; r++) begin
+      if (beat_s4.second) begin
+        outer_msg[r][EdgeNorth] = kept[EdgeNorth] ? horiz_value[SideNorth] : '0;
+        outer_msg[r][EdgeSouth] = kept[EdgeSouth] ? horiz_value[SideSouth] : '0;
+      end else begin
+        outer_msg[r] = init_msg[r];
+        if (imported[EdgeNorth]) begin
+          outer_msg[r][EdgeNorth] = horiz_value[SideNorth];
+        end
+        if (imported[EdgeSouth]) begin
+          outer_msg[r][EdgeSouth] = horiz_value[SideSouth];
+        end
+        if (imported[EdgeWest]) begin
+          outer_msg[r][EdgeWest] = pair_value[r/2];
+        end
+        if (imported[EdgeEast]) begin
+          outer_msg[r][EdgeEast] = pair_value[r/2];
+        end
+      end
+      outer_norm[r][EdgeNorth] = imported[EdgeNorth] ? horiz_norm[SideNorth] : '0;
+      outer_norm[r][EdgeSouth] = imported[EdgeSouth] ? horiz_norm[SideSouth] : '0;
+      outer_norm[r][EdgeWest]  = imported[EdgeWest] ? side_norm[SideWest][r] : '0;
+      outer_norm[r][EdgeEast]  = imported[EdgeEast] ? side_norm[SideEast][r] : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Exports
+  // ---------------------------------------------------------------------------
+  logic [             1:0]           horiz_record_ready;
+  logic [             1:0][XWidth:0] horiz_next_position;
+  logic [             1:0][XWidth:0] horiz_positions;
+  logic                              horiz_drain_req;
+  logic                              horiz_drain_side;
+  logic                              horiz_drain_next;
+  logic [AxiDataWidth-1:0]           horiz_drain_data;
+
+  dgv_np_hexp u_hexp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tile         (tile_const),
+      .start        (start),
+      .promote      (promote),
+      .flushing     (flushing),
+      .plan_zig     (plan_zig),
+      .plan_ok      (horiz_export_ok),
+      .beat_write   (beat_write),
+      .zig_write    (zig_write),
+      .out_msg      (pe.out_msg),
+      .norm_valid   (pe.norm_valid),
+      .out_norm     (pe.out_norm),
+      .record_ready (horiz_record_ready),
+      .next_position(horiz_next_position),
+      .positions    (horiz_positions),
+      .drain_req    (horiz_drain_req),
+      .drain_side   (horiz_drain_side),
+      .drain_beat   (drain_beat),
+      .drain_next   (horiz_drain_next),
+      .drain_data   (horiz_drain_data),
+      .capture_write(horiz_capture_write),
+      .capture_busy (horiz_capture_busy)
+  );
+
+  dgv_np_export u_export (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tile             (tile_const),
+      .flushing         (flushing),
+      .vert_ready       (vert_export_ready),
+      .vert_rows        (vert_export_rows),
+      .vert_req         (vert_drain_req),
+      .vert_side        (vert_drain_side),
+      .vert_row         (vert_drain_row),
+      .vert_done        (vert_drain_done),
+      .vert_grant       (vert_drain_grant),
+      .vert_data        (vert_drain_data),
+      .horiz_ready      (horiz_record_ready),
+      .horiz_next       (horiz_next_position),
+      .horiz_total      (horiz_positions),
+      .horiz_req        (horiz_drain_req),
+      .horiz_side       (horiz_drain_side),
+      .horiz_next_record(horiz_drain_next),
+      .horiz_data       (horiz_drain_data),
+      .beat             (drain_beat),
+      .exp_valid        (bnd.exp_valid),
+      .exp_ready        (bnd.exp_ready),
+      .exp_side         (bnd.exp_side),
+      .exp_pos          (bnd.exp_pos),
+      .exp_beat         (bnd.exp_beat),
+      .exp_data         (bnd.exp_data),
+      .exp_last         (bnd.exp_last)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Seeds
+  // ---------------------------------------------------------------------------
+  logic [NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] seed_msg;
+  logic                                         unused_boundary;
+
+  dgv_np_seed #(
+      .Rows(Rows)
+  ) u_seed (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .seed_valid (bnd.seed_valid),
+      .seed_ready (bnd.seed_ready),
+      .seed_col   (bnd.seed_col),
+      .seed_data  (bnd.seed_data),
+      .tile       (tile_const),
+      .start      (start),
+      .promote    (promote),
+      .tile_active(tile_active),
+      .flushing   (flushing),
+      .plan_zig   (plan_zig),
+      .launch     (launch),
+      .plan_ok    (seed_ok),
+      .zig_cost   (zig_cost),
+      .beat_s1    (beat_s1),
+      .beat_s2    (beat_s2),
+      .beat_s3    (beat_s3),
+      .zig_s4     (zig_s4),
+      .seed_msg   (seed_msg)
+  );
+
+  assign init_msg = tile_const.seeded ? seed_msg : '0;
+
+  assign unused_boundary = ^{vert_take, vert_take_next, west_dead, vert_loaded, horiz_take,
+                             horiz_columns, vert_capture_full, vert_capture_write,
+                             horiz_capture_write, horiz_capture_busy};
 
   // ---------------------------------------------------------------------------
   // Norms
@@ -214,6 +458,7 @@ module dgv_nodeplane
       .sample        (sample),
       .prefetch_ready(prefetch_ready),
       .zig_out       (zig_out),
+      .outer_norm    (outer_norm),
       .lane_norm     (pe.norm)
   );
 

@@ -57,7 +57,34 @@ module dgv_nodeplane_checker
     input logic [2*Rows-1:0]                           bank_read_en,
     input logic [2*Rows-1:0][        MsgAddrWidth-1:0] bank_read_addr,
     input logic [Rows/2-1:0]                           cost_write_en,
-    input logic [Rows/2-1:0][$clog2(CostRamDepth)-1:0] cost_write_addr
+    input logic [Rows/2-1:0][$clog2(CostRamDepth)-1:0] cost_write_addr,
+
+    // Boundary streams
+    input logic                     vert_valid,
+    input logic                     vert_ready,
+    input logic                     vert_side,
+    input logic  [    RowWidth-1:0] vert_pos,
+    input logic  [BndBeatWidth-1:0] vert_beat,
+    input logic                     horiz_valid,
+    input logic                     horiz_ready,
+    input logic                     horiz_side,
+    input logic  [      XWidth-1:0] horiz_pos,
+    input logic  [BndBeatWidth-1:0] horiz_beat,
+    input logic                     exp_valid,
+    input logic                     exp_ready,
+    input edge_e                    exp_side,
+    input logic  [      XWidth-1:0] exp_pos,
+    input logic  [BndBeatWidth-1:0] exp_beat,
+    input logic                     exp_last,
+
+    // Boundary buffers
+    input logic       vert_take_next,
+    input logic       west_dead,
+    input logic [1:0] vert_loaded,
+    input logic [1:0] vert_capture_full,
+    input logic [1:0] vert_capture_write,
+    input logic [1:0] horiz_capture_write,
+    input logic [1:0] horiz_capture_busy
 );
 
   // Bank reads lead the beat they feed by this many cycles, the last cost read
@@ -172,6 +199,177 @@ module dgv_nodeplane_checker
   else $error("out_lane_valid differs from lane_valid");
 
   // ---------------------------------------------------------------------------
+  // Boundary buffers
+  // ---------------------------------------------------------------------------
+  a_import_before_reads :
+  assert property (vert_valid && vert_ready && !vert_take_next |-> !vert_loaded[vert_side])
+  else $error("import record written after the sweep began to read its side");
+
+  a_import_next_west :
+  assert property (vert_take_next |-> west_dead && (vert_side == 1'b0))
+  else $error("next tile's import written while the sweep still reads it");
+
+  a_capture_room :
+  assert property ((vert_capture_write[0] |-> !vert_capture_full[0])
+                   and (vert_capture_write[1] |-> !vert_capture_full[1]))
+  else $error("west or east export captured into a full buffer");
+
+  a_capture_slot :
+  assert property ((horiz_capture_write[0] |-> !horiz_capture_busy[0])
+                   and (horiz_capture_write[1] |-> !horiz_capture_busy[1]))
+  else $error("north or south export captured into a slot still to be sent");
+
+  a_vert_hold :
+  assert property (vert_valid && !vert_ready && !flush |=> flush || vert_valid)
+  else $error("import beat withdrawn");
+
+  a_export_hold :
+  assert property (exp_valid && !exp_ready && !flush |=> flush || (exp_valid && $stable(
+      exp_side
+  ) && $stable(
+      exp_pos
+  ) && $stable(
+      exp_beat
+  )))
+  else $error("export beat changed while waiting");
+
+  // Beat counts and order of every stream, against the tile commands
+  typedef struct {
+    int rows;
+    int cols;
+    int beats;
+    bit import_side[NumEdges];
+    bit export_side[NumEdges];
+  } stream_tile_t;
+
+  stream_tile_t vert_queue  [       $];
+  stream_tile_t horiz_queue [       $];
+  int           export_queue[NumEdges] [$];
+  int           vert_count;
+  int           horiz_count;
+  int           export_count[NumEdges];
+
+  function automatic void drop_empty();
+    while (vert_queue.size() != 0 && !vert_queue[0].import_side[EdgeWest]
+           && !vert_queue[0].import_side[EdgeEast]) begin
+      void'(vert_queue.pop_front());
+    end
+    while (horiz_queue.size() != 0 && !horiz_queue[0].import_side[EdgeNorth]
+           && !horiz_queue[0].import_side[EdgeSouth]) begin
+      void'(horiz_queue.pop_front());
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      vert_queue.delete();
+      horiz_queue.delete();
+      for (int j = 0; j < NumEdges; j++) begin
+        export_queue[j].delete();
+        export_count[j] = 0;
+      end
+      vert_count  = 0;
+      horiz_count = 0;
+    end else begin
+      if (vert_valid && vert_ready) begin
+        drop_empty();
+        assert (vert_queue.size() != 0)
+        else $error("import beat of no tile");
+        if (vert_queue.size() != 0) begin
+          stream_tile_t t;
+          int           per_side;
+          int           side;
+          t        = vert_queue[0];
+          per_side = t.rows * t.beats;
+          side     = (t.import_side[EdgeWest] && vert_count < per_side) ? 0 : 1;
+          assert (int'(vert_side) == side && int'(vert_pos) == (vert_count % per_side) / t.beats
+                  && int'(vert_beat) == vert_count % t.beats)
+          else
+            $error(
+                "import beat side %0d row %0d beat %0d out of order", vert_side, vert_pos, vert_beat
+            );
+          vert_count++;
+          if (vert_count == per_side * (int'(t.import_side[EdgeWest]) + int'(t.import_side[EdgeEast]))) begin
+            void'(vert_queue.pop_front());
+            vert_count = 0;
+          end
+        end
+      end
+
+      if (horiz_valid && horiz_ready) begin
+        drop_empty();
+        assert (horiz_queue.size() != 0)
+        else $error("import beat of no tile");
+        if (horiz_queue.size() != 0) begin
+          stream_tile_t t;
+          int           sides;
+          int           index;
+          int           side;
+          t     = horiz_queue[0];
+          sides = int'(t.import_side[EdgeNorth]) + int'(t.import_side[EdgeSouth]);
+          index = (horiz_count % (sides * t.beats)) / t.beats;
+          side  = (t.import_side[EdgeNorth] && index == 0) ? 0 : 1;
+          assert (int'(horiz_side) == side && int'(horiz_pos) == horiz_count / (sides * t.beats)
+                  && int'(horiz_beat) == horiz_count % t.beats)
+          else
+            $error(
+                "import beat side %0d column %0d beat %0d out of order",
+                horiz_side,
+                horiz_pos,
+                horiz_beat
+            );
+          horiz_count++;
+          if (horiz_count == t.cols * sides * t.beats) begin
+            void'(horiz_queue.pop_front());
+            horiz_count = 0;
+          end
+        end
+      end
+
+      if (exp_valid && exp_ready) begin
+        int j;
+        j = int'(exp_side);
+        assert (export_queue[j].size() != 0)
+        else $error("export beat on side %0d of no tile", j);
+        if (export_queue[j].size() != 0) begin
+          int beats;
+          int along;
+          beats = export_queue[j][0] % 256;
+          along = export_queue[j][0] / 256;
+          assert (int'(exp_pos) == export_count[j] / beats
+                  && int'(exp_beat) == export_count[j] % beats
+                  && exp_last == (export_count[j] == along * beats - 1))
+          else
+            $error("export beat side %0d position %0d beat %0d out of order", j, exp_pos, exp_beat);
+          export_count[j]++;
+          if (export_count[j] == along * beats) begin
+            void'(export_queue[j].pop_front());
+            export_count[j] = 0;
+          end
+        end
+      end
+
+      if (cmd_valid && cmd_ready) begin
+        stream_tile_t t;
+        t.rows  = int'(cmd.rows);
+        t.cols  = int'(cmd.cols);
+        t.beats = (int'(desc.disp_range) + 8) / 8;
+        for (int side = 0; side < NumEdges; side++) begin
+          t.import_side[side] = (cmd.side[side] == SideImport);
+          t.export_side[side] = (cmd.side[side] != SideZero) && (cmd.out_kind == OutNone);
+          if (t.export_side[side]) begin
+            export_queue[side].push_back(
+                256 * ((side == int'(EdgeNorth) || side == int'(EdgeSouth)) ? t.cols : t.rows)
+                + t.beats);
+          end
+        end
+        vert_queue.push_back(t);
+        horiz_queue.push_back(t);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Tiles and zigzags, from the ports
   // ---------------------------------------------------------------------------
   // Cost beats belong to the oldest tile whose costs are still arriving, and
@@ -187,6 +385,8 @@ module dgv_nodeplane_checker
     int range;
     int high_offset;
     int pairs;
+    bit keep_west;
+    bit keep_east;
   } tile_t;
 
   typedef struct {
@@ -209,6 +409,13 @@ module dgv_nodeplane_checker
 
   function automatic bit in_tile(int c, int r);
     return (c >= 0) && (c < sweep.cols) && (r >= 0) && (r < sweep.rows);
+  endfunction
+
+  // A west or east side that does not carry zero keeps its border slots in the
+  // banks, one column outside the tile
+  function automatic bit border_slot(int c, int r);
+    return (r >= 0) && (r < sweep.rows)
+        && ((c == -1 && sweep.keep_west) || (c == sweep.cols && sweep.keep_east));
   endfunction
 
   function automatic int step_x(int j);
@@ -238,7 +445,17 @@ module dgv_nodeplane_checker
       int nr;
       nc = c + step_x(j);
       nr = r + step_y(j);
-      if (!in_tile(c, r) || !in_tile(nc, nr)) begin
+      if (!(in_tile(
+              c, r
+          ) && (in_tile(
+              nc, nr
+          ) || border_slot(
+              nc, nr
+          ))) && !(border_slot(
+              c, r
+          ) && in_tile(
+              nc, nr
+          ))) begin
         continue;
       end
       if (z.colour == 0) begin
@@ -359,6 +576,8 @@ module dgv_nodeplane_checker
         t.range       = int'(desc.disp_range);
         t.high_offset = (int'(cmd.level) >= 2) ? TileHeight[cmd.level] : 0;
         t.pairs       = (t.cols + 1) / 2;
+        t.keep_west   = (cmd.side[EdgeWest] != SideZero);
+        t.keep_east   = (cmd.side[EdgeEast] != SideZero);
         if (sweep_queue.size() == 0) begin
           sweep = t;
         end
@@ -366,12 +585,6 @@ module dgv_nodeplane_checker
         cost_queue.push_back(t);
         assert (t.rows <= Rows)
         else $error("tile of %0d rows on a store of %0d", t.rows, Rows);
-        for (int j = 0; j < NumEdges; j++) begin
-          assert (cmd.side[j] != SideImport)
-          else $error("side %0d imports; imports are not built", j);
-        end
-        assert (!cmd.seeded)
-        else $error("seeded tile; seeded initial messages are not built");
       end
 
       // Beats presented: a new zigzag, and the reads that fed this beat
@@ -500,8 +713,12 @@ module dgv_nodeplane_checker
         if (slots[j]) begin
           int writer;
           writer = (out_zig.colour == 0) ? r : r + step_y(j);
-          pending[b][a][j] = !(out_second && out_zig.colour == 1
-                               && out_zig.iter[writer] == sweep.iterations);
+          if (border_slot(c, r) || border_slot(c + step_x(j), r)) begin
+            pending[b][a][j] = !out_second;
+          end else begin
+            pending[b][a][j] = !(out_second && out_zig.colour == 1
+                                 && out_zig.iter[writer] == sweep.iterations);
+          end
         end
       end
       live_words[b] += int'(pending[b][a] != '0) - int'(was_live);
@@ -534,6 +751,11 @@ module dgv_nodeplane_checker
       p = b % 2;
       c = (z.on[r] || z.colour == 1) ? bank_position(z, r, p) : NoOwner;
       if (c == NoOwner || touched(z, c, r) == '0) begin
+        continue;
+      end
+
+      // The first pass takes imports in place of a border slot
+      if (!second && border_slot(c, r)) begin
         continue;
       end
       assert (read_seen[ReadLead][b])
@@ -638,37 +860,60 @@ endmodule
 bind dgv_nodeplane dgv_nodeplane_checker #(
     .Rows(Rows)
 ) u_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cmd_valid      (tile.cmd_valid),
-    .cmd_ready      (tile.cmd_ready),
-    .cmd            (tile.cmd),
-    .desc           (tile.desc),
-    .done           (tile.done),
-    .flush          (tile.flush),
-    .idle           (tile.idle),
-    .cost_valid     (cost_in.valid),
-    .cost_ready     (cost_in.ready),
-    .cost_row       (cost_in.row),
-    .cost_col       (cost_in.col),
-    .cost_d_base    (cost_in.d_base),
-    .cost_data      (cost_in.cost),
-    .valid          (pe.valid),
-    .first          (pe.first),
-    .last           (pe.last),
-    .second         (pe.second),
-    .d              (pe.d),
-    .lane_valid     (pe.lane_valid),
-    .info           (pe.info),
-    .out_valid      (pe.out_valid),
-    .out_second     (pe.out_second),
-    .out_d          (pe.out_d),
-    .out_lane_valid (pe.out_lane_valid),
-    .norm_valid     (pe.norm_valid),
-    .bank_write_en  (bank_write_en),
-    .bank_write_addr(bank_write_addr),
-    .bank_read_en   (bank_read_en),
-    .bank_read_addr (bank_read_addr),
-    .cost_write_en  (cost_write_en),
-    .cost_write_addr(cost_write_addr)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .cmd_valid          (tile.cmd_valid),
+    .cmd_ready          (tile.cmd_ready),
+    .cmd                (tile.cmd),
+    .desc               (tile.desc),
+    .done               (tile.done),
+    .flush              (tile.flush),
+    .idle               (tile.idle),
+    .cost_valid         (cost_in.valid),
+    .cost_ready         (cost_in.ready),
+    .cost_row           (cost_in.row),
+    .cost_col           (cost_in.col),
+    .cost_d_base        (cost_in.d_base),
+    .cost_data          (cost_in.cost),
+    .valid              (pe.valid),
+    .first              (pe.first),
+    .last               (pe.last),
+    .second             (pe.second),
+    .d                  (pe.d),
+    .lane_valid         (pe.lane_valid),
+    .info               (pe.info),
+    .out_valid          (pe.out_valid),
+    .out_second         (pe.out_second),
+    .out_d              (pe.out_d),
+    .out_lane_valid     (pe.out_lane_valid),
+    .norm_valid         (pe.norm_valid),
+    .bank_write_en      (bank_write_en),
+    .bank_write_addr    (bank_write_addr),
+    .bank_read_en       (bank_read_en),
+    .bank_read_addr     (bank_read_addr),
+    .cost_write_en      (cost_write_en),
+    .cost_write_addr    (cost_write_addr),
+    .vert_valid         (bnd.vert_valid),
+    .vert_ready         (bnd.vert_ready),
+    .vert_side          (bnd.vert_side),
+    .vert_pos           (bnd.vert_pos),
+    .vert_beat          (bnd.vert_beat),
+    .horiz_valid        (bnd.horiz_valid),
+    .horiz_ready        (bnd.horiz_ready),
+    .horiz_side         (bnd.horiz_side),
+    .horiz_pos          (bnd.horiz_pos),
+    .horiz_beat         (bnd.horiz_beat),
+    .exp_valid          (bnd.exp_valid),
+    .exp_ready          (bnd.exp_ready),
+    .exp_side           (bnd.exp_side),
+    .exp_pos            (bnd.exp_pos),
+    .exp_beat           (bnd.exp_beat),
+    .exp_last           (bnd.exp_last),
+    .vert_take_next     (vert_take_next),
+    .west_dead          (west_dead),
+    .vert_loaded        (vert_loaded),
+    .vert_capture_full  (vert_capture_full),
+    .vert_capture_write (vert_capture_write),
+    .horiz_capture_write(horiz_capture_write),
+    .horiz_capture_busy (horiz_capture_busy)
 );

@@ -20,6 +20,12 @@ module dgv_np_msgmem
     input  np_zig_t                                          zig_s4,
     output logic     [NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] lane_msg,
 
+    // Values of edges that leave the tile, and the sides whose border slots
+    // are kept in the banks for the second pass
+    input logic [   NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] outer_msg,
+    input logic [NumEdges-1:0]                             border_bank,
+    input logic [   NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] init_msg,
+
     // Write-back
     input np_beat_t                                         beat_write,
     input np_zig_t                                          zig_write,
@@ -95,7 +101,8 @@ module dgv_np_msgmem
   // Lane messages (stage 4)
   // ---------------------------------------------------------------------------
   // The first pass of level 1 reads the initial message, so the banks are never
-  // cleared between sweeps. Edges that leave the tile present zero.
+  // cleared between sweeps. Edges that leave the tile present the outer value,
+  // except on the second pass of a west or east border slot kept in the banks.
   word_t [NumPe-1:0] lane_next;
   keep_t [ Rows-1:0] keep_next;
 
@@ -136,9 +143,14 @@ module dgv_np_msgmem
       end
 
       for (int j = 0; j < NumEdges; j++) begin
-        if ((zig_s4.first_level && !beat_s4.second) || !zig_s4.col_ok[odd] || (row >= tile.rows)
-            || !in_tile[j]) begin
+        if (!zig_s4.col_ok[odd] || (row >= tile.rows)) begin
           lane_next[r][j] = '0;
+        end else if (!in_tile[j]) begin
+          if (!(beat_s4.second && border_bank[j])) begin
+            lane_next[r][j] = outer_msg[r][j];
+          end
+        end else if (zig_s4.first_level && !beat_s4.second) begin
+          lane_next[r][j] = init_msg[r][j];
         end
       end
 
@@ -217,13 +229,15 @@ module dgv_np_msgmem
       slot_en       = '0;
       if (zig_write.centralized) begin
         slot_en[EdgeNorth] = lane_ok && zig_write.bank_active[odd][p] && (r != 0);
-        slot_en[EdgeEast]  = lane_ok && zig_write.bank_active[odd][p] && zig_write.east_in[odd];
+        slot_en[EdgeEast]  = lane_ok && zig_write.bank_active[odd][p]
+            && (zig_write.east_in[odd] || border_bank[EdgeEast]);
         slot_en[EdgeSouth] = lane_ok && zig_write.bank_active[odd][p] && (row + 1 < tile.rows);
-        slot_en[EdgeWest]  = lane_ok && zig_write.bank_active[odd][p] && zig_write.west_in[odd];
+        slot_en[EdgeWest]  = lane_ok && zig_write.bank_active[odd][p]
+            && (zig_write.west_in[odd] || border_bank[EdgeWest]);
       end else if (index == 2'(odd)) begin
         // Word west of the lane's node
         write_data[b][EdgeEast] = out_msg[r][EdgeWest];
-        slot_en[EdgeEast]       = lane_ok && zig_write.west_in[odd];
+        slot_en[EdgeEast]       = lane_ok && (zig_write.west_in[odd] || border_bank[EdgeWest]);
         if (odd) begin
           write_data[b][EdgeNorth] = out_msg[above][EdgeSouth];
           write_data[b][EdgeSouth] = out_msg[below][EdgeNorth];
@@ -238,7 +252,7 @@ module dgv_np_msgmem
       end else begin
         // Word east of the lane's node
         write_data[b][EdgeWest] = out_msg[r][EdgeEast];
-        slot_en[EdgeWest]       = lane_ok && zig_write.east_in[odd];
+        slot_en[EdgeWest]       = lane_ok && (zig_write.east_in[odd] || border_bank[EdgeEast]);
         if (odd) begin
           write_data[b][EdgeNorth] = keep.north;
           write_data[b][EdgeEast]  = keep.outer;

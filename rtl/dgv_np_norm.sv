@@ -30,8 +30,9 @@ module dgv_np_norm
     input  logic    sample,
     output logic    prefetch_ready,
 
-    // Norms of the presented zigzag
+    // Norms of the presented zigzag, and of edges that leave the tile
     input  np_zig_t                                          zig_out,
+    input  logic    [NumPe-1:0][NumEdges-1:0][NormWidth-1:0] outer_norm,
     output logic    [NumPe-1:0][NumEdges-1:0][NormWidth-1:0] lane_norm
 );
 
@@ -198,6 +199,7 @@ module dgv_np_norm
       int                   above;
       int                   below;
       logic [NormWidth-1:0] west;
+      logic [NormWidth-1:0] east;
       logic [NormWidth-1:0] north;
       logic [NormWidth-1:0] south;
 
@@ -220,11 +222,20 @@ module dgv_np_norm
         south = captured[below][EdgeNorth];
       end
 
-      if (!zig_out.first_level && zig_out.col_ok[odd] && (row < tile.rows)) begin
-        lane_norm[r][EdgeNorth] = (r != 0) ? north : '0;
-        lane_norm[r][EdgeEast]  = zig_out.east_in[odd] ? captured[r][EdgeWest] : '0;
-        lane_norm[r][EdgeSouth] = (row + 1 < tile.rows) ? south : '0;
-        lane_norm[r][EdgeWest]  = zig_out.west_in[odd] ? west : '0;
+      if (zig_out.first_level) begin
+        north = '0;
+        south = '0;
+        west  = '0;
+        east  = '0;
+      end else begin
+        east = captured[r][EdgeWest];
+      end
+
+      if (zig_out.col_ok[odd] && (row < tile.rows)) begin
+        lane_norm[r][EdgeNorth] = (r != 0) ? north : outer_norm[r][EdgeNorth];
+        lane_norm[r][EdgeEast]  = zig_out.east_in[odd] ? east : outer_norm[r][EdgeEast];
+        lane_norm[r][EdgeSouth] = (row + 1 < tile.rows) ? south : outer_norm[r][EdgeSouth];
+        lane_norm[r][EdgeWest]  = zig_out.west_in[odd] ? west : outer_norm[r][EdgeWest];
       end
     end
   end

@@ -41,6 +41,17 @@ package dgv_np_pkg;
   // ---------------------------------------------------------------------------
   localparam int BndBeatWidth = 5;
   localparam int SeedRows = NumPe / 2 + 2;
+  localparam int RecordValues = AxiDataWidth / MsgWidth;
+  localparam int ValueBeats = MaxDisp / RecordValues;
+  localparam int ValueBeatWidth = $clog2(ValueBeats);
+  localparam int HorizRingDepth = 256;
+  localparam int HorizAddrWidth = $clog2(HorizRingDepth);
+  localparam int SideWest = 0;
+  localparam int SideEast = 1;
+  localparam int SideNorth = 0;
+  localparam int SideSouth = 1;
+  localparam int ExportSlots = 8;
+  localparam int ExportSlotWidth = $clog2(ExportSlots);
 
   // ---------------------------------------------------------------------------
   // Sweep geometry
@@ -80,6 +91,11 @@ package dgv_np_pkg;
     logic [CostRingWidth-1:0] ring_base;
     logic [FrontWidth-1:0]    last_front;
     logic [PeriodWidth-1:0]   period;
+    logic [BndBeatWidth-1:0]  record_beats;
+    logic [OverlapWidth-1:0]  overlap;
+    logic                     seeded;
+    logic [XWidth-1:0]        level_width;
+    logic [YWidth-1:0]        level_height;
   } np_tile_t;
 
   // ---------------------------------------------------------------------------

@@ -33,6 +33,7 @@ module dgv_np_seq
     output np_zig_t plan_zig,
     output logic    launch,
     input  logic    prefetch_ready,
+    input  logic    boundary_ready,
 
     // Cost reads
     output np_zig_t                             zig_cost,
@@ -42,7 +43,9 @@ module dgv_np_seq
     output np_beat_t                            beat_s2,
     output np_beat_t                            beat_s3,
 
-    // Message reads
+    // Boundary reads and message reads
+    output np_beat_t beat_s1,
+    output np_zig_t  zig_s1,
     output np_zig_t  zig_s2,
     output np_zig_t  zig_s4,
     output np_beat_t beat_s4,
@@ -130,6 +133,11 @@ module dgv_np_seq
     tile_next.core_row0 = (RowWidth + 1)'(tile_port.cmd.core_y0 - tile_port.cmd.y0);
     tile_next.core_row1 = (RowWidth + 1)'(tile_port.cmd.core_y1 - tile_port.cmd.y0);
     tile_next.parity = tile_port.cmd.x0[0] ^ tile_port.cmd.y0[0];
+    tile_next.record_beats = BndBeatWidth'((tile_port.desc.disp_range + 8'd8) >> 3);
+    tile_next.overlap = tile_port.desc.overlap;
+    tile_next.seeded = tile_port.cmd.seeded;
+    tile_next.level_width = tile_port.cmd.level_width;
+    tile_next.level_height = tile_port.cmd.level_height;
     tile_next.groups = GroupCntWidth'((tile_port.desc.disp_range + 8'd7) >> 3);
     tile_next.wide = (tile_port.cmd.level >= LevelWidth'(2));
     tile_next.pairs = PairWidth'(({1'b0, tile_port.cmd.cols} + (XWidth + 1)'(1)) >> 1);
@@ -236,7 +244,7 @@ module dgv_np_seq
   assign plan_valid = (state == StateRun) && zig_valid && !plan;
   assign plan_zig = zig;
   assign launch = plan_valid && !flush_q && (wait_count == '0)
-      && (pairs_in >= zig.need_pairs) && (prefetch_ready || !zig.prefetch);
+      && (pairs_in >= zig.need_pairs) && (prefetch_ready || !zig.prefetch) && boundary_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -460,9 +468,7 @@ module dgv_np_seq
   // ---------------------------------------------------------------------------
   // Beat pipeline (stages 1 to 4) with the zigzag of each stage
   // ---------------------------------------------------------------------------
-  np_beat_t beat_s1;
-  np_zig_t  zig_s1;
-  np_zig_t  zig_s3;
+  np_zig_t zig_s3;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -31,15 +31,28 @@ module tb_engine;
     input int rows,
     input int side_mask
   );
-  import "DPI-C" function int dgv_dpi_tile_belief(input int x, input int y, input int d);
+  import "DPI-C" function int dgv_dpi_tile_belief(
+    input int x,
+    input int y,
+    input int d
+  );
   import "DPI-C" function int dgv_dpi_tile_msg(
     input int x,
     input int y,
     input int edge_index,
     input int d
   );
-  import "DPI-C" function int dgv_dpi_tile_norm(input int x, input int y, input int edge_index);
-  import "DPI-C" function int dgv_dpi_cost(input int level, input int x, input int y, input int d);
+  import "DPI-C" function int dgv_dpi_tile_norm(
+    input int x,
+    input int y,
+    input int edge_index
+  );
+  import "DPI-C" function int dgv_dpi_cost(
+    input int level,
+    input int x,
+    input int y,
+    input int d
+  );
   import "DPI-C" function void dgv_dpi_node_update(
     input int disp_range,
     input int slope,
@@ -53,6 +66,37 @@ module tb_engine;
     output int out_norm[4],
     output int total[128]
   );
+  import "DPI-C" function void dgv_dpi_run(
+    input int regs[128],
+    input int double_mode
+  );
+  import "DPI-C" function void dgv_dpi_trace_select(
+    input int level,
+    input int outer_iter,
+    input int tile_col,
+    input int tile_row
+  );
+  import "DPI-C" function int dgv_dpi_trace_found();
+  import "DPI-C" function int dgv_dpi_trace_tile(input int field);
+  import "DPI-C" function int dgv_dpi_trace_import(
+    input int side,
+    input int pos,
+    input int index
+  );
+  import "DPI-C" function int dgv_dpi_trace_export(
+    input int side,
+    input int pos,
+    input int index
+  );
+  import "DPI-C" function int dgv_dpi_trace_belief(
+    input int x,
+    input int y,
+    input int d
+  );
+  import "DPI-C" function int dgv_dpi_trace_seed(
+    input int px,
+    input int py
+  );
   import "DPI-C" function void dgv_dpi_select(
     input int disp_range,
     input int conf_scale,
@@ -63,22 +107,24 @@ module tb_engine;
     output int seed
   );
 
-  localparam int ModelDisp      = 128;
+  localparam int ModelDisp = 128;
   localparam int MaxErrorsShown = 30;
-  localparam int SceneWidth     = 256;
-  localparam int SceneHeight    = 128;
-  localparam longint DispBase    = 'h1_0000;
-  localparam longint ConfBase    = 'h8_0000;
+  localparam longint DispBase = 'h1_0000;
+  localparam longint ConfBase = 'h8_0000;
   localparam longint ScratchBase = 'h10_0000;
-  localparam longint MapStride   = 512;
+
+  // Scene size and map stride, changed by the cases with wide tiles
+  int     SceneWidth = 256;
+  int     SceneHeight = 128;
+  longint MapStride = 512;
 
   // ---------------------------------------------------------------------------
   // Clock and reset
   // ---------------------------------------------------------------------------
-  logic clk;
-  logic rst_n;
-  int   cycle;
-  int   watchdog_cycles;
+  logic   clk;
+  logic   rst_n;
+  int     cycle;
+  int     watchdog_cycles;
 
   initial begin
     clk = 1'b0;
@@ -162,38 +208,50 @@ module tb_engine;
   // Tile configuration
   // ---------------------------------------------------------------------------
   typedef struct {
-    string     name;
-    int        seed;
-    int        kind;
-    int        level;
-    int        disp_range;
-    int        iterations;
-    int        slope;
-    int        trunc;
-    int        census;
-    int        w_census;
-    int        w_ad;
-    int        ad_thresh;
-    int        conf_scale;
-    int        overlap;
-    int        x0;
-    int        y0;
-    int        cols;
-    int        rows;
+    string name;
+    int    seed;
+    int    kind;
+    int    level;
+    int    disp_range;
+    int    iterations;
+    int    slope;
+    int    trunc;
+    int    census;
+    int    w_census;
+    int    w_ad;
+    int    ad_thresh;
+    int    conf_scale;
+    int    overlap;
+    int    algorithm;
+    int    levels;
+    int    outer;
+    int    outer_iter;
+    int    tile_width;
+    int    tile_col;
+    int    tile_row;
+    int    x0;
+    int    y0;
+    int    cols;
+    int    rows;
   } tile_cfg_t;
 
-  tile_cfg_t        cfg;
-  int               level_width;
-  int               level_height;
-  int               core_x0;
-  int               core_x1;
-  int               core_y0;
-  int               core_y1;
-  int               half_res;
-  out_kind_e        out_kind;
-  int               regs           [128];
-  job_desc_t        desc;
-  tile_cmd_t        cmd;
+  tile_cfg_t cfg;
+  logic      traced;
+  logic      seeded;
+  side_e     side_source  [NumEdges];
+  int        import_rec   [NumEdges] [];
+  int        record_beats;
+  int        level_width;
+  int        level_height;
+  int        core_x0;
+  int        core_x1;
+  int        core_y0;
+  int        core_y1;
+  int        half_res;
+  out_kind_e out_kind;
+  int        regs         [     128];
+  job_desc_t desc;
+  tile_cmd_t cmd;
 
   function automatic int level_size(int size, int level);
     for (int l = 0; l < level; l++) size = (size + 1) / 2;
@@ -204,21 +262,29 @@ module tb_engine;
     return (value + unit - 1) / unit * unit;
   endfunction
 
-  // Register image of decisions' descriptor layout, block-based
+  function automatic int level_tile_width(int level);
+    return (level == cfg.level && cfg.algorithm != 0) ? cfg.tile_width : 64;
+  endfunction
+
+  function automatic int level_outer(int level);
+    return (level == cfg.level) ? cfg.outer : 1;
+  endfunction
+
+  // Register image of the descriptor
   task automatic build_regs();
     int outer;
     for (int i = 0; i < 128; i++) regs[i] = 0;
     regs[('h104-'h100)/4] = (SceneHeight << 16) | SceneWidth;
-    regs[('h108-'h100)/4] = (1 << 4) | (half_res << 8) | (cfg.census << 12);
+    regs[('h108-'h100)/4] = cfg.algorithm | (cfg.levels << 4) | (half_res << 8) | (cfg.census << 12);
     regs[('h10C-'h100)/4] = (cfg.iterations << 8) | cfg.disp_range;
     regs[('h110-'h100)/4] = (cfg.ad_thresh << 8) | (cfg.w_ad << 4) | cfg.w_census;
     regs[('h114-'h100)/4] = (cfg.trunc << 16) | cfg.slope;
     outer = 0;
-    for (int l = 0; l < NumLevels; l++) outer |= 1 << (4 * l);
+    for (int l = 0; l < NumLevels; l++) outer |= level_outer(l) << (4 * l);
     regs[('h118-'h100)/4] = outer;
-    regs[('h11C-'h100)/4] = (64 << 16) | 64;
-    regs[('h120-'h100)/4] = (64 << 16) | 64;
-    regs[('h124-'h100)/4] = (cfg.overlap << 16) | 64;
+    regs[('h11C-'h100)/4] = (level_tile_width(1) << 16) | level_tile_width(0);
+    regs[('h120-'h100)/4] = (level_tile_width(3) << 16) | level_tile_width(2);
+    regs[('h124-'h100)/4] = (cfg.overlap << 16) | level_tile_width(4);
     regs[('h128-'h100)/4] = cfg.conf_scale << 8;
     regs[('h140-'h100)/4] = SceneWidth;
     regs[('h148-'h100)/4] = int'(DispBase);
@@ -230,24 +296,24 @@ module tb_engine;
   endtask
 
   task automatic build_desc();
-    desc             = '0;
-    desc.job_id      = 16'h0E01;
-    desc.width       = XWidth'(SceneWidth);
-    desc.height      = YWidth'(SceneHeight);
-    desc.algorithm   = AlgoBlock;
-    desc.levels      = 3'd1;
-    desc.half_res    = half_res[0];
-    desc.census      = census_e'(cfg.census);
-    desc.disp_range  = DispCntWidth'(cfg.disp_range);
-    desc.iterations  = IterWidth'(cfg.iterations);
-    desc.w_census    = WeightWidth'(cfg.w_census);
-    desc.w_ad        = WeightWidth'(cfg.w_ad);
-    desc.ad_thresh   = PixelWidth'(cfg.ad_thresh);
-    desc.slope       = SlopeWidth'(cfg.slope);
-    desc.trunc       = TruncWidth'(cfg.trunc);
+    desc            = '0;
+    desc.job_id     = 16'h0E01;
+    desc.width      = XWidth'(SceneWidth);
+    desc.height     = YWidth'(SceneHeight);
+    desc.algorithm  = algo_e'(cfg.algorithm);
+    desc.levels     = 3'(cfg.levels);
+    desc.half_res   = half_res[0];
+    desc.census     = census_e'(cfg.census);
+    desc.disp_range = DispCntWidth'(cfg.disp_range);
+    desc.iterations = IterWidth'(cfg.iterations);
+    desc.w_census   = WeightWidth'(cfg.w_census);
+    desc.w_ad       = WeightWidth'(cfg.w_ad);
+    desc.ad_thresh  = PixelWidth'(cfg.ad_thresh);
+    desc.slope      = SlopeWidth'(cfg.slope);
+    desc.trunc      = TruncWidth'(cfg.trunc);
     for (int l = 0; l < NumLevels; l++) begin
-      desc.outer[l]      = OuterWidth'(1);
-      desc.tile_width[l] = XWidth'(64);
+      desc.outer[l]      = OuterWidth'(level_outer(l));
+      desc.tile_width[l] = XWidth'(level_tile_width(l));
     end
     desc.overlap      = OverlapWidth'(cfg.overlap);
     desc.conf_scale   = ConfWidth'(cfg.conf_scale);
@@ -266,44 +332,46 @@ module tb_engine;
     core_x1 = cfg.x0 + cfg.cols - 1 - ((cfg.x0 + cfg.cols < level_width) ? cfg.overlap / 2 : 0);
     core_y0 = cfg.y0 + ((cfg.y0 > 0) ? cfg.overlap / 2 : 0);
     core_y1 = cfg.y0 + cfg.rows - 1 - ((cfg.y0 + cfg.rows < level_height) ? cfg.overlap / 2 : 0);
-    cmd              = '0;
-    cmd.level        = LevelWidth'(cfg.level);
-    cmd.x0           = XWidth'(cfg.x0);
-    cmd.y0           = YWidth'(cfg.y0);
-    cmd.cols         = XWidth'(cfg.cols);
-    cmd.rows         = (RowWidth + 1)'(cfg.rows);
-    cmd.core_x0      = XWidth'(core_x0);
-    cmd.core_x1      = XWidth'(core_x1);
-    cmd.core_y0      = YWidth'(core_y0);
-    cmd.core_y1      = YWidth'(core_y1);
-    cmd.level_width  = XWidth'(level_width);
+    cmd = '0;
+    cmd.level = LevelWidth'(cfg.level);
+    cmd.x0 = XWidth'(cfg.x0);
+    cmd.y0 = YWidth'(cfg.y0);
+    cmd.cols = XWidth'(cfg.cols);
+    cmd.rows = (RowWidth + 1)'(cfg.rows);
+    cmd.core_x0 = XWidth'(core_x0);
+    cmd.core_x1 = XWidth'(core_x1);
+    cmd.core_y0 = YWidth'(core_y0);
+    cmd.core_y1 = YWidth'(core_y1);
+    cmd.level_width = XWidth'(level_width);
     cmd.level_height = YWidth'(level_height);
-    for (int side = 0; side < NumEdges; side++) cmd.side[side] = SideZero;
-    cmd.seeded       = 1'b0;
-    cmd.outer_iter   = OuterWidth'(1);
-    cmd.out_kind     = out_kind;
+    for (int side = 0; side < NumEdges; side++) cmd.side[side] = side_source[side];
+    cmd.seeded     = seeded;
+    cmd.outer_iter = OuterWidth'(cfg.outer_iter);
+    cmd.out_kind   = out_kind;
+    cmd.tile_col   = XWidth'(cfg.tile_col);
+    cmd.tile_row   = YWidth'(cfg.tile_row);
   endtask
 
   // ---------------------------------------------------------------------------
   // Per-tile state: costs, update history, final beliefs
   // ---------------------------------------------------------------------------
-  int              updates_per_node;
-  int              tile_cost      [];
-  int              started        [];
-  int              hist_done      [];
-  shortint         hist_msg       [];
-  shortint         hist_norm      [];
-  shortint         final_belief   [];
-  int              final_count    [];
-  int              zigzag_starts;
-  int              previous_start;
-  int              period_count   [int];
-  int              cost_bound_count;
-  string           first_long_period;
-  int              backpressure_cycles;
-  logic            costs_pending;
-  logic            cost_gaps;
-  logic            skip_zero_out;
+  int      updates_per_node;
+  int      tile_cost           [];
+  int      started             [];
+  int      hist_done           [];
+  shortint hist_msg            [];
+  shortint hist_norm           [];
+  shortint final_belief        [];
+  int      final_count         [];
+  int      zigzag_starts;
+  int      previous_start;
+  int      period_count        [int];
+  int      cost_bound_count;
+  string   first_long_period;
+  int      backpressure_cycles;
+  logic    costs_pending;
+  logic    cost_gaps;
+  logic    skip_zero_out;
 
   function automatic int node_index(int x, int y);
     return (y - cfg.y0) * cfg.cols + (x - cfg.x0);
@@ -318,7 +386,8 @@ module tb_engine;
   endfunction
 
   function automatic logic leaves_tile(int x, int y, int j);
-    return !tile_holds(x + ((j == 1) ? 1 : (j == 3) ? -1 : 0), y + ((j == 2) ? 1 : (j == 0) ? -1 : 0));
+    return
+        !tile_holds(x + ((j == 1) ? 1 : (j == 3) ? -1 : 0), y + ((j == 2) ? 1 : (j == 0) ? -1 : 0));
   endfunction
 
   function automatic int hist_slot(int node, int update);
@@ -333,17 +402,17 @@ module tb_engine;
 
   task automatic clear_tile_state();
     int nodes;
-    nodes            = cfg.cols * cfg.rows;
-    updates_per_node = cfg.iterations / 2;
-    tile_cost        = new[nodes * cfg.disp_range];
-    started          = new[nodes];
-    hist_done        = new[nodes * updates_per_node];
-    hist_msg         = new[nodes * updates_per_node * NumEdges * cfg.disp_range];
-    hist_norm        = new[nodes * updates_per_node * NumEdges];
-    final_belief     = new[nodes * cfg.disp_range];
-    final_count      = new[nodes];
-    zigzag_starts    = 0;
-    cost_bound_count = 0;
+    nodes             = cfg.cols * cfg.rows;
+    updates_per_node  = cfg.iterations / 2;
+    tile_cost         = new[nodes * cfg.disp_range];
+    started           = new[nodes];
+    hist_done         = new[nodes * updates_per_node];
+    hist_msg          = new[nodes * updates_per_node * NumEdges * cfg.disp_range];
+    hist_norm         = new[nodes * updates_per_node * NumEdges];
+    final_belief      = new[nodes * cfg.disp_range];
+    final_count       = new[nodes];
+    zigzag_starts     = 0;
+    cost_bound_count  = 0;
     first_long_period = "";
     period_count.delete();
   endtask
@@ -353,34 +422,61 @@ module tb_engine;
   // ---------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
   class zigzag_c;
-    int               start_cycle;
-    int               descending;
-    int               disp_range;
-    int               slope;
-    int               trunc;
-    node_info_t       info;
-    logic [NumPe-1:0] lanes;
-    int               x        [NumPe];
-    int               y        [NumPe];
-    int               update   [NumPe];
-    int               zero     [NumPe];
-    int               cost     [NumPe][ModelDisp];
-    int               msg      [NumPe][NumEdges*ModelDisp];
-    int               norm     [NumPe][NumEdges];
-    int               belief   [NumPe][ModelDisp];
-    int               out_msg  [NumPe][NumEdges*ModelDisp];
-    int               out_norm [NumPe][NumEdges];
-    int               in_beats;
-    int               belief_beats;
-    int               out_beats;
+    int                     start_cycle;
+    int                     descending;
+    int                     disp_range;
+    int                     slope;
+    int                     trunc;
+    node_info_t             info;
+    logic       [NumPe-1:0] lanes;
+    int                     x            [NumPe];
+    int                     y            [NumPe];
+    int                     update       [NumPe];
+    int                     zero         [NumPe];
+    int                     cost         [NumPe] [         ModelDisp];
+    int                     msg          [NumPe] [NumEdges*ModelDisp];
+    int                     norm         [NumPe] [          NumEdges];
+    int                     belief       [NumPe] [         ModelDisp];
+    int                     out_msg      [NumPe] [NumEdges*ModelDisp];
+    int                     out_norm     [NumPe] [          NumEdges];
+    int                     in_beats;
+    int                     belief_beats;
+    int                     out_beats;
   endclass
   /* verilator lint_on UNUSEDSIGNAL */
 
   zigzag_c in_zigzag;
-  zigzag_c belief_queue[$];
-  zigzag_c msg_queue   [$];
-  zigzag_c norm_queue  [$];
+  zigzag_c belief_queue      [$];
+  zigzag_c msg_queue         [$];
+  zigzag_c norm_queue        [$];
   int      norm_sample_cycle;
+
+  // Message entering across the tile border: an imported record, or the
+  // initial message of an unseeded tile, which is zero
+  function automatic int border_position(int x, int y, int j);
+    return (j == 0 || j == 2) ? x - cfg.x0 : y - cfg.y0;
+  endfunction
+
+  // Initial message of a seeded tile from the parent seed of the sender
+  function automatic int initial_message(int sender_x, int sender_y, int d);
+    int seed;
+    int distance;
+    if (!seeded) return 0;
+    seed     = dgv_dpi_trace_seed(sender_x / 2, sender_y / 2);
+    distance = cfg.slope * ((d > seed) ? d - seed : seed - d);
+    return (distance < cfg.trunc) ? distance : cfg.trunc;
+  endfunction
+
+  function automatic int outer_incoming(int x, int y, int j, int d);
+    int base;
+    if (side_source[j] == SideInit)
+      return initial_message(
+          x + ((j == 1) ? 1 : (j == 3) ? -1 : 0), y + ((j == 2) ? 1 : (j == 0) ? -1 : 0), d
+      );
+    if (side_source[j] != SideImport) return 0;
+    base = border_position(x, y, j) * (cfg.disp_range + 1);
+    return sat16(longint'(import_rec[j][base+d]) - longint'(import_rec[j][base+cfg.disp_range]));
+  endfunction
 
   // Expected effective incoming message of a node from its neighbour
   function automatic int expected_incoming(int x, int y, int colour, int update, int j, int d);
@@ -391,25 +487,33 @@ module tb_engine;
     int opposite;
     nx = x + ((j == 1) ? 1 : (j == 3) ? -1 : 0);
     ny = y + ((j == 2) ? 1 : (j == 0) ? -1 : 0);
-    if (!tile_holds(nx, ny)) return 0;
+    if (!tile_holds(nx, ny)) return outer_incoming(x, y, j, d);
     other = colour + update - 1;
-    if (other == 0) return 0;
+    if (other == 0) return initial_message(nx, ny, d);
     slot = hist_slot(node_index(nx, ny), other);
     if (hist_done[slot] == 0) return -100000;
     opposite = (j + 2) % NumEdges;
-    return sat16(longint'(hist_msg[(slot * NumEdges + opposite) * cfg.disp_range + d])
-                 - longint'(hist_norm[slot * NumEdges + opposite]));
+    return sat16(
+        longint'(hist_msg[(slot * NumEdges + opposite) * cfg.disp_range + d])
+                 - longint'(hist_norm[slot * NumEdges + opposite])
+    );
   endfunction
 
   task automatic complete_zigzag(zigzag_c z);
-    int expect_msg  [NumEdges*ModelDisp];
-    int expect_norm [NumEdges];
+    int expect_msg[NumEdges*ModelDisp];
+    int expect_norm[NumEdges];
     int expect_total[ModelDisp];
     int L;
     L = z.disp_range;
     if (z.in_beats != L || z.belief_beats != L || z.out_beats != L) begin
-      fail($sformatf("zigzag from cycle %0d: %0d in-beats, %0d belief beats, %0d final beats, L %0d",
-                     z.start_cycle, z.in_beats, z.belief_beats, z.out_beats, L));
+      fail($sformatf(
+           "zigzag from cycle %0d: %0d in-beats, %0d belief beats, %0d final beats, L %0d",
+           z.start_cycle,
+           z.in_beats,
+           z.belief_beats,
+           z.out_beats,
+           L
+           ));
     end
     for (int lane = 0; lane < NumPe; lane++) begin
       int node;
@@ -424,18 +528,33 @@ module tb_engine;
         for (int d = 0; d < L; d++) begin
           int got;
           int want;
-          got  = (z.zero[lane] >> j) % 2 != 0 ? 0
-               : sat16(longint'(z.msg[lane][j*ModelDisp+d]) - longint'(z.norm[lane][j]));
+          got = (z.zero[lane] >> j) % 2 != 0 ? 0 :
+              sat16(longint'(z.msg[lane][j*ModelDisp+d]) - longint'(z.norm[lane][j]));
           want = expected_incoming(z.x[lane], z.y[lane], colour, z.update[lane], j, d);
           if (want == -100000) begin
-            fail($sformatf("node (%0d, %0d) update %0d reads edge %0d before the neighbour's update",
-                           z.x[lane], z.y[lane], z.update[lane], j));
+            fail($sformatf(
+                 "node (%0d, %0d) update %0d reads edge %0d before the neighbour's update",
+                 z.x[lane],
+                 z.y[lane],
+                 z.update[lane],
+                 j
+                 ));
             break;
           end
           if (got != want) begin
-            fail($sformatf("node (%0d, %0d) update %0d edge %0d d %0d: incoming %0d (raw %0d, norm %0d, zero %0b), expected %0d",
-                           z.x[lane], z.y[lane], z.update[lane], j, d, got,
-                           z.msg[lane][j*ModelDisp+d], z.norm[lane][j], z.zero[lane], want));
+            fail($sformatf(
+                 "node (%0d, %0d) update %0d edge %0d d %0d: incoming %0d (raw %0d, norm %0d, zero %0b), expected %0d",
+                 z.x[lane],
+                 z.y[lane],
+                 z.update[lane],
+                 j,
+                 d,
+                 got,
+                 z.msg[lane][j*ModelDisp+d],
+                 z.norm[lane][j],
+                 z.zero[lane],
+                 want
+                 ));
             break;
           end
         end
@@ -446,22 +565,44 @@ module tb_engine;
                           z.norm[lane], z.zero[lane], expect_msg, expect_norm, expect_total);
       for (int d = 0; d < L; d++) begin
         if (z.belief[lane][d] != expect_total[d]) begin
-          fail($sformatf("node (%0d, %0d) update %0d d %0d: belief %0d, expected %0d", z.x[lane],
-                         z.y[lane], z.update[lane], d, z.belief[lane][d], expect_total[d]));
+          fail($sformatf(
+               "node (%0d, %0d) update %0d d %0d: belief %0d, expected %0d",
+               z.x[lane],
+               z.y[lane],
+               z.update[lane],
+               d,
+               z.belief[lane][d],
+               expect_total[d]
+               ));
           break;
         end
       end
       for (int j = 0; j < NumEdges; j++) begin
-        if (skip_zero_out && leaves_tile(z.x[lane], z.y[lane], j)) continue;
+        if (skip_zero_out && leaves_tile(z.x[lane], z.y[lane], j) && side_source[j] == SideZero)
+          continue;
         if (z.out_norm[lane][j] != expect_norm[j]) begin
-          fail($sformatf("node (%0d, %0d) update %0d edge %0d: norm %0d, expected %0d", z.x[lane],
-                         z.y[lane], z.update[lane], j, z.out_norm[lane][j], expect_norm[j]));
+          fail($sformatf(
+               "node (%0d, %0d) update %0d edge %0d: norm %0d, expected %0d",
+               z.x[lane],
+               z.y[lane],
+               z.update[lane],
+               j,
+               z.out_norm[lane][j],
+               expect_norm[j]
+               ));
         end
         for (int d = 0; d < L; d++) begin
           if (z.out_msg[lane][j*ModelDisp+d] != expect_msg[j*ModelDisp+d]) begin
-            fail($sformatf("node (%0d, %0d) update %0d edge %0d d %0d: message %0d, expected %0d",
-                           z.x[lane], z.y[lane], z.update[lane], j, d,
-                           z.out_msg[lane][j*ModelDisp+d], expect_msg[j*ModelDisp+d]));
+            fail($sformatf(
+                 "node (%0d, %0d) update %0d edge %0d d %0d: message %0d, expected %0d",
+                 z.x[lane],
+                 z.y[lane],
+                 z.update[lane],
+                 j,
+                 d,
+                 z.out_msg[lane][j*ModelDisp+d],
+                 expect_msg[j*ModelDisp+d]
+                 ));
             break;
           end
         end
@@ -481,9 +622,17 @@ module tb_engine;
       // last updates when the tile writes outputs, and allowed on the rest
       if (z.info.final_node[lane] && z.update[lane] != updates_per_node
           || !z.info.final_node[lane] && z.update[lane] == updates_per_node
-             && core_holds(z.x[lane], z.y[lane]) && out_kind != OutNone) begin
-        fail($sformatf("node (%0d, %0d) update %0d of %0d: final_node %0b", z.x[lane], z.y[lane],
-                       z.update[lane], updates_per_node, z.info.final_node[lane]));
+             && core_holds(
+              z.x[lane], z.y[lane]
+          ) && out_kind != OutNone) begin
+        fail($sformatf(
+             "node (%0d, %0d) update %0d of %0d: final_node %0b",
+             z.x[lane],
+             z.y[lane],
+             z.update[lane],
+             updates_per_node,
+             z.info.final_node[lane]
+             ));
       end
       if (z.update[lane] == updates_per_node) begin
         final_count[node]++;
@@ -503,8 +652,16 @@ module tb_engine;
     z.info        = pe.info;
     z.lanes       = pe.lane_valid;
     if (z.disp_range != cfg.disp_range || z.slope != cfg.slope || z.trunc != cfg.trunc) begin
-      fail($sformatf("zigzag in cycle %0d: L %0d s %0d K %0d, expected %0d %0d %0d", cycle,
-                     z.disp_range, z.slope, z.trunc, cfg.disp_range, cfg.slope, cfg.trunc));
+      fail($sformatf(
+           "zigzag in cycle %0d: L %0d s %0d K %0d, expected %0d %0d %0d",
+           cycle,
+           z.disp_range,
+           z.slope,
+           z.trunc,
+           cfg.disp_range,
+           cfg.slope,
+           cfg.trunc
+           ));
       z.disp_range = cfg.disp_range;
     end
     if (int'(pe.info.level) != cfg.level) fail($sformatf("zigzag level %0d", pe.info.level));
@@ -516,8 +673,13 @@ module tb_engine;
       z.zero[lane] = int'(pe.edge_zero[lane]);
       if (!z.lanes[lane]) continue;
       if (!tile_holds(z.x[lane], z.y[lane])) begin
-        fail($sformatf("zigzag in cycle %0d lane %0d: node (%0d, %0d) outside the tile", cycle, lane,
-                       z.x[lane], z.y[lane]));
+        fail($sformatf(
+             "zigzag in cycle %0d lane %0d: node (%0d, %0d) outside the tile",
+             cycle,
+             lane,
+             z.x[lane],
+             z.y[lane]
+             ));
         z.lanes[lane] = 1'b0;
         continue;
       end
@@ -544,8 +706,12 @@ module tb_engine;
         if (period_count.exists(period)) period_count[period]++;
         else period_count[period] = 1;
         if (period > 2 * cfg.disp_range + 6 && first_long_period == "") begin
-          first_long_period = $sformatf("%0d cycles before the zigzag at x_left %0d in cycle %0d",
-                                        period, pe.info.x_left, cycle);
+          first_long_period = $sformatf(
+              "%0d cycles before the zigzag at x_left %0d in cycle %0d",
+              period,
+              pe.info.x_left,
+              cycle
+          );
         end
       end
     end
@@ -574,7 +740,8 @@ module tb_engine;
           zigzag_c z;
           z = norm_queue.pop_front();
           for (int lane = 0; lane < NumPe; lane++)
-            for (int j = 0; j < NumEdges; j++) z.out_norm[lane][j] = int'($signed(pe.out_norm[lane][j]));
+          for (int j = 0; j < NumEdges; j++)
+          z.out_norm[lane][j] = int'($signed(pe.out_norm[lane][j]));
           complete_zigzag(z);
         end
       end
@@ -589,8 +756,8 @@ module tb_engine;
           if ((pe.out_lane_valid & z.lanes) != z.lanes)
             fail($sformatf("write-back lanes %h, zigzag lanes %h", pe.out_lane_valid, z.lanes));
           for (int lane = 0; lane < NumPe; lane++)
-            for (int j = 0; j < NumEdges; j++)
-              z.out_msg[lane][j*ModelDisp+int'(pe.out_d)] = int'($signed(pe.out_msg[lane][j]));
+          for (int j = 0; j < NumEdges; j++)
+          z.out_msg[lane][j*ModelDisp+int'(pe.out_d)] = int'($signed(pe.out_msg[lane][j]));
           z.out_beats++;
           if (z.out_beats == z.disp_range) void'(msg_queue.pop_front());
         end
@@ -604,12 +771,14 @@ module tb_engine;
           zigzag_c z;
           z = belief_queue[0];
           if (z.belief_beats == 0 && (!belief_bus.first || belief_bus.info !== z.info))
-            fail($sformatf("first belief beat in cycle %0d lacks first or the zigzag's info", cycle));
+            fail($sformatf("first belief beat in cycle %0d lacks first or the zigzag's info", cycle
+                 ));
           for (int lane = 0; lane < NumPe; lane++)
-            z.belief[lane][int'(belief_bus.d)] = int'($signed(belief_bus.belief[lane]));
+          z.belief[lane][int'(belief_bus.d)] = int'($signed(belief_bus.belief[lane]));
           z.belief_beats++;
           if (z.belief_beats == z.disp_range) begin
-            if (!belief_bus.last) fail($sformatf("last belief beat in cycle %0d lacks last", cycle));
+            if (!belief_bus.last)
+              fail($sformatf("last belief beat in cycle %0d lacks last", cycle));
             void'(belief_queue.pop_front());
           end
         end
@@ -627,12 +796,20 @@ module tb_engine;
             if (!in_zigzag.lanes[lane]) continue;
             in_zigzag.cost[lane][d] = int'(pe.cost[lane]);
             for (int j = 0; j < NumEdges; j++)
-              in_zigzag.msg[lane][j*ModelDisp+d] = int'($signed(pe.msg[lane][j]));
-            if (d < cfg.disp_range && int'(pe.cost[lane])
-                != tile_cost[node_index(in_zigzag.x[lane], in_zigzag.y[lane]) * cfg.disp_range + d]) begin
-              fail($sformatf("node (%0d, %0d) d %0d: cost %0d at the PE, expected %0d",
-                             in_zigzag.x[lane], in_zigzag.y[lane], d, pe.cost[lane],
-                             tile_cost[node_index(in_zigzag.x[lane], in_zigzag.y[lane]) * cfg.disp_range + d]));
+            in_zigzag.msg[lane][j*ModelDisp+d] = int'($signed(pe.msg[lane][j]));
+            if (d < cfg.disp_range && int'(pe.cost[lane]) != tile_cost[node_index(
+                    in_zigzag.x[lane], in_zigzag.y[lane]
+                )*cfg.disp_range+d]) begin
+              fail($sformatf(
+                   "node (%0d, %0d) d %0d: cost %0d at the PE, expected %0d",
+                   in_zigzag.x[lane],
+                   in_zigzag.y[lane],
+                   d,
+                   pe.cost[lane],
+                   tile_cost[node_index(
+                       in_zigzag.x[lane], in_zigzag.y[lane]
+                   )*cfg.disp_range+d]
+                   ));
             end
           end
           in_zigzag.in_beats++;
@@ -640,7 +817,8 @@ module tb_engine;
       end
       if (in_zigzag != null && cycle == norm_sample_cycle) begin
         for (int lane = 0; lane < NumPe; lane++)
-          for (int j = 0; j < NumEdges; j++) in_zigzag.norm[lane][j] = int'($signed(pe.norm[lane][j]));
+        for (int j = 0; j < NumEdges; j++)
+        in_zigzag.norm[lane][j] = int'($signed(pe.norm[lane][j]));
       end
     end
   end
@@ -655,7 +833,7 @@ module tb_engine;
   task automatic drive_costs();
     int pairs;
     int groups;
-    pairs  = (cfg.cols + 1) / 2;
+    pairs = (cfg.cols + 1) / 2;
     groups = (cfg.disp_range + CostLanes - 1) / CostLanes;
     costs_pending = 1'b1;
     for (int pair = 0; pair < pairs; pair++) begin
@@ -663,7 +841,9 @@ module tb_engine;
         for (int group = 0; group < groups; group++) begin
           int count;
           count = (cfg.cols - 2 * pair >= 2) ? 2 : 1;
-          while (cost_gaps && $urandom_range(0, 3) == 0) begin
+          while (cost_gaps && $urandom_range(
+              0, 3
+          ) == 0) begin
             cost_bus.valid <= 1'b0;
             @(negedge clk);
           end
@@ -698,6 +878,136 @@ module tb_engine;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Boundary unit: import records in, export records out
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int                      pos;
+    int                      beat;
+    logic                    last;
+    logic [AxiDataWidth-1:0] data;
+  } export_beat_t;
+
+  export_beat_t export_beats  [NumEdges][$];
+  logic         boundary_gaps;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [AxiDataWidth-1:0] record_beat(int side, int pos, int beat);
+    logic [AxiDataWidth-1:0] data;
+    data = '0;
+    for (int lane = 0; lane < 8; lane++) begin
+      int index;
+      index = 8 * beat + lane;
+      if (index <= cfg.disp_range)
+        data[16*lane+:16] = 16'(import_rec[side][pos*(cfg.disp_range+1)+index]);
+    end
+    return data;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (rst_n && bnd_if.exp_valid && bnd_if.exp_ready) begin
+      export_beat_t beat;
+      beat.pos  = int'(bnd_if.exp_pos);
+      beat.beat = int'(bnd_if.exp_beat);
+      beat.last = bnd_if.exp_last;
+      beat.data = bnd_if.exp_data;
+      export_beats[int'(bnd_if.exp_side)].push_back(beat);
+    end
+  end
+
+  always @(negedge clk) begin
+    bnd_if.exp_ready <= !boundary_gaps || $urandom_range(0, 3) != 0;
+  end
+
+  // West records, then east, each in row order
+  task automatic drive_vert();
+    for (int side = 0; side < 2; side++) begin
+      int edge_index;
+      edge_index = (side == 0) ? 3 : 1;
+      if (side_source[edge_index] != SideImport) continue;
+      for (int pos = 0; pos < cfg.rows; pos++) begin
+        for (int beat = 0; beat < record_beats; beat++) begin
+          while (boundary_gaps && $urandom_range(
+              0, 3
+          ) == 0) begin
+            bnd_if.vert_valid <= 1'b0;
+            @(negedge clk);
+          end
+          bnd_if.vert_valid <= 1'b1;
+          bnd_if.vert_side  <= 1'(side);
+          bnd_if.vert_pos   <= RowWidth'(pos);
+          bnd_if.vert_beat  <= 5'(beat);
+          bnd_if.vert_data  <= record_beat(edge_index, pos, beat);
+          @(posedge clk);
+          while (!bnd_if.vert_ready) @(posedge clk);
+          @(negedge clk);
+        end
+      end
+    end
+    bnd_if.vert_valid <= 1'b0;
+  endtask
+
+  // Parent seed columns of a seeded tile
+  task automatic drive_seeds();
+    logic [NumPe/2+1:0][SeedWidth-1:0] seeds;
+    int first_col;
+    int last_col;
+    int first_row;
+    if (!seeded) return;
+    first_col = ((cfg.x0 > 0) ? cfg.x0 - 1 : 0) / 2;
+    last_col  = ((cfg.x0 + cfg.cols < level_width) ? cfg.x0 + cfg.cols : level_width - 1) / 2;
+    first_row = ((cfg.y0 > 0) ? cfg.y0 - 1 : 0) / 2;
+    for (int col = first_col; col <= last_col; col++) begin
+      while (boundary_gaps && $urandom_range(
+          0, 3
+      ) == 0) begin
+        bnd_if.seed_valid <= 1'b0;
+        @(negedge clk);
+      end
+      for (int entry = 0; entry < NumPe / 2 + 2; entry++) begin
+        int seed;
+        seed = dgv_dpi_trace_seed(col, first_row + entry);
+        seeds[entry] = SeedWidth'((seed < 0) ? 0 : seed);
+      end
+      bnd_if.seed_valid <= 1'b1;
+      bnd_if.seed_col   <= XWidth'(col);
+      bnd_if.seed_data  <= seeds;
+      @(posedge clk);
+      while (!bnd_if.seed_ready) @(posedge clk);
+      @(negedge clk);
+    end
+    bnd_if.seed_valid <= 1'b0;
+  endtask
+
+  // North and south records of each column in turn
+  task automatic drive_horiz();
+    for (int pos = 0; pos < cfg.cols; pos++) begin
+      for (int side = 0; side < 2; side++) begin
+        int edge_index;
+        edge_index = 2 * side;
+        if (side_source[edge_index] != SideImport) continue;
+        for (int beat = 0; beat < record_beats; beat++) begin
+          while (boundary_gaps && $urandom_range(
+              0, 3
+          ) == 0) begin
+            bnd_if.horiz_valid <= 1'b0;
+            @(negedge clk);
+          end
+          bnd_if.horiz_valid <= 1'b1;
+          bnd_if.horiz_side  <= 1'(side);
+          bnd_if.horiz_pos   <= XWidth'(pos);
+          bnd_if.horiz_beat  <= 5'(beat);
+          bnd_if.horiz_data  <= record_beat(edge_index, pos, beat);
+          @(posedge clk);
+          while (!bnd_if.horiz_ready) @(posedge clk);
+          @(negedge clk);
+        end
+      end
+    end
+    bnd_if.horiz_valid <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Write DMA and memory model of the selection unit's map writes
   // ---------------------------------------------------------------------------
   typedef struct {
@@ -712,10 +1022,10 @@ module tb_engine;
     int tag;
   } write_done_t;
 
-  logic [7:0]  memory      [longint];
-  write_req_t  write_queue [$];
-  write_done_t done_queue  [$];
-  int          writes_open;
+  logic        [7:0] memory      [longint];
+  write_req_t        write_queue [$];
+  write_done_t       done_queue  [$];
+  int                writes_open;
 
   always @(posedge clk) begin
     if (rst_n && map_wr.req_valid && map_wr.req_ready) begin
@@ -742,8 +1052,12 @@ module tb_engine;
         end
         write_queue[0].received++;
         if (map_wr.data_last != (write_queue[0].received == write_queue[0].beats)) begin
-          fail($sformatf("data_last %0b on beat %0d of %0d", map_wr.data_last,
-                         write_queue[0].received, write_queue[0].beats));
+          fail($sformatf(
+               "data_last %0b on beat %0d of %0d",
+               map_wr.data_last,
+               write_queue[0].received,
+               write_queue[0].beats
+               ));
         end
         if (write_queue[0].received == write_queue[0].beats) begin
           done_queue.push_back('{cycle + $urandom_range(2, 20), write_queue[0].tag});
@@ -807,7 +1121,8 @@ module tb_engine;
   function automatic longint disp_address(int x, int y);
     longint row;
     row = longint'(y);
-    if (out_kind == OutRaw) return ScratchBase + row * longint'(round_up(2 * level_width, 16)) + longint'(2 * x);
+    if (out_kind == OutRaw)
+      return ScratchBase + row * longint'(round_up(2 * level_width, 16)) + longint'(2 * x);
     return DispBase + row * MapStride + longint'(2 * x);
   endfunction
 
@@ -821,6 +1136,137 @@ module tb_engine;
     end
     return ConfBase + row * MapStride + longint'(x);
   endfunction
+
+  function automatic int model_belief(int x, int y, int d);
+    return traced ? dgv_dpi_trace_belief(x, y, d) : dgv_dpi_tile_belief(x, y, d);
+  endfunction
+
+  // Sender of each export side (design specification, section 2.5)
+  function automatic void export_sender(int side, int pos, output int x, output int y);
+    x = cfg.x0 + pos;
+    y = cfg.y0 + pos;
+    case (side)
+      0: y = cfg.y0 + cfg.overlap;
+      1: x = cfg.x0 + cfg.cols - cfg.overlap - 1;
+      2: y = cfg.y0 + cfg.rows - cfg.overlap - 1;
+      default: x = cfg.x0 + cfg.overlap;
+    endcase
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic exports_side(int side);
+    return traced && side_source[side] != SideZero && out_kind == OutNone;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic int side_length(int side);
+    return (side == 0 || side == 2) ? cfg.cols : cfg.rows;
+  endfunction
+
+  function automatic logic exports_complete();
+    for (int side = 0; side < NumEdges; side++) begin
+      if (exports_side(side) && export_beats[side].size() < side_length(side) * record_beats)
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Last messages of the senders, and the records streamed out, against the
+  // model's exports
+  task automatic check_exports();
+    int L;
+    int shown;
+    L = cfg.disp_range;
+    shown = 0;
+    for (int side = 0; side < NumEdges; side++) begin
+      int beats_seen;
+      if (!exports_side(side)) begin
+        if (export_beats[side].size() != 0)
+          fail(
+              $sformatf(
+              "%0d export beats on side %0d, which exports nothing", export_beats[side].size(), side
+              ));
+        continue;
+      end
+      for (int pos = 0; pos < side_length(side); pos++) begin
+        int x;
+        int y;
+        int slot;
+        export_sender(side, pos, x, y);
+        slot = hist_slot(node_index(x, y), updates_per_node);
+        for (int i = 0; i <= L && shown < 8; i++) begin
+          int want;
+          int got;
+          want = dgv_dpi_trace_export(side, pos, i);
+          got  = (i == L) ? int'(hist_norm[slot*NumEdges+side]) : int'(hist_msg[(slot*NumEdges+side)*L+i]);
+          if (shortint'(got) != shortint'(want)) begin
+            fail($sformatf(
+                 "side %0d sender (%0d, %0d) value %0d: sent %0d, model exports %0d",
+                 side,
+                 x,
+                 y,
+                 i,
+                 got,
+                 want
+                 ));
+            shown++;
+          end
+        end
+      end
+
+      beats_seen = export_beats[side].size();
+      if (beats_seen != side_length(side) * record_beats) begin
+        fail($sformatf(
+             "side %0d: %0d export beats, expected %0d",
+             side,
+             beats_seen,
+             side_length(
+                 side
+             ) * record_beats
+             ));
+        continue;
+      end
+      for (int k = 0; k < beats_seen && shown < 16; k++) begin
+        export_beat_t beat;
+        int           pos;
+        beat = export_beats[side][k];
+        pos  = k / record_beats;
+        if (beat.pos != pos || beat.beat != k % record_beats
+            || beat.last != (k == beats_seen - 1)) begin
+          fail($sformatf(
+               "side %0d export beat %0d: position %0d beat %0d last %0b",
+               side,
+               k,
+               beat.pos,
+               beat.beat,
+               beat.last
+               ));
+          shown++;
+          continue;
+        end
+        for (int lane = 0; lane < 8; lane++) begin
+          int index;
+          int want;
+          index = 8 * (k % record_beats) + lane;
+          want  = (index <= L) ? dgv_dpi_trace_export(side, pos, index) : 0;
+          if (shortint'(beat.data[16*lane+:16]) != shortint'(want)) begin
+            fail($sformatf(
+                 "side %0d export position %0d value %0d: %0d, model %0d",
+                 side,
+                 pos,
+                 index,
+                 $signed(
+                     beat.data[16*lane+:16]
+                 ),
+                 want
+                 ));
+            shown++;
+            break;
+          end
+        end
+      end
+    end
+  endtask
 
   task automatic check_tile();
     int         L;
@@ -836,8 +1282,14 @@ module tb_engine;
         node = node_index(x, y);
         if (started[node] != updates_per_node || final_count[node] != 1) begin
           if (shown++ < 5)
-            fail($sformatf("node (%0d, %0d): %0d updates and %0d final beliefs, expected %0d and 1",
-                           x, y, started[node], final_count[node], updates_per_node));
+            fail($sformatf(
+                 "node (%0d, %0d): %0d updates and %0d final beliefs, expected %0d and 1",
+                 x,
+                 y,
+                 started[node],
+                 final_count[node],
+                 updates_per_node
+                 ));
         end
       end
     end
@@ -851,25 +1303,50 @@ module tb_engine;
         node = node_index(x, y);
         slot = hist_slot(node, updates_per_node);
         for (int d = 0; d < L; d++) begin
-          if (final_belief[node*L+d] != shortint'(dgv_dpi_tile_belief(x, y, d))) begin
-            fail($sformatf("final belief (%0d, %0d) d %0d: got %0d, expected %0d", x, y, d,
-                           final_belief[node*L+d], dgv_dpi_tile_belief(x, y, d)));
+          if (final_belief[node*L+d] != shortint'(model_belief(x, y, d))) begin
+            fail($sformatf(
+                 "final belief (%0d, %0d) d %0d: got %0d, expected %0d",
+                 x,
+                 y,
+                 d,
+                 final_belief[node*L+d],
+                 model_belief(
+                     x, y, d
+                 )
+                 ));
             shown++;
             break;
           end
         end
-        if (hist_done[slot] == 0) continue;
+        if (hist_done[slot] == 0 || traced) continue;
         for (int j = 0; j < NumEdges; j++) begin
-          if (skip_zero_out && leaves_tile(x, y, j)) continue;
+          if (skip_zero_out && leaves_tile(x, y, j) && side_source[j] == SideZero) continue;
           if (hist_norm[slot*NumEdges+j] != shortint'(dgv_dpi_tile_norm(x, y, j))) begin
-            fail($sformatf("final norm (%0d, %0d) edge %0d: got %0d, expected %0d", x, y, j,
-                           hist_norm[slot*NumEdges+j], dgv_dpi_tile_norm(x, y, j)));
+            fail($sformatf(
+                 "final norm (%0d, %0d) edge %0d: got %0d, expected %0d",
+                 x,
+                 y,
+                 j,
+                 hist_norm[slot*NumEdges+j],
+                 dgv_dpi_tile_norm(
+                     x, y, j
+                 )
+                 ));
             shown++;
           end
           for (int d = 0; d < L; d++) begin
             if (hist_msg[(slot*NumEdges+j)*L+d] != shortint'(dgv_dpi_tile_msg(x, y, j, d))) begin
-              fail($sformatf("final message (%0d, %0d) edge %0d d %0d: got %0d, expected %0d", x,
-                             y, j, d, hist_msg[(slot*NumEdges+j)*L+d], dgv_dpi_tile_msg(x, y, j, d)));
+              fail($sformatf(
+                   "final message (%0d, %0d) edge %0d d %0d: got %0d, expected %0d",
+                   x,
+                   y,
+                   j,
+                   d,
+                   hist_msg[(slot*NumEdges+j)*L+d],
+                   dgv_dpi_tile_msg(
+                       x, y, j, d
+                   )
+                   ));
               shown++;
               break;
             end
@@ -886,13 +1363,13 @@ module tb_engine;
           int disp;
           int conf;
           int seed;
-          for (int d = 0; d < ModelDisp; d++) values[d] = (d < L) ? dgv_dpi_tile_belief(x, y, d) : 0;
+          for (int d = 0; d < ModelDisp; d++) values[d] = (d < L) ? model_belief(x, y, d) : 0;
           dgv_dpi_select(L, cfg.conf_scale, x << half_res, values, disp, conf, seed);
           if (disp < 0 || disp > 'hFFFF || conf < 0 || conf > 255 || seed < 0)
             fail($sformatf("model selection of (%0d, %0d) out of range", x, y));
-          expected[disp_address(x, y)]     = 8'(disp);
-          expected[disp_address(x, y) + 1] = 8'(disp >> 8);
-          expected[conf_address(x, y)]     = 8'(conf);
+          expected[disp_address(x, y)]   = 8'(disp);
+          expected[disp_address(x, y)+1] = 8'(disp >> 8);
+          expected[conf_address(x, y)]   = 8'(conf);
         end
       end
     end
@@ -914,9 +1391,19 @@ module tb_engine;
         end else if (memory[da] != expected[da] || memory[da+1] != expected[da+1]
                      || memory[ca] != expected[ca]) begin
           if (shown++ < 5)
-            fail($sformatf("selection of (%0d, %0d): disp %h conf %0d, expected disp %h conf %0d",
-                           x, y, {memory[da+1], memory[da]}, memory[ca], {expected[da+1],
-                           expected[da]}, expected[ca]));
+            fail($sformatf(
+                 "selection of (%0d, %0d): disp %h conf %0d, expected disp %h conf %0d",
+                 x,
+                 y,
+                 {
+                   memory[da+1], memory[da]
+                 },
+                 memory[ca],
+                 {
+                   expected[da+1], expected[da]
+                 },
+                 expected[ca]
+                 ));
         end
       end
     end
@@ -929,8 +1416,11 @@ module tb_engine;
     end
 
     if (store_updates != cfg.cols * cfg.rows * updates_per_node)
-      fail($sformatf("store reports %0d updates, expected %0d", store_updates,
-                     cfg.cols * cfg.rows * updates_per_node));
+      fail($sformatf(
+           "store reports %0d updates, expected %0d",
+           store_updates,
+           cfg.cols * cfg.rows * updates_per_node
+           ));
   endtask
 
   // Zigzag period: every interval between successive first beats of a tile
@@ -954,11 +1444,12 @@ module tb_engine;
       end
       if (period > limit) over += period_count[period];
     end
-    $display("%s: %0d zigzags, period %0d typical, %0d longest, limit 2L + 6 = %0d, %0d waits on costs",
-             tile_name, zigzag_starts, common, longest, limit, cost_bound_count);
-    if (!cost_gaps && over > 0) begin
-      fail($sformatf("%0d zigzag periods above 2L + 6 = %0d, first %s", over, limit,
-                     first_long_period));
+    $display(
+        "%s: %0d zigzags, period %0d typical, %0d longest, limit 2L + 6 = %0d, %0d waits on costs",
+        tile_name, zigzag_starts, common, longest, limit, cost_bound_count);
+    if (!cost_gaps && !boundary_gaps && over > 0) begin
+      fail($sformatf(
+           "%0d zigzag periods above 2L + 6 = %0d, first %s", over, limit, first_long_period));
     end
     if (common > limit) fail($sformatf("typical zigzag period %0d above %0d", common, limit));
   endtask
@@ -974,22 +1465,63 @@ module tb_engine;
     level_rows   = TileHeight[cfg.level];
     half_res     = (cfg.level == 1) ? 1 : 0;
     out_kind     = (cfg.level == 0) ? OutMaps : (cfg.level == 1) ? OutRaw : OutNone;
-    tile_name    = $sformatf("%s (level %0d, T %0d, L %0d, tile %0d,%0d %0dx%0d, scene %0d seed %0d)",
-                             cfg.name, cfg.level, cfg.iterations, cfg.disp_range, cfg.x0, cfg.y0,
-                             cfg.cols, cfg.rows, cfg.kind, cfg.seed);
+    if (traced && cfg.outer_iter < cfg.outer) out_kind = OutNone;
+
+    // Model: one block-based sweep, or one traced tile of a whole job
+    build_regs();
+    build_desc();
+    dgv_dpi_scene(cfg.seed, cfg.kind, SceneWidth, SceneHeight, cfg.disp_range);
+    record_beats = (cfg.disp_range + 8) / 8;
+    seeded = 1'b0;
+    for (int side = 0; side < NumEdges; side++) begin
+      side_source[side] = SideZero;
+      import_rec[side].delete();
+    end
+    if (traced) begin
+      dgv_dpi_trace_select(cfg.level, cfg.outer_iter, cfg.tile_col, cfg.tile_row);
+      dgv_dpi_run(regs, 0);
+      if (dgv_dpi_trace_found() == 0) $fatal(1, "%s: the model run has no such tile", cfg.name);
+      cfg.x0   = dgv_dpi_trace_tile(0);
+      cfg.y0   = dgv_dpi_trace_tile(1);
+      cfg.cols = dgv_dpi_trace_tile(2);
+      cfg.rows = dgv_dpi_trace_tile(3);
+      seeded   = dgv_dpi_trace_tile(8) != 0;
+      for (int side = 0; side < NumEdges; side++) begin
+        side_source[side] = side_e'(dgv_dpi_trace_tile(4 + side));
+        if (side_source[side] == SideImport) begin
+          import_rec[side] = new[side_length(side) * (cfg.disp_range + 1)];
+          for (int pos = 0; pos < side_length(side); pos++)
+          for (int i = 0; i <= cfg.disp_range; i++)
+          import_rec[side][pos*(cfg.disp_range+1)+i] = dgv_dpi_trace_import(side, pos, i);
+        end
+      end
+    end else begin
+      dgv_dpi_tile(regs, cfg.level, cfg.x0, cfg.y0, cfg.cols, cfg.rows, 15);
+    end
+    tile_name = $sformatf(
+        "%s (level %0d, T %0d, L %0d, tile %0d,%0d %0dx%0d, scene %0d seed %0d, sides %0d%0d%0d%0d)",
+        cfg.name,
+        cfg.level,
+        cfg.iterations,
+        cfg.disp_range,
+        cfg.x0,
+        cfg.y0,
+        cfg.cols,
+        cfg.rows,
+        cfg.kind,
+        cfg.seed,
+        side_source[0],
+        side_source[1],
+        side_source[2],
+        side_source[3]
+    );
     if (cfg.rows > level_rows || cfg.x0 + cfg.cols > level_width
         || cfg.y0 + cfg.rows > level_height || cfg.iterations * cfg.disp_range > 512
         || (cfg.x0 > 0 || cfg.x0 + cfg.cols < level_width) && cfg.cols <= cfg.overlap
         || (cfg.y0 > 0 || cfg.y0 + cfg.rows < level_height) && cfg.rows <= cfg.overlap) begin
       $fatal(1, "%s: not a legal tile", tile_name);
     end
-
-    // Model
-    build_regs();
-    build_desc();
     build_cmd();
-    dgv_dpi_scene(cfg.seed, cfg.kind, SceneWidth, SceneHeight, cfg.disp_range);
-    dgv_dpi_tile(regs, cfg.level, cfg.x0, cfg.y0, cfg.cols, cfg.rows, 15);
     clear_tile_state();
     for (int y = 0; y < cfg.rows; y++)
       for (int x = 0; x < cfg.cols; x++)
@@ -997,8 +1529,9 @@ module tb_engine;
           int value;
           value = dgv_dpi_cost(cfg.level, cfg.x0 + x, cfg.y0 + y, d);
           if (value < 0) $fatal(1, "%s: no model cost at (%0d, %0d)", tile_name, x, y);
-          tile_cost[(y * cfg.cols + x) * cfg.disp_range + d] = value;
+          tile_cost[(y*cfg.cols+x)*cfg.disp_range+d] = value;
         end
+    for (int side = 0; side < NumEdges; side++) export_beats[side].delete();
     memory.delete();
     store_done  = 0;
     select_done = 0;
@@ -1009,6 +1542,9 @@ module tb_engine;
     fork
       issue_command();
       drive_costs();
+      drive_vert();
+      drive_horiz();
+      drive_seeds();
     join
     timeout = cycle + 2_000_000;
     while ((store_done == 0 || select_done == 0 || writes_open > 0 || write_queue.size() > 0)
@@ -1016,11 +1552,14 @@ module tb_engine;
       @(negedge clk);
     end
     if (cycle >= timeout) fail("tile not done");
+    timeout = cycle + 50_000;
+    while (!exports_complete() && cycle < timeout) @(negedge clk);
     repeat (20) @(negedge clk);
     if (belief_queue.size() != 0 || msg_queue.size() != 0 || norm_queue.size() != 0)
       fail("zigzags left open at the end of the tile");
 
     check_tile();
+    if (traced) check_exports();
     report_period();
     if (errors != 0) $fatal(1, "%s: %0d errors", tile_name, errors);
   endtask
@@ -1045,10 +1584,32 @@ module tb_engine;
     c.ad_thresh  = 30;
     c.conf_scale = 16;
     c.overlap    = 4;
+    c.algorithm  = 0;
+    c.levels     = 1;
+    c.outer      = 1;
+    c.outer_iter = 1;
+    c.tile_width = 64;
+    c.tile_col   = 0;
+    c.tile_row   = 0;
     return c;
   endfunction
 
+  // One tile of a tile-based job, in outer iteration k of K
+  task automatic run_traced(tile_cfg_t c, int tile_width, int outer, int outer_iter, int tile_col,
+                            int tile_row);
+    cfg = c;
+    if (cfg.algorithm == 0) cfg.algorithm = 1;
+    cfg.tile_width = tile_width;
+    cfg.outer      = outer;
+    cfg.outer_iter = outer_iter;
+    cfg.tile_col   = tile_col;
+    cfg.tile_row   = tile_row;
+    traced         = 1'b1;
+    run_tile();
+  endtask
+
   task automatic run_at(tile_cfg_t c, int x0, int y0, int cols, int rows);
+    traced   = 1'b0;
     cfg      = c;
     cfg.x0   = x0;
     cfg.y0   = y0;
@@ -1074,21 +1635,37 @@ module tb_engine;
       int        disp_range;
       iterations = 2 * draw(2, 16);
       disp_range = draw(16, 512 / iterations < 128 ? 512 / iterations : 128);
-      c = base_cfg($sformatf("random %0d", i), draw(1, 1000), draw(0, 3) == 3 ? 3 : draw(0, 1),
-                   draw(0, 2), iterations, disp_range);
-      c.slope      = draw(0, 40);
-      c.trunc      = draw(0, 3) == 0 ? draw(0, 32767) : draw(10, 400);
-      c.census     = draw(0, 2);
-      c.w_census   = draw(0, 15);
-      c.w_ad       = draw(0, 15);
-      c.ad_thresh  = draw(0, 255);
+      c = base_cfg(
+          $sformatf(
+              "random %0d", i
+          ),
+          draw(
+              1, 1000
+          ),
+          draw(
+              0, 3
+          ) == 3 ? 3 : draw(
+              0, 1
+          ),
+          draw(
+              0, 2
+          ),
+          iterations,
+          disp_range
+      );
+      c.slope = draw(0, 40);
+      c.trunc = draw(0, 3) == 0 ? draw(0, 32767) : draw(10, 400);
+      c.census = draw(0, 2);
+      c.w_census = draw(0, 15);
+      c.w_ad = draw(0, 15);
+      c.ad_thresh = draw(0, 255);
       c.conf_scale = draw(0, 255);
-      width  = level_size(SceneWidth, c.level);
+      width = level_size(SceneWidth, c.level);
       height = level_size(SceneHeight, c.level);
       c.cols = draw(1, width < 72 ? width : 72);
       c.rows = draw(1, height < TileHeight[c.level] ? height : TileHeight[c.level]);
-      c.x0   = draw(0, width - c.cols);
-      c.y0   = draw(0, height - c.rows);
+      c.x0 = draw(0, width - c.cols);
+      c.y0 = draw(0, height - c.rows);
       c.overlap = 2 * draw(0, 3);
       if (c.cols <= c.overlap || c.rows <= c.overlap) c.overlap = 0;
       run_at(c, c.x0, c.y0, c.cols, c.rows);
@@ -1101,8 +1678,9 @@ module tb_engine;
   initial begin
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 3_000_000;
     wait (cycle >= watchdog_cycles);
-    $display("%s: %0d zigzags, %0d cost beats taken, store done %0d, select done %0d, %0d writes open",
-             tile_name, zigzag_starts, cost_beats_sent, store_done, select_done, writes_open);
+    $display(
+        "%s: %0d zigzags, %0d cost beats taken, store done %0d, select done %0d, %0d writes open",
+        tile_name, zigzag_starts, cost_beats_sent, store_done, select_done, writes_open);
     $fatal(1, "watchdog: %0d cycles", watchdog_cycles);
   end
 
@@ -1116,11 +1694,12 @@ module tb_engine;
     if (!$value$plusargs("case=%s", case_name)) case_name = "t8_l64";
     if (!$value$plusargs("tiles=%d", random_tiles)) random_tiles = 6;
     if (!$value$plusargs("tile_seed=%d", draw_seed)) draw_seed = 1;
-    cost_gaps  = $test$plusargs("cost_gaps");
+    cost_gaps             = $test$plusargs("cost_gaps");
+    boundary_gaps         = $test$plusargs("boundary_gaps");
     // A message sent across a zero edge has no slot and is never read, so it is
     // checked only on request
-    skip_zero_out = !$test$plusargs("check_zero_out");
-    draw_state = longint'(draw_seed);
+    skip_zero_out         = !$test$plusargs("check_zero_out");
+    draw_state            = longint'(draw_seed);
 
     // Idle scheduler, cost channel and write port
     tile_store.cmd_valid  = 1'b0;
@@ -1131,16 +1710,16 @@ module tb_engine;
     tile_select.cmd       = '0;
     tile_select.desc      = '0;
     tile_select.flush     = 1'b0;
-    cost_bus.valid            = 1'b0;
-    cost_bus.level            = '0;
-    cost_bus.row              = '0;
-    cost_bus.col              = '0;
-    cost_bus.col_count        = '0;
-    cost_bus.d_base           = '0;
-    cost_bus.cost             = '0;
-    cost_bus.last             = 1'b0;
+    cost_bus.valid        = 1'b0;
+    cost_bus.level        = '0;
+    cost_bus.row          = '0;
+    cost_bus.col          = '0;
+    cost_bus.col_count    = '0;
+    cost_bus.d_base       = '0;
+    cost_bus.cost         = '0;
+    cost_bus.last         = 1'b0;
 
-    rst_n = 1'b0;
+    rst_n                 = 1'b0;
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
@@ -1183,7 +1762,7 @@ module tb_engine;
       end
       "max_cost": begin
         // Noise at full weights: costs near 255 at level 0, 32767 at level 4
-        c = base_cfg("max_cost", 6, 3, 4, 8, 16);
+        c           = base_cfg("max_cost", 6, 3, 4, 8, 16);
         c.w_census  = 15;
         c.w_ad      = 15;
         c.ad_thresh = 255;
@@ -1194,8 +1773,49 @@ module tb_engine;
         c.slope = 0;
         run_at(c, 2, 0, 30, 16);
       end
+      "tile_ov4": begin
+        // A middle tile: every side starts from the initial message and
+        // exports, then imports and writes maps
+        c = base_cfg("tile_ov4", 7, 0, 0, 8, 64);
+        run_traced(c, 48, 2, 1, 1, 1);
+        run_traced(c, 48, 2, 2, 1, 1);
+      end
+      "tile_ov0": begin
+        c = base_cfg("tile_ov0", 8, 1, 0, 8, 32);
+        c.overlap = 0;
+        run_traced(c, 40, 3, 2, 2, 1);
+        run_traced(c, 40, 3, 2, 0, 0);
+        run_traced(c, 40, 3, 3, 6, 1);
+      end
+      "tile_edges": begin
+        c = base_cfg("tile_edges", 9, 0, 1, 4, 128);
+        c.overlap = 6;
+        run_traced(c, 20, 3, 2, 0, 0);
+        run_traced(c, 20, 3, 2, 6, 0);
+        run_traced(c, 20, 3, 2, 8, 0);
+      end
+      "tile_long": begin
+        // North and south records of 2048 columns, in and out
+        SceneWidth = 2048;
+        MapStride = 4096;
+        c = base_cfg("tile_long", 10, 0, 0, 4, 16);
+        run_traced(c, 2048, 3, 2, 0, 1);
+      end
+      "tile_seeded": begin
+        // The finer level of a two-level hierarchical job: seeded interior
+        // and initial sides, then seeded interior with imports
+        c = base_cfg("tile_seeded", 11, 0, 0, 8, 32);
+        c.algorithm = 2;
+        c.levels    = 2;
+        run_traced(c, 48, 2, 1, 1, 1);
+        run_traced(c, 48, 2, 2, 2, 0);
+        c.overlap = 0;
+        c.slope   = 3;
+        c.trunc   = 40;
+        run_traced(c, 40, 2, 1, 6, 1);
+      end
       "random": run_random(random_tiles);
-      default: $fatal(1, "unknown case %s", case_name);
+      default:  $fatal(1, "unknown case %s", case_name);
     endcase
 
     if (errors != 0) $fatal(1, "%0d errors", errors);

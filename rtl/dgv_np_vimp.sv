@@ -1,0 +1,463 @@
+// =============================================================================
+// dgv_np_vimp.sv
+// West and east import and export records
+// =============================================================================
+
+// A zigzag spans two adjacent columns, so it reads either west or east imports
+// (both only in a tile of one or two columns, which has an image edge on one
+// side), and only one row of each row pair is at a given column. Each row pair
+// therefore shares one RAM, which holds the pair's imports in one half and its
+// exports in the other.
+module dgv_np_vimp
+  import dgv_pkg::*;
+  import dgv_np_pkg::*;
+#(
+    parameter int Rows = NumPe
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Records of the boundary unit
+    input  logic                    vert_valid,
+    output logic                    vert_ready,
+    input  logic                    vert_side,
+    input  logic [    RowWidth-1:0] vert_pos,
+    input  logic [BndBeatWidth-1:0] vert_beat,
+    input  logic [AxiDataWidth-1:0] vert_data,
+
+    // Tiles
+    input np_tile_t tile,
+    input np_tile_t writer_tile,
+    input logic     writer_next,
+    input logic     start,
+    input logic     promote,
+    input logic     tile_active,
+    input logic     flushing,
+
+    // Zigzag gate and progress
+    input  np_zig_t plan_zig,
+    input  logic    launch,
+    output logic    plan_ok,
+
+    // Import reads, stage 2 to stage 4
+    input  np_beat_t                                           beat_s2,
+    input  np_zig_t                                            zig_s2,
+    output logic     [Rows/2-1:0][MsgWidth-1:0]                pair_value,
+    output logic     [       1:0][    Rows-1:0][NormWidth-1:0] side_norm,
+
+    // Write-back of the senders' last updates
+    input np_beat_t                                          beat_write,
+    input np_zig_t                                           zig_write,
+    input logic     [NumPe-1:0][NumEdges-1:0][ MsgWidth-1:0] out_msg,
+    input logic                                              norm_valid,
+    input logic     [NumPe-1:0][NumEdges-1:0][NormWidth-1:0] out_norm,
+
+    // Export records to the stream
+    output logic [             1:0]             export_ready,
+    output logic [             1:0][RowWidth:0] export_rows,
+    input  logic                                drain_req,
+    input  logic                                drain_side,
+    input  logic [    RowWidth-1:0]             drain_row,
+    input  logic [BndBeatWidth-1:0]             drain_beat,
+    input  logic                                drain_done,
+    output logic                                drain_grant,
+    output logic [AxiDataWidth-1:0]             drain_data,
+
+    // Checker probes
+    output logic       take,
+    output logic       take_next,
+    output logic       west_dead,
+    output logic [1:0] loaded,
+    output logic [1:0] capture_full,
+    output logic [1:0] capture_write
+);
+
+  localparam int Pairs = Rows / 2;
+  localparam int RamAddrWidth = 3 + ValueBeatWidth;
+  localparam int Depth = 2 ** RamAddrWidth;
+  localparam int LaneWidth = $clog2(RecordValues);
+
+  typedef logic [RecordValues-1:0][MsgWidth-1:0] beat_t;
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{tile, plan_zig, beat_s2, zig_s2, writer_tile, beat_write, zig_write,
+                           out_msg, out_norm};
+
+  // ---------------------------------------------------------------------------
+  // Tile state
+  // ---------------------------------------------------------------------------
+  // The writer fills the records of the tile being swept, then the west records
+  // of the accepted next tile once the sweep has left column 0. East records
+  // of a tile are read until its last zigzag, so they wait for the promotion.
+  logic       load;
+  logic       carry_west;
+  logic       next_west;
+  logic [1:0] ready;
+  logic       current_open;
+  logic       next_open;
+  logic       take_last;
+  logic       export_write;
+
+  assign current_open = tile_active && !load && (ready != 2'b11);
+  assign next_open = tile_active && !load && (ready == 2'b11) && writer_next && west_dead
+      && !next_west && (writer_tile.side[EdgeWest] == SideImport);
+  assign vert_ready = !flushing && !export_write
+      && (current_open || (next_open && (vert_side == 1'(SideWest))));
+  assign take = vert_valid && vert_ready;
+  assign take_next = take && !current_open;
+  assign loaded = ready;
+
+  always_comb begin
+    logic [      RowWidth:0] rows;
+    logic [BndBeatWidth-1:0] beats;
+    rows      = current_open ? tile.rows : writer_tile.rows;
+    beats     = current_open ? tile.record_beats : writer_tile.record_beats;
+    take_last = take && (vert_pos == RowWidth'(rows - 1)) && (vert_beat == beats - 1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flushing) begin
+      load       <= 1'b0;
+      carry_west <= 1'b0;
+      next_west  <= 1'b0;
+      ready      <= 2'b11;
+      west_dead  <= 1'b0;
+    end else begin
+      load <= start || promote;
+      if (start) begin
+        carry_west <= 1'b0;
+      end else if (promote) begin
+        carry_west <= next_west;
+      end
+
+      if (load) begin
+        ready[SideWest] <= (tile.side[EdgeWest] != SideImport) || carry_west;
+        ready[SideEast] <= (tile.side[EdgeEast] != SideImport);
+        next_west       <= 1'b0;
+        west_dead       <= 1'b0;
+      end else begin
+        if (take_last && current_open) begin
+          ready[vert_side] <= 1'b1;
+        end
+        if (take_last && !current_open) begin
+          next_west <= 1'b1;
+        end
+        if (launch && (plan_zig.left + column_t'(plan_zig.level) > column_t'(tile.iterations))) begin
+          west_dead <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Export senders
+  // ---------------------------------------------------------------------------
+  // The west record comes from column OV and the east record from column
+  // cols - OV - 1, each at the node's last update, which a final-level zigzag
+  // holds. offset is the sender column's place in the zigzag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic sends(input np_tile_t t, input np_zig_t z, input int side,
+                                 output logic offset);
+    column_t sender;
+    column_t place;
+    sender = (side == SideWest) ? column_t'(t.overlap)
+        : column_t'(t.cols) - column_t'(t.overlap) - column_t'(1);
+    place = sender - z.left;
+    offset = place[0];
+    return (t.side[(side == SideWest) ? EdgeWest : EdgeEast] != SideZero)
+        && (t.out_kind == OutNone) && z.final_level && ((place == 0) || (place == 1))
+        && z.col_ok[place[0]];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Launch gate
+  // ---------------------------------------------------------------------------
+  // A zigzag waits for the imports it reads, and for the export half of its
+  // sides to be free of an earlier tile's records.
+  logic [1:0] plan_sends;
+  logic       touches_west;
+  logic       touches_east;
+
+  always_comb begin
+    logic unused_offset;
+    for (int s = 0; s < 2; s++) begin
+      plan_sends[s] = sends(tile, plan_zig, s, unused_offset);
+    end
+  end
+
+  assign touches_west = (plan_zig.left <= 0);
+  assign touches_east = (plan_zig.left + column_t'(1) >= column_t'(tile.cols) - column_t'(1));
+  assign plan_ok = (!touches_west || (tile.side[EdgeWest] != SideImport) || ready[SideWest])
+      && (!touches_east || (tile.side[EdgeEast] != SideImport) || ready[SideEast])
+      && !(plan_sends[SideWest] && capture_full[SideWest])
+      && !(plan_sends[SideEast] && capture_full[SideEast]);
+
+  // ---------------------------------------------------------------------------
+  // Import norms
+  // ---------------------------------------------------------------------------
+  logic [DispCntWidth-1:0] write_range;
+
+  assign write_range = current_open ? tile.disp_range : writer_tile.disp_range;
+
+  always_ff @(posedge clk) begin
+    if (take && (vert_beat == BndBeatWidth'(write_range >> 3))) begin
+      side_norm[vert_side][vert_pos] <= vert_data[write_range[LaneWidth-1:0]*MsgWidth+:MsgWidth];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Import read address (stage 2 to 3)
+  // ---------------------------------------------------------------------------
+  logic                    use_west;
+  logic                    use_east;
+  logic                    offset;
+  logic [RamAddrWidth-1:0] read_addr;
+  logic                    read_en;
+  logic [   LaneWidth-1:0] lane_s3;
+  logic [   LaneWidth-1:0] lane_s4;
+
+  always_comb begin
+    column_t last_col;
+    last_col = column_t'(tile.cols) - column_t'(1);
+    use_west = (zig_s2.left <= 0) && (tile.side[EdgeWest] == SideImport);
+    use_east = !use_west && (zig_s2.left + column_t'(1) >= last_col)
+        && (tile.side[EdgeEast] == SideImport);
+    offset = use_west ? zig_s2.left[0] : (last_col[0] ^ zig_s2.left[0]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_en <= 1'b0;
+    end else begin
+      read_en <= beat_s2.valid && !beat_s2.second && (use_west || use_east);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_addr <= {1'b0, use_east, offset ^ tile.parity, beat_s2.d[DispIdxWidth-1:LaneWidth]};
+    lane_s3   <= beat_s2.d[LaneWidth-1:0];
+    lane_s4   <= lane_s3;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Export capture
+  // ---------------------------------------------------------------------------
+  // Each sender's eight values of a record beat gather in a register per row
+  // pair and side. The west beat is written in the cycle it completes, and the
+  // east beat, which can complete in the same cycle, one cycle later from its
+  // register.
+  logic  [               1:0]                           write_sends;
+  logic  [               1:0]                           write_offset;
+  logic                                                 capture_beat;
+  logic                                                 group_end;
+  beat_t [               1:0][Pairs-1:0]                gather;
+  beat_t [         Pairs-1:0]                           west_word;
+  logic                                                 east_pending;
+  logic  [ValueBeatWidth-1:0]                           east_beat;
+  logic                                                 east_row;
+  logic  [               1:0]                           norm_sends;
+  logic  [               1:0]                           norm_offset;
+  logic  [               1:0][ Rows-1:0]                captured;
+  logic  [               1:0][ Rows-1:0][NormWidth-1:0] export_norm;
+  logic  [               1:0][ Rows-1:0]                row_mask;
+
+  logic  [               1:0]                           write_row_bit;
+  logic  [               1:0]                           norm_row_bit;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      write_sends[s]   = sends(tile, zig_write, s, write_offset[s]);
+      write_row_bit[s] = write_offset[s] ^ tile.parity;
+      norm_row_bit[s]  = norm_offset[s] ^ tile.parity;
+    end
+  end
+
+  assign capture_beat = beat_write.valid && beat_write.second;
+  assign group_end = capture_beat && (beat_write.descending ? (beat_write.d[LaneWidth-1:0] == '0)
+      : ((beat_write.d[LaneWidth-1:0] == '1) || (beat_write.d == DispIdxWidth'(tile.disp_range - 1))));
+
+  always_comb begin
+    for (int m = 0; m < Pairs; m++) begin
+      west_word[m] = gather[SideWest][m];
+      west_word[m][beat_write.d[LaneWidth-1:0]] =
+          out_msg[2*m+int'(write_row_bit[SideWest])][EdgeWest];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture_beat) begin
+      for (int m = 0; m < Pairs; m++) begin
+        gather[SideWest][m][beat_write.d[LaneWidth-1:0]] <=
+            out_msg[2*m+int'(write_row_bit[SideWest])][EdgeWest];
+        gather[SideEast][m][beat_write.d[LaneWidth-1:0]] <=
+            out_msg[2*m+int'(write_row_bit[SideEast])][EdgeEast];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      east_pending <= 1'b0;
+    end else begin
+      east_pending <= group_end && write_sends[SideEast];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    east_beat <= beat_write.d[DispIdxWidth-1:LaneWidth];
+    east_row  <= write_offset[SideEast] ^ tile.parity;
+  end
+
+  // The senders' norms follow the zigzag's last write-back beat
+  always_ff @(posedge clk) begin
+    if (beat_write.valid && beat_write.last) begin
+      norm_sends  <= write_sends;
+      norm_offset <= write_offset;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (norm_valid) begin
+      for (int s = 0; s < 2; s++) begin
+        if (norm_sends[s]) begin
+          for (int m = 0; m < Pairs; m++) begin
+            export_norm[s][2*m+int'(norm_row_bit[s])] <=
+                out_norm[2*m+int'(norm_row_bit[s])][(s == SideWest) ? EdgeWest : EdgeEast];
+          end
+        end
+      end
+    end
+  end
+
+  // Rows captured per side; a side is full once every row is in, until the
+  // stream has taken its last record
+  always_ff @(posedge clk) begin
+    if (!rst_n || flushing) begin
+      captured <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (drain_done && (drain_side == 1'(s))) begin
+          captured[s] <= '0;
+        end else if (norm_valid && norm_sends[s]) begin
+          for (int m = 0; m < Pairs; m++) begin
+            if ((RowWidth + 1)'(2 * m + int'(norm_row_bit[s])) < tile.rows) begin
+              captured[s][2*m+int'(norm_row_bit[s])] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (norm_valid && norm_sends[s]) begin
+        export_rows[s] <= tile.rows;
+        for (int r = 0; r < Rows; r++) begin
+          row_mask[s][r] <= ((RowWidth + 1)'(r) < tile.rows);
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_full
+    assign capture_full[s] = (captured[s] != '0) && ((captured[s] & row_mask[s]) == row_mask[s]);
+  end
+
+  assign export_ready = capture_full;
+
+  // ---------------------------------------------------------------------------
+  // Row-pair RAMs
+  // ---------------------------------------------------------------------------
+  // Write priority: the west export beat, the east export beat, then imports.
+  // Reads of the sweep come first, and the export stream takes the free cycles.
+  logic                    west_write;
+  logic [RamAddrWidth-1:0] write_addr;
+  logic                    import_write;
+
+  assign west_write = group_end && write_sends[SideWest];
+  assign capture_write = {east_pending, west_write};
+  assign export_write = west_write || east_pending;
+  assign import_write = take && (vert_beat < BndBeatWidth'(ValueBeats));
+  assign drain_grant = drain_req && !read_en;
+
+  always_comb begin
+    if (west_write) begin
+      write_addr = {
+        1'b1,
+        1'(SideWest),
+        write_offset[SideWest] ^ tile.parity,
+        beat_write.d[DispIdxWidth-1:LaneWidth]
+      };
+    end else if (east_pending) begin
+      write_addr = {1'b1, 1'(SideEast), east_row, east_beat};
+    end else begin
+      write_addr = {1'b0, vert_side, vert_pos[0], vert_beat[ValueBeatWidth-1:0]};
+    end
+  end
+
+  logic [       Pairs-1:0][AxiDataWidth-1:0] read_data;
+  logic [RamAddrWidth-1:0]                   drain_addr;
+  logic [    RowWidth-2:0]                   drain_pair;
+
+  assign drain_addr = {1'b1, drain_side, drain_row[0], drain_beat[ValueBeatWidth-1:0]};
+
+  for (genvar m = 0; m < Pairs; m++) begin : g_pair
+    logic                    write_en;
+    logic [AxiDataWidth-1:0] write_data;
+    logic                    ram_read_en;
+    logic [RamAddrWidth-1:0] ram_read_addr;
+
+    assign write_en = export_write || (import_write && (vert_pos[RowWidth-1:1] == (RowWidth - 1)'(m)));
+    assign write_data = west_write ? west_word[m] : east_pending ? gather[SideEast][m] : vert_data;
+    assign ram_read_en = read_en || (drain_grant && (drain_row[RowWidth-1:1] == (RowWidth - 1)'(m)));
+    assign ram_read_addr = read_en ? read_addr : drain_addr;
+
+    dgv_ram_1r1w #(
+        .Width(AxiDataWidth),
+        .Depth(Depth)
+    ) u_ram (
+        .clk       (clk),
+        .write_en  (write_en),
+        .write_addr(write_addr),
+        .write_data(write_data),
+        .read_en   (ram_read_en),
+        .read_addr (ram_read_addr),
+        .read_data (read_data[m])
+    );
+
+    assign pair_value[m] = read_data[m][lane_s4*MsgWidth+:MsgWidth];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Export beats: values, then the norm, then zeros
+  // ---------------------------------------------------------------------------
+  logic [   NormWidth-1:0] drain_norm;
+  logic [BndBeatWidth-1:0] drain_beat_q;
+
+  always_ff @(posedge clk) begin
+    if (drain_grant) begin
+      drain_pair   <= drain_row[RowWidth-1:1];
+      drain_norm   <= export_norm[drain_side][drain_row];
+      drain_beat_q <= drain_beat;
+    end
+  end
+
+  always_comb begin
+    beat_t word;
+    word = read_data[drain_pair];
+    for (int k = 0; k < RecordValues; k++) begin
+      if (drain_beat_q == BndBeatWidth'(tile.disp_range >> LaneWidth)) begin
+        if (k == int'(tile.disp_range[LaneWidth-1:0])) begin
+          word[k] = drain_norm;
+        end else if (k > int'(tile.disp_range[LaneWidth-1:0])) begin
+          word[k] = '0;
+        end
+      end
+    end
+    drain_data = word;
+  end
+
+endmodule
