@@ -41,6 +41,11 @@ rtl/dgv_np_addr.sv
 rtl/dgv_np_cost.sv
 rtl/dgv_np_msgmem.sv
 rtl/dgv_np_norm.sv
+rtl/dgv_np_vimp.sv
+rtl/dgv_np_himp.sv
+rtl/dgv_np_hexp.sv
+rtl/dgv_np_export.sv
+rtl/dgv_np_seed.sv
 rtl/dgv_np_seq.sv
 rtl/dgv_nodeplane.sv
 rtl/dgv_recip_rom.sv
