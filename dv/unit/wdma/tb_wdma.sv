@@ -325,6 +325,12 @@ module tb_wdma;
     flush_now();
   endtask
 
+  // Every open write has been selected into the table
+  function automatic bit all_selected();
+    int entries = $countones(hazard.write_valid);
+    return open_writes() == entries;
+  endfunction
+
   // Flush once every open write is in the table, so that the table drains
   // under the flush and nothing is dropped
   task automatic flush_selected_round();
@@ -335,7 +341,7 @@ module tb_wdma;
     do begin
       @(negedge clk);
       waited++;
-    end while (open_writes() != $countones(hazard.write_valid) && waited < DrainCycles);
+    end while (!all_selected() && waited < DrainCycles);
     if (waited == DrainCycles) $fatal(1, "writes were not all selected");
     if (hazard.write_valid != '0) selected_flushes++;
     flush_now();
