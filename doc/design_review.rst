@@ -73,7 +73,7 @@ fix, and the test or run that covers it.
        inside the recursion makes a 3.1 ns path
      - missed target
      - zigzag period of 2L + 6 or less, truncation outside the loop
-     - pe and engine suites measure 2L + 4; synthesis of the message array misses by 321 ps (known issue)
+     - pe and engine suites measure 2L + 5; synthesis of the message array meets the clock by 141 ps
    * - R10
      - one running and four queued jobs finish before software reads a record, and one is lost
      - minor

@@ -320,13 +320,15 @@ the idle row banks hold the upper bits of the wider coarse costs.
 A PE reads four raw messages, their norms and the data cost, and forms total(d) and h_t(d) in a short
 pipeline. The first-pass recursion min(h, previous + s) shares one adder and comparator per edge with the
 second pass and closes in one cycle. The truncation is applied outside the loop on the second pass, which
-also accumulates the message sums. The norm is formed by a pipelined multiply with the reciprocal of L after
-the last disparity. The first-pass values are written back to the message slots and read back for the second
+also accumulates the message sums. The norm is formed after the last disparity by a multiply with the
+reciprocal of L, split into three partial products in one stage and added in the next. The sum drives the
+norm outputs without a register, about 1.5 ns into the cycle of norm_valid, so the store registers the norms
+before it uses them. The first-pass values are written back to the message slots and read back for the second
 pass, so the PE holds no L-deep buffer. The store's read of a value written a few cycles earlier would be
 stale, so the PE uses its own copies for the first few second-pass beats.
 
 The next zigzag reads the norms that this one forms, so the zigzag period must be held to 2L + 6 cycles or
-less. The store alternates the pass direction at every zigzag, so that the first values a zigzag reads were
+less. It is 2L + 5. The store alternates the pass direction at every zigzag, so that the first values a zigzag reads were
 written longest ago.
 
 4.4 Costs
@@ -416,9 +418,9 @@ one cycle per failed beat or response, so the first cause is kept by the schedul
 7 Performance
 =============
 
-The PE work of one node update is 2L + 4 element-cycles. The utilization of a job is
-updates · (2L + 4) / (128 · cycles), from the update and cycle counts of its completion record. The
-targets are listed below.
+The PE work of one node update is counted as 2L + 4 element-cycles. The utilization of a job is
+updates · (2L + 4) / (128 · cycles), from the update and cycle counts of its completion record, so the one
+cycle by which the zigzag period exceeds 2L + 4 counts as lost. The targets are listed below.
 
 ===========================================================  ===========================================
 target                                                       measured by
@@ -433,7 +435,8 @@ in at most 1 % of pixels
 ===========================================================  ===========================================
 
 A cost channel spends ceil(L / 8) cycles on each of the H(l) · 2^l level-0 rows of a step, twice that at
-level 3 and four times at level 4. A step lasts T · (2L + 4) cycles or more.
+level 3 and four times at level 4. A step lasts T · (2L + 5) cycles or more, because the zigzag period is
+2L + 5.
 
 8 Departures from the reference documents
 =========================================

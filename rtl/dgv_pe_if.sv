@@ -30,7 +30,8 @@ interface dgv_pe_if;
   logic [NumPe-1:0]                            out_lane_valid;
   logic [NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] out_msg;
 
-  // New norms, PeNormLatency after the last beat
+  // New norms, PeNormLatency after the last beat, straight from the PE's last
+  // adder, so the store registers them before use
   logic                                        norm_valid;
   logic [NumPe-1:0][NumEdges-1:0][NormWidth-1:0] out_norm;
 
