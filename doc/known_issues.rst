@@ -25,14 +25,6 @@ dv/tests/known_fail.list run in every test run and are reported, and each has a 
      - At T = 26, L = 19 on a 4-column, 37-row level-1 tile the testbench measures 69 cycles before one
        zigzag against the limit of 2L + 6 = 44. Every value is bit-exact. The store waits for costs there,
        and the testbench's classification of cost waits is in question. Not yet settled.
-   * - The PE has two recursion circuits per edge, not one shared by both passes.
-     - The second-pass loop runs one stage ahead of the first-pass loop to save a cycle of norm turnaround,
-       which brings the zigzag period to 2L + 4. This departs from the requirement of one circuit shared by
-       the forward and backward passes and costs about 400 cells per lane.
-   * - The message array misses 400 MHz by 321 ps in the synthesis timing report.
-     - Every failing path is the norm multiply. The layout estimate of the same run meets the clock with
-       76 ps to spare. Splitting the multiply over two cycles would fix it at the cost of one cycle of zigzag
-       period (make synth TOP=dgv_msg_array_flat FILELIST=dv/unit/pe/pe_flat.f).
    * - The cost channel misses its rate at L = 16 on levels 1 and 2.
      - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
        each need a fresh fill of 134 rows that is bound by read latency (cost_rate_l16 at 200 cycles mean
@@ -50,11 +42,9 @@ dv/tests/known_fail.list run in every test run and are reported, and each has a 
        runs.
    * - The last burst of a post-pass region can be shorter than four beats.
      - Raw-map tails, guide-row tails and 4 KB splits.
-   * - Mutants 8 and 14 (register block) and 24, 27 and 28 (cost channel and pyramid) survive.
-     - Rows 8 and 14 are believed equivalent (every field of the staged descriptor is assigned after its
-       default, and bit 14 of ALGO is never stored) but not proved. Rows 24, 27 and 28 need new tests. The
-       register block and cost channel mutants therefore do not run in CI yet. Row 15 is waived as
-       equivalent because update_count is cleared in the idle state before any job can start.
+   * - Mutant 15 (scheduler) is waived as equivalent without a proof.
+     - update_count is cleared in the idle state before any job can start. Rows 8, 14 (register block) and 24
+       (cost slot ring) survive their tests and are proved equivalent by make prove MUTANT=8, 14 and 24.
    * - CI takes longer than ten minutes.
      - The Verilator build of the top-level testbench took 735 s on a loaded machine, and every test also
        runs in the team simulator.
