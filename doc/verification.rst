@@ -168,3 +168,103 @@ Coverage (make coverage, 90 % of lines and branches), formal proofs and the full
 every unit runs at the top level. Mutation testing uses one-line faults drawn once across the units from the
 RTL by dv/mutants/draw.sh, kept in dv/mutants/mutants.tsv and applied to copies of the RTL. A unit's rows join
 CI (dv/mutants/ci_units.list) in the landing where its own tests first pass.
+
+7 Formal proofs
+===============
+
+The ordering, ownership and progress rules of the control units, which simulation checks least easily, are also
+proved with SymbiYosys. make formal runs every proof in dv/formal through dv/formal/run.sh and fails unless each
+one passes. A proof that ends undecided, or an induction that does not close, counts as a failure. Each proof
+reads the RTL and its bound checkers through the read_slang front end of Yosys, so the properties proved are the
+concurrent assertions of the rtl/dgv_*_checker.sv files that also run in both simulators. A harness in
+dv/formal instantiates the unit at a small size and drives its inputs freely within the environment rules of
+section 7.3.
+
+7.1 Proofs
+----------
+
+The proofs and their last results are listed below. Every proof has a cover run beside it, which must reach each
+cover statement of the unit's checker within the depth of the proof, so that a proof cannot pass because its
+assumptions exclude the interesting behaviour. Times are the wall-clock seconds of the proof and of its cover
+run on a shared eight-core machine.
+
+=========  ===========================  ============================================  ===========  ======  ==========
+proof      unit and size                properties                                    kind         result  time, s
+=========  ===========================  ============================================  ===========  ======  ==========
+fifo       dgv_fifo, 4 words of 4 bits  handshake rules, count, flags and pointers,   unbounded,   pass    7 / 4
+                                        a tracked word kept, in order and intact      k-induction
+arb_rr     dgv_arb_rr, 5 requesters     one-hot grant to a requester, a waiting       unbounded,   pass    9 / 5
+                                        requester granted within 4 taken grants       PDR
+dma_read   dgv_rdma beside dgv_wdma,    hazard hold before the AR load, no AR over    bounded,     pass    296 / 19
+           2 clients each               an issued write, AR held and stable under     depth 16
+                                        backpressure, AR fields, IDs and page, R
+                                        routing, error and idle
+dma_write  dgv_wdma beside dgv_rdma,    responses in request order and one for each   bounded,     pass    532 / 126
+           2 clients each               request, AW and W held and stable, W beats    depth 12
+                                        of each burst matching AWLEN, no AW over a
+                                        waiting read, error and idle
+regs       dgv_regs with a stand-in     AXI4-Lite responses held, one response for    bounded,     pass    1854 / 401
+           descriptor check             each request, jobs started in submit order    depth 30
+                                        with their own descriptor, a job taken from
+                                        the queue only with a record free (R10), no
+                                        record lost, abort and interrupt
+=========  ===========================  ============================================  ===========  ======  ==========
+
+The FIFO and arbiter proofs cover every reachable state. With a grant taken in every cycle, the arbiter bound
+means that a waiting requester is granted within four cycles. The DMA and register proofs are bounded and cover
+every behaviour of the first 16, 12 or 30 cycles after reset. Longer sequences, such as a full write table of 16
+entries, are left to the unit tests. The FIFOs and arbiters inside the DMAs and the register block keep only
+their handshake rules in those proofs, because their own proofs cover the rest.
+
+7.2 Tracked items
+-----------------
+
+Ordering and loss are checked on one item at a time. The checker records a tracked item as it enters and counts
+the items ahead of it. It asserts that the item stays inside while any are ahead, and that the item is the one
+that leaves when none are. A FIFO word, a write request and its response, an AW burst and its W beats, and a
+submitted job are tracked this way. In a proof the prover chooses the item, so the property holds for every
+item. In simulation the checker tracks each item that enters while none is tracked. A dropped item shows up as
+a wrong item at its place, so a loss is found when a later item leaves within the depth of the proof.
+
+7.3 Environment
+---------------
+
+The checker assertions that describe a unit's neighbours become assumptions in the proofs. They are the client
+request rules (a_request_aligned, a_request_beats, a_request_page and a_request_stable), the flush rule
+(a_flush_with_stop), the AXI slave rules (a_r_id_known, a_r_last and a_b_expected) and the scheduler rule
+a_done_running. The rules that the harnesses add are listed below.
+
+================  ===========================================================================================
+harness           added rules
+================  ===========================================================================================
+all               Reset comes in the first cycle and may come again at any time.
+dgv_fifo_formal   No push meets a full FIFO and no pop an empty one.
+dgv_dma_formal    Inputs are quiet in the first cycle after reset, because the checkers start one cycle
+                  later. Addresses stay in the lowest two 4 KB pages, and data bits above bit 7 are tied to
+                  zero. Each write client sends requests of one length and marks the last beat of each. A
+                  write response comes only after its AW and its last W beat. Write flush is held until the
+                  write DMA is idle, and no beats are sent meanwhile.
+dgv_regs_formal   AXI4-Lite valid and payload are held until ready. Writes go to CTRL, COMP_POP, INT_STATUS,
+                  INT_ENABLE and JOB_ID, reads to STATUS, COMP_ID and JOB_ID, and either may go to one
+                  unmapped word.
+================  ===========================================================================================
+
+The register proof reads dv/formal/dgv_regs_check.sv in place of the descriptor check. It answers each check
+with any reason code after 1 to 6 cycles, which covers every answer of the real check but not its latency, so
+the bound of 256 cycles (a_check_bound) is checked in simulation only.
+
+7.4 Limits of the prover front end
+----------------------------------
+
+The read_slang front end takes a concurrent assertion only as a clocked Boolean expression with an optional
+disable condition and $past. The checkers are written in that subset. Every property names its clock and its
+disable condition, implications use the ``->`` operator, and ``|=>``, ``##n``, $stable and $onehot0 are written
+out with $past and plain expressions. Note that the front end ignores a default disable iff without a warning,
+which would let a property fire in reset. A property cannot index a memory, so tables inside a checker are
+packed. An anyconst attribute acts as anyseq, so a value held over a whole run is a harness input with an
+assumption that it does not change. Two-cycle properties also require the middle cycle out of reset, because the
+simulators evaluate the disable condition at different times.
+
+The queue-based checks of dgv_wdma_checker (a_data_last, a_done_order and a_wlast) and the longest-check report
+of dgv_regs_checker use queues or a final block, which the prover cannot read. They run in simulation only, and
+the tracked-item properties a_token_done, a_done_expected and a_w_token_last stand in for them in the proofs.

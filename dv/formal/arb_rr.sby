@@ -5,6 +5,7 @@ proof
 cover
 
 [options]
+vcd_sim on
 proof: mode prove
 cover: mode cover
 cover: depth 12

@@ -5,6 +5,7 @@ proof
 cover
 
 [options]
+vcd_sim on
 proof: mode prove
 proof: depth 12
 cover: mode cover

@@ -5,6 +5,7 @@ proof
 cover
 
 [options]
+vcd_sim on
 proof: mode bmc
 proof: depth 30
 cover: mode cover
