@@ -108,8 +108,26 @@ module dgv_boundary_fetch
     if (page_left < 9'(burst)) burst = 5'(page_left);
   end
 
-  assign issue = gen_active_q && (!req_valid || req_ready) && !entry_busy[tail_q]
-              && ((SlotWidth + 1)'(Depth) - used >= (SlotWidth + 1)'(burst));
+  // The burst length is registered, so it is worked out again in the cycle
+  // after each issue
+  logic [4:0] burst_q;
+  logic       burst_ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start || issue) begin
+      burst_ready_q <= 1'b0;
+    end else begin
+      burst_ready_q <= gen_active_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    burst_q <= burst;
+  end
+
+  assign issue = gen_active_q && burst_ready_q && (!req_valid || req_ready)
+              && !entry_busy[tail_q]
+              && ((SlotWidth + 1)'(Depth) - used >= (SlotWidth + 1)'(burst_q));
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -127,19 +145,19 @@ module dgv_boundary_fetch
         pointer_q[0] <= side_addr[0][AddrWidth-1:4];
         pointer_q[1] <= side_addr[1][AddrWidth-1:4];
       end else if (issue) begin
-        pointer_q[gen_side_q] <= pointer_q[gen_side_q] + BeatAddr'(burst);
-        if (run_left_q == RunWidth'(burst)) begin
+        pointer_q[gen_side_q] <= pointer_q[gen_side_q] + BeatAddr'(burst_q);
+        if (run_left_q == RunWidth'(burst_q)) begin
           runs_left_q <= runs_left_q - 1'b1;
           run_left_q  <= run_beats_q;
           gen_side_q  <= alternate_q ? !gen_side_q : 1'b1;
           if (runs_left_q == RecordCountWidth'(1)) gen_active_q <= 1'b0;
         end else begin
-          run_left_q <= run_left_q - RunWidth'(burst);
+          run_left_q <= run_left_q - RunWidth'(burst_q);
         end
       end
       if (issue) begin
         req_valid <= 1'b1;
-        alloc_q   <= alloc_q + (SlotWidth + 1)'(burst);
+        alloc_q   <= alloc_q + (SlotWidth + 1)'(burst_q);
         tail_q    <= tail_q + 1'b1;
       end else if (req_ready) begin
         req_valid <= 1'b0;
@@ -150,7 +168,7 @@ module dgv_boundary_fetch
   always_ff @(posedge clk) begin
     if (issue) begin
       req_addr  <= {pointer_q[gen_side_q], 4'b0};
-      req_beats <= burst;
+      req_beats <= burst_q;
       req_tag   <= tail_q;
     end
   end

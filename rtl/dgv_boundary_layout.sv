@@ -34,9 +34,13 @@ module dgv_boundary_layout
   localparam int Passes = 2 * NumEdges;
   localparam int PassWidth = $clog2(Passes);
   localparam int LineWidth = 17;
-  localparam int RecordWidth = 29;
+  localparam int LengthWidth = 17;
+  localparam int LengthSplit = 9;
+  localparam int LinesWidth = 14;
+  localparam int VerticalLengthWidth = 11;
+  localparam int PartialWidth = LinesWidth + LengthSplit;
   localparam int KeyWidth     = XWidth + YWidth + 2 + LevelWidth + 1 + DispCntWidth
-                              + NumLevels * XWidth + OverlapWidth;
+                              + NumLevels * XWidth + OverlapWidth + AddrWidth;
 
   typedef enum logic [4:0] {
     StateIdle,
@@ -52,7 +56,9 @@ module dgv_boundary_layout
     StatePlaceHorizontal1,
     StateNextLevel,
     StateSeedFirst,
+    StateSeedOperands,
     StateSeedSize,
+    StateSeedRound,
     StateSeedPlace,
     StateSides,
     StateDone
@@ -75,9 +81,11 @@ module dgv_boundary_layout
   logic                    cached_q;
   logic                    cache_hit;
 
-  assign finest = LevelWidth'(desc.half_res);
+  assign finest   = LevelWidth'(desc.half_res);
   assign coarsest = finest + ((desc.algorithm == AlgoHierarchical) ? desc.levels - 1'b1 : '0);
-  assign record_beats = 5'(({1'b0, desc.disp_range} + 9'd8) >> 3);
+  logic [4:0] record_beats_q;
+
+  assign record_beats = record_beats_q;
 
   assign key = {
     desc.width,
@@ -87,7 +95,8 @@ module dgv_boundary_layout
     desc.half_res,
     desc.disp_range,
     desc.tile_width,
-    desc.overlap
+    desc.overlap,
+    desc.scratch_base
   };
   assign cache_hit = cached_q && (key_q == key);
 
@@ -177,21 +186,31 @@ module dgv_boundary_layout
   // ---------------------------------------------------------------------------
   // Region sizes and bases
   // ---------------------------------------------------------------------------
-  // Offsets from the scratch base, per level, parity and border kind
-  logic [  NumLevels-1:0][  CountBits-1:0]                  tiles_x_q;
-  logic [  NumLevels-1:0][  CountBits-1:0]                  tiles_y_q;
-  logic [  NumLevels-1:0][            1:0][OffsetWidth-1:0] vertical_base_q;
-  logic [  NumLevels-1:0][            1:0][OffsetWidth-1:0] horizontal_base_q;
-  logic [  NumLevels-1:0][OffsetWidth-1:0]                  seed_base_q;
-  logic [OffsetWidth-1:0]                                   total_q;
-  logic [  CountBits-1:0]                                   count_x_q;
-  logic [  CountBits-1:0]                                   count_y_q;
-  logic [2*CountBits-1:0]                                   vertical_lines_q;
-  logic [2*CountBits-1:0]                                   horizontal_lines_q;
-  logic [OffsetWidth-1:0]                                   vertical_size_q;
-  logic [OffsetWidth-1:0]                                   horizontal_size_q;
-  logic [OffsetWidth-1:0]                                   seed_size_q;
-  logic [     XWidth-1:0]                                   seed_row_bytes;
+  // Region bases per level, parity and border kind, and offsets within scratch
+  logic [          NumLevels-1:0][  CountBits-1:0]                  tiles_x_q;
+  logic [          NumLevels-1:0][  CountBits-1:0]                  tiles_y_q;
+  logic [          NumLevels-1:0][            1:0][OffsetWidth-1:0] vertical_base_q;
+  logic [          NumLevels-1:0][            1:0][OffsetWidth-1:0] horizontal_base_q;
+  logic [          NumLevels-1:0][OffsetWidth-1:0]                  seed_base_q;
+  logic [        OffsetWidth-1:0]                                   total_q;
+  logic [          CountBits-1:0]                                   count_x_q;
+  logic [          CountBits-1:0]                                   count_y_q;
+  logic [         LinesWidth-1:0]                                   vertical_lines_q;
+  logic [         LinesWidth-1:0]                                   horizontal_lines_q;
+  logic [          NumLevels-1:0][            1:0][LengthWidth-1:0] length_beats_q;
+  logic [VerticalLengthWidth-1:0]                                   vertical_length_q;
+  logic [        LengthWidth-1:0]                                   horizontal_length_q;
+
+  logic [       PartialWidth-1:0]                                   horizontal_low_q;
+  logic [       PartialWidth-1:0]                                   horizontal_high_q;
+  logic [        OffsetWidth-1:0]                                   vertical_size_q;
+  logic [        OffsetWidth-1:0]                                   horizontal_size_q;
+  logic [        OffsetWidth-1:0]                                   seed_size_q;
+  logic [        OffsetWidth-1:0]                                   addend_q;
+  logic [             XWidth-1:0]                                   tile_width_q;
+  logic [             XWidth-1:0]                                   seed_row_bytes_q;
+  logic [             YWidth-1:0]                                   seed_rows_q;
+  logic [             XWidth-1:0]                                   seed_row_bytes;
 
   assign seed_row_bytes = (level_width + XWidth'((1 << RowAlignBits) - 1))
                         & ~XWidth'((1 << RowAlignBits) - 1);
@@ -204,6 +223,7 @@ module dgv_boundary_layout
       unique case (state_q)
         StateIdle, StateDone: begin
           if (start) begin
+            record_beats_q <= 5'(({1'b0, desc.disp_range} + 9'd8) >> 3);
             if (cache_hit) begin
               state_q <= StateSides;
             end else begin
@@ -229,43 +249,55 @@ module dgv_boundary_layout
           state_q            <= StateScale;
           tiles_x_q[level_q] <= count_x_q;
           tiles_y_q[level_q] <= count_y_q;
-          vertical_lines_q   <= (2 * CountBits)'(count_x_q - 1'b1) * count_y_q;
-          horizontal_lines_q <= (2 * CountBits)'(count_y_q - 1'b1) * count_x_q;
+          tile_width_q       <= tile_width;
+          vertical_lines_q   <= LinesWidth'(LinesWidth'(count_x_q - 1'b1) * count_y_q);
+          horizontal_lines_q <= LinesWidth'(LinesWidth'(count_y_q - 1'b1) * count_x_q);
         end
         StateScale: begin
-          state_q           <= StateSizes;
-          vertical_size_q   <= OffsetWidth'(vertical_lines_q * record_beats);
-          horizontal_size_q <= OffsetWidth'(horizontal_lines_q * tile_width);
+          state_q                    <= StateSizes;
+          // Beats of a border's records, H(l) or TW(l) of them
+          length_beats_q[level_q][0] <= LengthWidth'(record_beats_q) << height_shift;
+          length_beats_q[level_q][1] <= LengthWidth'(tile_width_q * record_beats_q);
+          vertical_length_q          <= VerticalLengthWidth'(record_beats_q) << height_shift;
+          horizontal_length_q        <= LengthWidth'(tile_width_q * record_beats_q);
         end
         StateSizes: begin
-          state_q           <= StateHorizontalSize;
-          // Two directions of H(l) records of 16 * record_beats bytes
-          vertical_size_q   <= vertical_size_q << (32'(height_shift) + 1 + BeatBits);
-          horizontal_size_q <= OffsetWidth'(horizontal_size_q[29:0] * record_beats);
+          state_q <= StateHorizontalSize;
+          // Two directions of 16-byte beats; the horizontal product is split in
+          // two halves that are added in the next state
+          vertical_size_q <= OffsetWidth'(vertical_lines_q * vertical_length_q) << (1 + BeatBits);
+          horizontal_low_q <= PartialWidth'(horizontal_lines_q * horizontal_length_q[LengthSplit-1:0]);
+          horizontal_high_q <= PartialWidth'(horizontal_lines_q
+                                             * horizontal_length_q[LengthWidth-1:LengthSplit]);
         end
         StateHorizontalSize: begin
-          state_q           <= StatePlaceVertical0;
-          horizontal_size_q <= horizontal_size_q << (1 + BeatBits);
+          state_q <= StatePlaceVertical0;
+          addend_q <= round_page(vertical_size_q);
+          horizontal_size_q <= (OffsetWidth'(horizontal_low_q) + (OffsetWidth'(horizontal_high_q)
+                                << LengthSplit)) << (1 + BeatBits);
         end
         StatePlaceVertical0: begin
           state_q                     <= StatePlaceHorizontal0;
-          vertical_base_q[level_q][0] <= total_q;
-          total_q                     <= total_q + round_page(vertical_size_q);
+          vertical_base_q[level_q][0] <= desc.scratch_base + total_q;
+          total_q                     <= total_q + addend_q;
+          addend_q                    <= round_page(horizontal_size_q);
         end
         StatePlaceHorizontal0: begin
           state_q                       <= StatePlaceVertical1;
-          horizontal_base_q[level_q][0] <= total_q;
-          total_q                       <= total_q + round_page(horizontal_size_q);
+          horizontal_base_q[level_q][0] <= desc.scratch_base + total_q;
+          total_q                       <= total_q + addend_q;
+          addend_q                      <= round_page(vertical_size_q);
         end
         StatePlaceVertical1: begin
           state_q                     <= StatePlaceHorizontal1;
-          vertical_base_q[level_q][1] <= total_q;
-          total_q                     <= total_q + round_page(vertical_size_q);
+          vertical_base_q[level_q][1] <= desc.scratch_base + total_q;
+          total_q                     <= total_q + addend_q;
+          addend_q                    <= round_page(horizontal_size_q);
         end
         StatePlaceHorizontal1: begin
           state_q                       <= StateNextLevel;
-          horizontal_base_q[level_q][1] <= total_q;
-          total_q                       <= total_q + round_page(horizontal_size_q);
+          horizontal_base_q[level_q][1] <= desc.scratch_base + total_q;
+          total_q                       <= total_q + addend_q;
         end
         StateNextLevel: begin
           if (level_q == finest) begin
@@ -277,19 +309,28 @@ module dgv_boundary_layout
         end
         StateSeedFirst: begin
           level_q <= finest + 1'b1;
-          state_q <= (coarsest == finest) ? StateSides : StateSeedSize;
+          state_q <= (coarsest == finest) ? StateSides : StateSeedOperands;
+        end
+        StateSeedOperands: begin
+          state_q          <= StateSeedSize;
+          seed_row_bytes_q <= seed_row_bytes;
+          seed_rows_q      <= level_height;
         end
         StateSeedSize: begin
-          state_q     <= StateSeedPlace;
-          seed_size_q <= OffsetWidth'(seed_row_bytes * level_height);
+          state_q     <= StateSeedRound;
+          seed_size_q <= OffsetWidth'(seed_row_bytes_q * seed_rows_q);
+        end
+        StateSeedRound: begin
+          state_q  <= StateSeedPlace;
+          addend_q <= round_page(seed_size_q);
         end
         StateSeedPlace: begin
-          seed_base_q[level_q] <= total_q;
-          total_q              <= total_q + round_page(seed_size_q);
+          seed_base_q[level_q] <= desc.scratch_base + total_q;
+          total_q              <= total_q + addend_q;
           if (level_q == coarsest) begin
             state_q <= StateSides;
           end else begin
-            state_q <= StateSeedSize;
+            state_q <= StateSeedOperands;
             level_q <= level_q + 1'b1;
           end
         end
@@ -361,14 +402,14 @@ module dgv_boundary_layout
   end
 
   // Stage 1: border, tile along it and region
-  logic                  line_valid_q;
-  logic  [PassWidth-1:0] line_pass_q;
-  logic  [CountBits-1:0] line_border_q;
-  logic  [CountBits-1:0] line_count_q;
-  logic  [   XWidth-1:0] line_index_q;
-  logic                  line_direction_q;
-  logic  [   XWidth-1:0] line_length_q;
-  addr_t                 line_base_q;
+  logic                    line_valid_q;
+  logic  [  PassWidth-1:0] line_pass_q;
+  logic  [  CountBits-1:0] line_border_q;
+  logic  [  CountBits-1:0] line_count_q;
+  logic  [     XWidth-1:0] line_index_q;
+  logic                    line_direction_q;
+  logic  [LengthWidth-1:0] line_length_q;
+  addr_t                   line_base_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -392,22 +433,22 @@ module dgv_boundary_layout
     if (issue_vertical) begin
       line_count_q  <= tiles_y_q[level];
       line_index_q  <= XWidth'(cmd_q.tile_row);
-      line_length_q <= XWidth'(1) << tile_height_shift(level);
-      line_base_q   <= desc.scratch_base + vertical_base_q[level][issue_parity];
+      line_length_q <= length_beats_q[level][0];
+      line_base_q   <= vertical_base_q[level][issue_parity];
     end else begin
       line_count_q  <= tiles_x_q[level];
       line_index_q  <= cmd_q.tile_col;
-      line_length_q <= desc.tile_width[level];
-      line_base_q   <= desc.scratch_base + horizontal_base_q[level][issue_parity];
+      line_length_q <= length_beats_q[level][1];
+      line_base_q   <= horizontal_base_q[level][issue_parity];
     end
   end
 
   // Stage 2: line index with direction
-  logic                  record_valid_q;
-  logic  [PassWidth-1:0] record_pass_q;
-  logic  [LineWidth-1:0] record_line_q;
-  logic  [   XWidth-1:0] record_length_q;
-  addr_t                 record_base_q;
+  logic                    record_valid_q;
+  logic  [  PassWidth-1:0] record_pass_q;
+  logic  [  LineWidth-1:0] record_line_q;
+  logic  [LengthWidth-1:0] record_length_q;
+  addr_t                   record_base_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -426,11 +467,12 @@ module dgv_boundary_layout
     record_base_q   <= line_base_q;
   end
 
-  // Stage 3: record index
-  logic                    beat_valid_q;
-  logic  [  PassWidth-1:0] beat_pass_q;
-  logic  [RecordWidth-1:0] beat_record_q;
-  addr_t                   beat_base_q;
+  // Stage 3: record beats in two halves
+  logic                     beat_valid_q;
+  logic  [   PassWidth-1:0] beat_pass_q;
+  logic  [PartialWidth-1:0] beat_low_q;
+  logic  [PartialWidth-1:0] beat_high_q;
+  addr_t                    beat_base_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -441,9 +483,10 @@ module dgv_boundary_layout
   end
 
   always_ff @(posedge clk) begin
-    beat_pass_q   <= record_pass_q;
-    beat_record_q <= RecordWidth'(record_line_q * record_length_q);
-    beat_base_q   <= record_base_q;
+    beat_pass_q <= record_pass_q;
+    beat_low_q  <= PartialWidth'(record_line_q * record_length_q[LengthSplit-1:0]);
+    beat_high_q <= PartialWidth'(record_line_q * record_length_q[LengthWidth-1:LengthSplit]);
+    beat_base_q <= record_base_q;
   end
 
   // Stage 4: beat offset
@@ -462,7 +505,7 @@ module dgv_boundary_layout
 
   always_ff @(posedge clk) begin
     offset_pass_q  <= beat_pass_q;
-    offset_beats_q <= AddrWidth'(beat_record_q * record_beats);
+    offset_beats_q <= AddrWidth'(beat_low_q) + (AddrWidth'(beat_high_q) << LengthSplit);
     offset_base_q  <= beat_base_q;
   end
 
@@ -484,7 +527,7 @@ module dgv_boundary_layout
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (state_q == StateSides) begin
-      seed_addr <= desc.scratch_base + seed_base_q[cmd_q.level+1'b1];
+      seed_addr <= seed_base_q[cmd_q.level+1'b1];
     end
   end
 
