@@ -124,12 +124,14 @@ module dgv_np_seed
     if (seed_valid && seed_ready) begin
       staged     <= seed_data;
       staged_col <= ParentWidth'(expected);
+    end else if (busy) begin
+      staged <= staged >> SeedWidth;
     end
     if (busy) begin
       logic [DispIdxWidth-1:0] seed;
-      seed = (staged[entry] > SeedWidth'(MaxDisp - 1)) ? DispIdxWidth'(MaxDisp - 1)
-          : DispIdxWidth'(staged[entry]);
-      products[entry] <= ProductWidth'(tile.slope) * ProductWidth'(seed);
+      seed = (staged[0] > SeedWidth'(MaxDisp - 1)) ? DispIdxWidth'(MaxDisp - 1)
+          : DispIdxWidth'(staged[0]);
+      products <= {ProductWidth'(tile.slope) * ProductWidth'(seed), products[SeedRows-1:1]};
     end
   end
 
@@ -287,10 +289,16 @@ module dgv_np_seed
   endfunction
 
   function automatic logic [MsgWidth-1:0] window_value(input int c, input int e);
-    if (c < 0 || c >= ParentCols || e < 0 || e >= SeedRows) begin
-      return '0;
+    logic [MsgWidth-1:0] value;
+    value = '0;
+    for (int column = 0; column < ParentCols; column++) begin
+      for (int row = 0; row < SeedRows; row++) begin
+        if (c == column && e == row) begin
+          value = value_s4[column][row];
+        end
+      end
     end
-    return value_s4[c][e];
+    return value;
   endfunction
 
   always_comb begin

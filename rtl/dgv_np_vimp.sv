@@ -245,32 +245,37 @@ module dgv_np_vimp
   // Export capture
   // ---------------------------------------------------------------------------
   // Each sender's eight values of a record beat gather in a register per row
-  // pair and side. The west beat is written in the cycle it completes, and the
-  // east beat, which can complete in the same cycle, one cycle later from its
-  // register.
+  // pair and side, one cycle after the write-back. The west beat is written in
+  // the cycle it completes, and the east beat, which can complete in the same
+  // cycle, one cycle later from its register. The senders of a zigzag are
+  // registered too, which is early enough because captures come from the
+  // second pass.
   logic  [               1:0]                           write_sends;
   logic  [               1:0]                           write_offset;
+  logic  [               1:0]                           write_row_bit;
+  logic  [               1:0]                           sends_q;
+  logic  [               1:0]                           row_bit_q;
   logic                                                 capture_beat;
   logic                                                 group_end;
+  logic                                                 beat_q;
+  logic                                                 end_q;
+  logic  [  DispIdxWidth-1:0]                           d_q;
+  logic  [               1:0][Pairs-1:0][ MsgWidth-1:0] value_q;
   beat_t [               1:0][Pairs-1:0]                gather;
   beat_t [         Pairs-1:0]                           west_word;
   logic                                                 east_pending;
   logic  [ValueBeatWidth-1:0]                           east_beat;
   logic                                                 east_row;
   logic  [               1:0]                           norm_sends;
-  logic  [               1:0]                           norm_offset;
+  logic  [               1:0]                           norm_row_bit;
   logic  [               1:0][ Rows-1:0]                captured;
   logic  [               1:0][ Rows-1:0][NormWidth-1:0] export_norm;
   logic  [               1:0][ Rows-1:0]                row_mask;
-
-  logic  [               1:0]                           write_row_bit;
-  logic  [               1:0]                           norm_row_bit;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
       write_sends[s]   = sends(tile, zig_write, s, write_offset[s]);
       write_row_bit[s] = write_offset[s] ^ tile.parity;
-      norm_row_bit[s]  = norm_offset[s] ^ tile.parity;
     end
   end
 
@@ -278,43 +283,52 @@ module dgv_np_vimp
   assign group_end = capture_beat && (beat_write.descending ? (beat_write.d[LaneWidth-1:0] == '0)
       : ((beat_write.d[LaneWidth-1:0] == '1) || (beat_write.d == DispIdxWidth'(tile.disp_range - 1))));
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_q       <= 1'b0;
+      end_q        <= 1'b0;
+      east_pending <= 1'b0;
+    end else begin
+      beat_q       <= capture_beat;
+      end_q        <= group_end;
+      east_pending <= end_q && sends_q[SideEast];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sends_q   <= write_sends;
+    row_bit_q <= write_row_bit;
+    d_q       <= beat_write.d;
+    for (int m = 0; m < Pairs; m++) begin
+      value_q[SideWest][m] <= out_msg[2*m+int'(row_bit_q[SideWest])][EdgeWest];
+      value_q[SideEast][m] <= out_msg[2*m+int'(row_bit_q[SideEast])][EdgeEast];
+    end
+    east_beat <= d_q[DispIdxWidth-1:LaneWidth];
+    east_row  <= row_bit_q[SideEast];
+  end
+
   always_comb begin
     for (int m = 0; m < Pairs; m++) begin
       west_word[m] = gather[SideWest][m];
-      west_word[m][beat_write.d[LaneWidth-1:0]] =
-          out_msg[2*m+int'(write_row_bit[SideWest])][EdgeWest];
+      west_word[m][d_q[LaneWidth-1:0]] = value_q[SideWest][m];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (capture_beat) begin
-      for (int m = 0; m < Pairs; m++) begin
-        gather[SideWest][m][beat_write.d[LaneWidth-1:0]] <=
-            out_msg[2*m+int'(write_row_bit[SideWest])][EdgeWest];
-        gather[SideEast][m][beat_write.d[LaneWidth-1:0]] <=
-            out_msg[2*m+int'(write_row_bit[SideEast])][EdgeEast];
+    if (beat_q) begin
+      for (int s = 0; s < 2; s++) begin
+        for (int m = 0; m < Pairs; m++) begin
+          gather[s][m][d_q[LaneWidth-1:0]] <= value_q[s][m];
+        end
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      east_pending <= 1'b0;
-    end else begin
-      east_pending <= group_end && write_sends[SideEast];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    east_beat <= beat_write.d[DispIdxWidth-1:LaneWidth];
-    east_row  <= write_offset[SideEast] ^ tile.parity;
   end
 
   // The senders' norms follow the zigzag's last write-back beat
   always_ff @(posedge clk) begin
     if (beat_write.valid && beat_write.last) begin
-      norm_sends  <= write_sends;
-      norm_offset <= write_offset;
+      norm_sends   <= sends_q;
+      norm_row_bit <= row_bit_q;
     end
   end
 
@@ -377,7 +391,7 @@ module dgv_np_vimp
   logic [RamAddrWidth-1:0] write_addr;
   logic                    import_write;
 
-  assign west_write = group_end && write_sends[SideWest];
+  assign west_write = end_q && sends_q[SideWest];
   assign capture_write = {east_pending, west_write};
   assign export_write = west_write || east_pending;
   assign import_write = take && (vert_beat < BndBeatWidth'(ValueBeats));
@@ -385,12 +399,7 @@ module dgv_np_vimp
 
   always_comb begin
     if (west_write) begin
-      write_addr = {
-        1'b1,
-        1'(SideWest),
-        write_offset[SideWest] ^ tile.parity,
-        beat_write.d[DispIdxWidth-1:LaneWidth]
-      };
+      write_addr = {1'b1, 1'(SideWest), row_bit_q[SideWest], d_q[DispIdxWidth-1:LaneWidth]};
     end else if (east_pending) begin
       write_addr = {1'b1, 1'(SideEast), east_row, east_beat};
     end else begin
@@ -440,14 +449,23 @@ module dgv_np_vimp
   always_ff @(posedge clk) begin
     if (drain_grant) begin
       drain_pair   <= drain_row[RowWidth-1:1];
-      drain_norm   <= export_norm[drain_side][drain_row];
       drain_beat_q <= drain_beat;
+      for (int r = 0; r < Rows; r++) begin
+        if (drain_row == RowWidth'(r)) begin
+          drain_norm <= export_norm[drain_side][r];
+        end
+      end
     end
   end
 
   always_comb begin
     beat_t word;
-    word = read_data[drain_pair];
+    word = '0;
+    for (int m = 0; m < Pairs; m++) begin
+      if (drain_pair == (RowWidth - 1)'(m)) begin
+        word = read_data[m];
+      end
+    end
     for (int k = 0; k < RecordValues; k++) begin
       if (drain_beat_q == BndBeatWidth'(tile.disp_range >> LaneWidth)) begin
         if (k == int'(tile.disp_range[LaneWidth-1:0])) begin
