@@ -186,18 +186,21 @@ module dgv_boundary_layout
   // ---------------------------------------------------------------------------
   // Region sizes and bases
   // ---------------------------------------------------------------------------
-  // Region bases per level, parity and border kind, and offsets within scratch
-  logic [          NumLevels-1:0][  CountBits-1:0]                  tiles_x_q;
-  logic [          NumLevels-1:0][  CountBits-1:0]                  tiles_y_q;
-  logic [          NumLevels-1:0][            1:0][OffsetWidth-1:0] vertical_base_q;
-  logic [          NumLevels-1:0][            1:0][OffsetWidth-1:0] horizontal_base_q;
-  logic [          NumLevels-1:0][OffsetWidth-1:0]                  seed_base_q;
+  // Region bases per level, parity and border kind, and offsets within scratch.
+  // Every level code has an entry, so no level read can pass the end.
+  localparam int LevelSlots = 1 << LevelWidth;
+
+  logic [         LevelSlots-1:0][  CountBits-1:0]                  tiles_x_q;
+  logic [         LevelSlots-1:0][  CountBits-1:0]                  tiles_y_q;
+  logic [         LevelSlots-1:0][            1:0][OffsetWidth-1:0] vertical_base_q;
+  logic [         LevelSlots-1:0][            1:0][OffsetWidth-1:0] horizontal_base_q;
+  logic [         LevelSlots-1:0][OffsetWidth-1:0]                  seed_base_q;
   logic [        OffsetWidth-1:0]                                   total_q;
   logic [          CountBits-1:0]                                   count_x_q;
   logic [          CountBits-1:0]                                   count_y_q;
   logic [         LinesWidth-1:0]                                   vertical_lines_q;
   logic [         LinesWidth-1:0]                                   horizontal_lines_q;
-  logic [          NumLevels-1:0][            1:0][LengthWidth-1:0] length_beats_q;
+  logic [         LevelSlots-1:0][            1:0][LengthWidth-1:0] length_beats_q;
   logic [VerticalLengthWidth-1:0]                                   vertical_length_q;
   logic [        LengthWidth-1:0]                                   horizontal_length_q;
 
