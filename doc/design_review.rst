@@ -31,19 +31,20 @@ fix, and the test or run that covers it.
        reads it back as the neighbour's message in the next outer iteration
      - data corruption
      - imports are read-only for the sweep, exports go to a separate buffer
-     - model self-check (test_job); RTL not built, top_tile_k2_ov0 and top_tile_k3_ov6 are known
-       failures
+     - model self-check (test_job); top_tile_k2_ov0 and top_tile_k3_ov6 pass, with the scratch records
+       compared to the model's; top_tile_k2_ov4 and top_tile_k3_ov0 fail (known issue)
    * - R3
      - hierarchical, N = 2, K = 2: seeds expanded only at the first sweep, so the second sweep starts from
        stale messages
      - data corruption
      - the seeded initial message fills the interior at every sweep of a seeded level
-     - model self-check (test_job); RTL not built, top_hier_k2 is a known failure
+     - model self-check (test_job); top_hier_k2 and top_hier_k2_three_levels pass
    * - R4
      - half-resolution hierarchical job with N = 2: level 1 started unseeded, so level 2 was wasted
      - missed target
      - finest level f; every level below f + N − 1 is seeded
-     - model self-check (test_job); RTL not built, top_hier_max_cost is a known failure
+     - model self-check (test_job); top_half_res_hier and top_hier_max_cost pass, and top_seeds_read
+       counts the seed-map reads and checks that the model's maps change without them
    * - R5
      - block reset alone with reads in flight, then a submit in the first cycle: stale R beats and B
        responses are taken for the new job
