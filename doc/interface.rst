@@ -269,7 +269,9 @@ raw maps, when a post-pass runs         disparity: Hgt(f) rows of ceil(2 W(f) / 
                                         confidence: Hgt(f) rows of ceil(W(f) / 16) · 16 bytes
 ======================================  ============================================================
 
-The required SCRATCH_SIZE is the sum of the rounded regions. A block-based full-resolution job without a
+The boundary regions of one level are placed as parity 0 vertical, parity 0 horizontal, parity 1 vertical
+and parity 1 horizontal, and the levels follow each other from the coarsest to the finest. The required
+SCRATCH_SIZE is the sum of the rounded regions. A block-based full-resolution job without a
 post-pass needs none. Within a boundary buffer, the record for tile border b, tile i along the border,
 direction (0 towards increasing coordinate, 1 towards decreasing) and position j along the border is at
 ((b · count + i) · 2 + direction) · length + j, times R, where count and length are those of the border kind.

@@ -367,7 +367,9 @@ of a tile, at most 64 each, are held for the whole sweep. North and south record
 streamed in column order ahead of the front and dropped once the back has passed their column. Exports are
 captured at each sender's last update and streamed out as their records complete. An import side whose
 source is SideInit carries the initial message, which the store forms itself from the sender's parent seed,
-and reads nothing.
+and reads nothing. The scheduler gives SideInit to every side with a neighbour at the first outer iteration,
+seeded or not, SideImport to those sides at later iterations, and SideZero to image edges and to every side
+of a block-based tile.
 
 In a seeded tile the store forms the initial message min(s · abs(d − seed), K) with a norm of 0 for every
 level-1 read and every SideInit edge, from the parent seed of the sending node. The seed window spans the

@@ -258,7 +258,7 @@ package dgv_pkg;
     logic [YWidth-1:0]              level_height;
     logic [NumEdges-1:0][1:0]       side;
     logic                           seeded;
-    logic [OuterWidth-1:0]          outer_iter;
+    logic [OuterWidth-1:0]          outer_iter;     // k, from 1
     out_kind_e                      out_kind;
     logic [XWidth-1:0]              tile_col;
     logic [YWidth-1:0]              tile_row;
