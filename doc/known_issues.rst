@@ -14,13 +14,14 @@ dv/tests/known_fail.list run in every test run and are reported, and each has a 
 
    * - issue
      - reason
-   * - Tile-based and hierarchical jobs are not built in the RTL.
-     - The store has no boundary import or export path and the pyramid unit no seed expansion yet, so these
-       jobs are accepted and run but their maps differ from the model (the store's checker flags the
-       commands). The reference model, the register checks, the scratch layout and the scheduler's level,
-       outer-iteration and dependency loops cover them. top_tile_k2_ov0, top_tile_k3_ov6, top_hier_k2,
-       top_hier_max_cost, top_half_res_hier, top_random_all, top_accuracy_hier and top_util_hier are known
-       failures.
+   * - Four tile-based top-level tests fail: top_tile_k2_ov4, top_tile_k3_ov0, top_tile_edge and
+       top_tile_remainder.
+     - All run at L = 16 and T = 4. The boundary checker's export-side assertion fires first: the store sends
+       export beats for a side that the tile's command does not export, or one record more than the
+       command implies (top_tile_remainder: 226 beats against 222), and the following records land shifted
+       or outside the scratch area. top_tile_k2_ov4 passes in the team simulator, so the fault depends on
+       timing. An export capture that overlaps the next tile's command on the same engine is suspected, not
+       confirmed. The other nine tile-based and hierarchical tests pass in both simulators.
    * - engine_random_3 fails its zigzag period check.
      - At T = 26, L = 19 on a 4-column, 37-row level-1 tile the testbench measures 69 cycles before one
        zigzag against the limit of 2L + 6 = 44. Every value is bit-exact. The store waits for costs there,
@@ -48,9 +49,12 @@ dv/tests/known_fail.list run in every test run and are reported, and each has a 
    * - CI takes longer than ten minutes.
      - The Verilator build of the top-level testbench took 735 s on a loaded machine, and every test also
        runs in the team simulator.
-   * - PE utilization on a hierarchical job and the 1280x800 frame rate are not measured.
-     - The utilization target is for a hierarchical job, which is not built. top_util_hier runs (82.71 % in
-       the team simulator) but its maps differ from the model, so the figure does not count.
+   * - PE utilization on the hierarchical job is 79.52 %, below the target of 85 %.
+     - Measured by make test SUITE=top TEST=top_util_hier (256x128, L = 64, T = 8, three levels, 200 cycles
+       mean read latency). The same frame as a block-based job reaches 94.89 % (top_util_block). A tile
+       waits for its imported records and seeds at the start of every outer iteration, and the coarse
+       levels have only two tiles for two engines. The 1280x800 frame rate is not measured, because a
+       1280x800 hierarchical job was not simulated.
    * - Unit builds for lint and synthesis use flat-port wrappers (rtl/dgv_*_flat.sv).
      - The synthesis tool and slang need flat ports at the top of a unit build. The wrappers are not part of
        rtl/dgv_top.f.
@@ -58,6 +62,10 @@ dv/tests/known_fail.list run in every test run and are reported, and each has a 
        element 0 driven continuously and the others procedurally.
      - Writing different elements of an unpacked array from different processes is legal. The warnings were
        not removed.
-   * - Coverage, formal proofs, the remaining mutants, make pnr and the equivalence check are not in CI.
-     - They join once every unit runs at the top level. make pnr and the equivalence check were not run on
-       the whole design, and make synth was run unit by unit only.
+   * - Coverage and the formal proofs are not in CI.
+     - Every unit now runs at the top level, so both are due to join. A coverage build of the top-level
+       testbench did not finish in two hours on a loaded machine, and make coverage over the unit suites
+       (dma, sched, post, select, ram, regs) reaches 100 % lines and branches after written exclusions in
+       every file except dgv_regs_check (97.3 % and 92.3 %) and dgv_pkg (sat16, only reached through the
+       PE). make formal passes every proof but takes about 55 minutes run one after another. make pnr and
+       the equivalence check were not run on the whole design, and make synth was run unit by unit only.
