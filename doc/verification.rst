@@ -123,7 +123,8 @@ regs       dv/unit/regs                 register map, W1C, interrupt, every reas
 sched      dv/unit/sched                tile sequence against an independent grid, both engines, error
                                         path with a queued job, abort
 cost       dv/unit/cost                 every cost beat against the model for each census window, the
-                                        blend, the left edge, levels 0 to 3 and odd sizes
+                                        blend, the left edge, levels 0 to 3 and odd sizes, image reads
+                                        against the census footprint, a one-cycle reset in mid-tile
 pe         dv/unit/pe                   message outputs, norms and beliefs of 64 lanes against the
                                         model's node update, saturation, both pass directions
 select     dv/unit/select               written maps against the model's selection
@@ -164,10 +165,18 @@ rtl/lint_builds.txt, with every waiver and its reason in rtl/lint_waivers.vlt. m
 tool's design checks, which refuse latches, combinational loops and undriven or multiply driven nets. These
 three run in CI through .ci/run.
 
-Coverage (make coverage, 90 % of lines and branches), formal proofs and the full mutant set join CI once
-every unit runs at the top level. Mutation testing uses one-line faults drawn once across the units from the
-RTL by dv/mutants/draw.sh, kept in dv/mutants/mutants.tsv and applied to copies of the RTL. A unit's rows join
-CI (dv/mutants/ci_units.list) in the landing where its own tests first pass.
+make coverage builds every testbench with line and cover-property coverage and reports lines and branches
+per RTL file from the raw coverage data (dv/coverage/report.py). It fails below 90 % in any file, on any
+missed cover point, and on an exclusion in dv/coverage/exclusions.txt that has no reason, matches nothing or
+was hit. The test plan's cover points are cover properties in dgv_<unit>_cover.sv, bound like the checkers
+and listed in rtl/dgv_checkers.f. dv/coverage/units.select and dv/coverage/top_block.select name the tests of
+the unit suites and of the block-based top level.
+
+Coverage and the formal proofs join CI once their run time allows. Mutation testing uses one-line faults drawn
+once across the units from the RTL by dv/mutants/draw.sh, kept in dv/mutants/mutants.tsv and applied to copies
+of the RTL. A unit's rows join CI (dv/mutants/ci_units.list) in the landing where its own tests first pass. A
+surviving row that make prove MUTANT=id (dv/mutants/prove.sh, an equivalence proof by eqy) proves equivalent
+is marked equivalent in the table and left out of CI.
 
 7 Formal proofs
 ===============
