@@ -371,6 +371,24 @@ and reads nothing. The scheduler gives SideInit to every side with a neighbour a
 seeded or not, SideImport to those sides at later iterations, and SideZero to image edges and to every side
 of a block-based tile.
 
+Every export beat of a tile leaves the store before the first export beat of the next tile on the same
+engine, because the boundary unit addresses the beats from the tile commands in order. A zigzag at a final
+level of a tile that exports waits while beats of an earlier tile are unsent.
+
+The boundary storage of the store is listed below. It adds about 624 Kbit in 88 macros per engine.
+
+=====================  ==================================================================================
+storage                organisation
+=====================  ==================================================================================
+west and east records  one RAM of 128 words of 128 bits per row pair (64 macros), imports in one half and
+                       exports in the other; the next tile's west records are taken once the sweep has
+                       left column 0
+north and south        import rings of 256 beats per side, filled ahead of the front and freed behind the
+records                back, export slots for 8 columns per side, and a copy of the first-pass values of
+                       the border edges for the second pass
+seed window            32 parent columns of up to 34 parent seeds
+=====================  ==================================================================================
+
 In a seeded tile the store forms the initial message min(s · abs(d − seed), K) with a norm of 0 for every
 level-1 read and every SideInit edge, from the parent seed of the sending node. The seed window spans the
 parent columns and rows of the tile and of its outside neighbours, at most NumPe / 2 + 2 parent rows.

@@ -131,7 +131,12 @@ select     dv/unit/select               written maps against the model's selecti
 nodeplane  dv/unit/nodeplane            access order against textbook bipartite order, with the
                                         slot-liveness checker
 engine     dv/unit/engine               store, PEs and selection against the model's tile sweep,
-                                        bit-exact, and the zigzag period
+                                        bit-exact, and the zigzag period; tiles with imports, exports
+                                        and seeds against the model's tile trace (OV = 0 and 4, edge
+                                        tiles at L = 128, 2048-column north and south records, a
+                                        seeded finer level)
+boundary   dv/unit/boundary             every boundary read and write address against the scratch
+                                        layout, every side combination, both parities, flush
 post       dv/unit/post                 post-filter and upsampler against the model
 model      dv/model                     the model's DPI functions under the simulator
 top        dv/tb                        whole jobs bit-exact against the model, errors, abort, queue,
