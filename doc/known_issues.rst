@@ -41,6 +41,12 @@ dv/tests/known_fail.list run in every test run and are reported, and each has a 
    * - A held boundary read blocks the reads queued behind it in the read DMA.
      - The scheduler waits for write responses before a tile imports, so a hold should not occur in normal
        runs.
+   * - North and south export bursts can be one record long (3 to 17 beats).
+     - The store sends north and south records alternately, and a burst closes when the side changes.
+       Per-side staging in the boundary unit would merge them.
+   * - The node-plane store meets the clock by 3 ps in the synthesis run's layout estimate.
+     - Before buffering, the write address of the west and east record RAMs, shared by 64 macros, misses by
+       558 ps, and the latest path after buffering is in the seed value stage. No layout was run.
    * - The last burst of a post-pass region can be shorter than four beats.
      - Raw-map tails, guide-row tails and 4 KB splits.
    * - Mutant 15 (scheduler) is waived as equivalent without a proof.

@@ -375,6 +375,12 @@ Every export beat of a tile leaves the store before the first export beat of the
 engine, because the boundary unit addresses the beats from the tile commands in order. A zigzag at a final
 level of a tile that exports waits while beats of an earlier tile are unsent.
 
+The boundary unit reads west and east records and north and south records into two rings of 128 beats, and
+issues a read only when its ring has room for every beat. It reads the seed window in 16-byte row chunks into
+a two-slot chunk RAM and gathers each parent column from it, one parent row per cycle. An export burst grows
+while beats stay on one side, and closes at 16 beats, at a 4 KB boundary or at the end of a side. These take
+six macros of 128 words of 128 bits per engine.
+
 The boundary storage of the store is listed below. It adds about 624 Kbit in 88 macros per engine.
 
 =====================  ==================================================================================
