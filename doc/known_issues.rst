@@ -44,9 +44,11 @@ dv/tests/known_fail.list run in every test run and are reported, and each has a 
    * - North and south export bursts can be one record long (3 to 17 beats).
      - The store sends north and south records alternately, and a burst closes when the side changes.
        Per-side staging in the boundary unit would merge them.
-   * - The node-plane store meets the clock by 3 ps in the synthesis run's layout estimate.
-     - Before buffering, the write address of the west and east record RAMs, shared by 64 macros, misses by
-       558 ps, and the latest path after buffering is in the seed value stage. No layout was run.
+   * - The node-plane store misses 400 MHz by 558 ps in the synthesis timing report.
+     - The failing path is the write address of the west and east record RAMs, shared by 64 macros, before
+       buffering. The layout estimate of the same run meets the clock by 3 ps, with its latest path in the
+       seed value stage. Registering a copy of the address per group of macros would fix it. No layout was
+       run.
    * - The last burst of a post-pass region can be shorter than four beats.
      - Raw-map tails, guide-row tails and 4 KB splits.
    * - Mutant 15 (scheduler) is waived as equivalent without a proof.

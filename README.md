@@ -77,7 +77,7 @@ corner with a 2.5 ns clock, before layout.
 | worst slack, register block / scheduler | +256 ps / +235 ps | 0 | `make synth TOP=dgv_regs_flat` / `TOP=dgv_sched_flat` |
 | worst slack, both DMAs | +458 ps | 0 | `make synth TOP=dgv_dma_flat` |
 | worst slack, cost channel / pyramid | +146 ps / +83 ps | 0 | `make synth TOP=dgv_cost_flat` / `TOP=dgv_pyramid_flat` |
-| worst slack, node-plane store (64 rows, 450 macros), layout estimate of the synthesis run | +3 ps | 0 | `make synth TOP=dgv_nodeplane_flat` |
+| worst slack, node-plane store (64 rows, 450 macros) | −558 ps before buffering, +3 ps in the layout estimate (missed, see doc/known_issues.rst) | 0 | `make synth TOP=dgv_nodeplane_flat` |
 | worst slack, message array (64 PEs) | +141 ps | 0 | `make synth TOP=dgv_msg_array_flat` |
 | worst slack, selection | +49 ps | 0 | `make synth TOP=dgv_select_flat` |
 | worst slack, boundary unit | +51 ps | 0 | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
