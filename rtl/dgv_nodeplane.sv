@@ -295,7 +295,67 @@ module dgv_nodeplane
       .columns_in (horiz_columns)
   );
 
-  assign boundary_ready = vert_ok && horiz_ok && horiz_export_ok && seed_ok;
+  // ---------------------------------------------------------------------------
+  // Export order across tiles
+  // ---------------------------------------------------------------------------
+  // The boundary unit takes a tile's export beats only after every beat of the
+  // tile before, so a zigzag that can capture waits while beats of an earlier
+  // tile are unsent. The first capture of a sweep comes at its final levels,
+  // so the wait rarely costs a cycle.
+  localparam int ExportRecordWidth = XWidth + 3;
+  localparam int ExportBeatWidth   = ExportRecordWidth + BndBeatWidth;
+
+  logic [ExportRecordWidth-1:0] export_records;
+  logic [  ExportBeatWidth-1:0] export_current;
+  logic [  ExportBeatWidth-1:0] export_earlier;
+  logic                         export_merge;
+  logic                         export_load;
+  logic                         export_sent;
+  logic                         export_from_earlier;
+  logic                         export_order_ok;
+
+  always_comb begin
+    export_records = '0;
+    if (tile_const.out_kind == OutNone) begin
+      for (int side = 0; side < NumEdges; side++) begin
+        if (tile_const.side[side] != SideZero) begin
+          export_records += ((edge_e'(side) == EdgeNorth) || (edge_e'(side) == EdgeSouth))
+              ? ExportRecordWidth'(tile_const.cols) : ExportRecordWidth'(tile_const.rows);
+        end
+      end
+    end
+  end
+
+  assign export_sent         = bnd.exp_valid && bnd.exp_ready;
+  assign export_from_earlier = export_earlier != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flushing) begin
+      export_merge   <= 1'b0;
+      export_load    <= 1'b0;
+      export_current <= '0;
+      export_earlier <= '0;
+    end else begin
+      export_merge <= start || promote;
+      export_load  <= export_merge;
+      if (export_merge) begin
+        export_earlier <= export_earlier + export_current - ExportBeatWidth'(export_sent);
+        export_current <= '0;
+      end else if (export_load) begin
+        export_earlier <= export_earlier - ExportBeatWidth'(export_sent && export_from_earlier);
+        export_current <= ExportBeatWidth'(export_records * tile_const.record_beats)
+                        - ExportBeatWidth'(export_sent && !export_from_earlier);
+      end else begin
+        export_earlier <= export_earlier - ExportBeatWidth'(export_sent && export_from_earlier);
+        export_current <= export_current - ExportBeatWidth'(export_sent && !export_from_earlier);
+      end
+    end
+  end
+
+  assign export_order_ok = !(plan_zig.final_level && (export_records != '0)
+                             && (export_merge || export_load || export_from_earlier));
+
+  assign boundary_ready = vert_ok && horiz_ok && horiz_export_ok && seed_ok && export_order_ok;
 
   // Outer values by side source: an import, or the initial message, which is
   // zero in an unseeded tile. The north and south second pass reads back the
