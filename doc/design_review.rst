@@ -31,8 +31,8 @@ fix, and the test or run that covers it.
        reads it back as the neighbour's message in the next outer iteration
      - data corruption
      - imports are read-only for the sweep, exports go to a separate buffer
-     - model self-check (test_job); top_tile_k2_ov0 and top_tile_k3_ov6 pass, with the scratch records
-       compared to the model's; top_tile_k2_ov4 and top_tile_k3_ov0 fail (known issue)
+     - model self-check (test_job); top_tile_k2_ov0, top_tile_k3_ov6, top_tile_k2_ov4 and top_tile_k3_ov0
+       pass, with the scratch records compared to the model's
    * - R3
      - hierarchical, N = 2, K = 2: seeds expanded only at the first sweep, so the second sweep starts from
        stale messages

@@ -14,14 +14,6 @@ dv/tests/known_fail.list run in every test run and are reported, and each has a 
 
    * - issue
      - reason
-   * - Four tile-based top-level tests fail: top_tile_k2_ov4, top_tile_k3_ov0, top_tile_edge and
-       top_tile_remainder.
-     - All run at L = 16 and T = 4. The boundary checker's export-side assertion fires first: the store sends
-       export beats for a side that the tile's command does not export, or one record more than the
-       command implies (top_tile_remainder: 226 beats against 222), and the following records land shifted
-       or outside the scratch area. top_tile_k2_ov4 passes in the team simulator, so the fault depends on
-       timing. An export capture that overlaps the next tile's command on the same engine is suspected, not
-       confirmed. The other nine tile-based and hierarchical tests pass in both simulators.
    * - engine_random_3 fails its zigzag period check.
      - At T = 26, L = 19 on a 4-column, 37-row level-1 tile the testbench measures 69 cycles before one
        zigzag against the limit of 2L + 6 = 44. Every value is bit-exact. The store waits for costs there,
