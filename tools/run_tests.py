@@ -307,14 +307,16 @@ def main():
         test.build = builds[test.key()]
 
     # The largest builds start first, and each build's tests are queued as soon
-    # as it is done, so small testbenches run while the top level compiles
+    # as it is done, so small testbenches run while the top level compiles. The
+    # largest build gets every thread, because it finishes last.
     threads = max(1, args.jobs // len(builds))
     order = sorted(builds.values(), key=lambda b: len(flatten_quiet(root, b.filelist)),
                    reverse=True)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         runs = []
         for build in concurrent.futures.as_completed(
-                [pool.submit(lambda b: b.run(threads), b) for b in order]):
+                [pool.submit(lambda b, n: b.run(n), b, args.jobs if i == 0 else threads)
+                 for i, b in enumerate(order)]):
             build = build.result()
             state = "built" if build.ok else "BUILD FAILED"
             print(f"{state:12} {build.top:28} {build.seconds:6.1f} s  {os.path.relpath(build.log)}",
