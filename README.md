@@ -53,9 +53,9 @@ doc/known_issues.rst names the tests that do not pass yet):
 ## Building and testing
 
 The test command is `make test`. Other targets are `make lint`, `make elab`, `make synth`, `make pnr`,
-`make coverage` and `make mutants` (`make help` lists them). `.ci/run` installs what it needs and runs lint,
-test, elab and the mutants of the units that have joined CI. The tools behind each step are described in
-tools/README.rst.
+`make coverage`, `make formal`, `make mutants` and `make prove` (`make help` lists them). `.ci/run` installs
+what it needs and runs lint, test, the tests of dv/tests/team_sim.select in the second simulator, elab and
+the mutants of the units that have joined CI. The tools behind each step are described in tools/README.rst.
 
 ## Measured results
 
