@@ -47,11 +47,12 @@ dv/tests/known_fail.list run in every test run and are reported, and each has a 
      - update_count is cleared in the idle state before any job can start. Rows 8, 14 (register block) and 24
        (cost slot ring) survive their tests and are proved equivalent by make prove MUTANT=8, 14 and 24.
    * - CI takes longer than ten minutes.
-     - The Verilator build of the top-level testbench took 735 s on a loaded machine, and every test also
-       runs in the team simulator.
-   * - PE utilization on the hierarchical job is 79.52 %, below the target of 85 %.
+     - .ci/run took 37 min 49 s on an 8-core machine (test 1641 s, the second simulator's selection 139 s,
+       mutants 395 s). The Verilator builds of the top-level and engine testbenches took 1060 s and 1575 s,
+       because the 64 lanes and the store's row-pair RAMs unroll into about 275 MB of generated C++.
+   * - PE utilization on the hierarchical job is 79.50 %, below the target of 85 %.
      - Measured by make test SUITE=top TEST=top_util_hier (256x128, L = 64, T = 8, three levels, 200 cycles
-       mean read latency). The same frame as a block-based job reaches 94.89 % (top_util_block). A tile
+       mean read latency). The same frame as a block-based job reaches 94.78 % (top_util_block). A tile
        waits for its imported records and seeds at the start of every outer iteration, and the coarse
        levels have only two tiles for two engines. The 1280x800 frame rate is not measured, because a
        1280x800 hierarchical job was not simulated.

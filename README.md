@@ -70,8 +70,8 @@ corner with a 2.5 ns clock, before layout.
 | cost channel, cycles per level-0 row at levels 0 to 2, 200 cycles read latency | 8.00 at L = 64, 16.00 at L = 128, 2.00 to 2.34 at L = 16 | ceil(L / 8) | `make test SUITE=cost` |
 | non-occluded valid pixels within one disparity, 256x128 block job, L = 64 (RTL) | 99.8 % | at least 95 % | `make test SUITE=top TEST=top_accuracy_block` |
 | non-occluded valid pixels within one disparity, 256x128 hierarchical job, L = 64 (RTL) | 99.9 % | at least 95 % | `make test SUITE=top TEST=top_accuracy_hier` |
-| PE utilization, 256x128 hierarchical job, L = 64, T = 8, three levels, 200 cycles read latency | 79.52 % (missed, see doc/known_issues.rst) | at least 85 % | `make test SUITE=top TEST=top_util_hier` |
-| PE utilization, 256x128 block job, L = 64, T = 8, 200 cycles read latency | 94.89 % | | `make test SUITE=top TEST=top_util_block` |
+| PE utilization, 256x128 hierarchical job, L = 64, T = 8, three levels, 200 cycles read latency | 79.50 % (missed, see doc/known_issues.rst) | at least 85 % | `make test SUITE=top TEST=top_util_hier` |
+| PE utilization, 256x128 block job, L = 64, T = 8, 200 cycles read latency | 94.78 % | | `make test SUITE=top TEST=top_util_block` |
 | read DMA, 16-beat bursts at 200 cycles latency | 1 beat per cycle | | `make test SUITE=dma` |
 | worst slack, register block / scheduler | +256 ps / +235 ps | 0 | `make synth TOP=dgv_regs_flat` / `TOP=dgv_sched_flat` |
 | worst slack, both DMAs | +458 ps | 0 | `make synth TOP=dgv_dma_flat` |
