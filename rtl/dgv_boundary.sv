@@ -45,6 +45,7 @@ module dgv_boundary
   logic                     has_work;
   logic      [NumEdges-1:0] import_side;
   logic      [NumEdges-1:0] export_side;
+  logic      [NumEdges-1:0] cmd_export_side;
   logic                     layout_ready;
   logic      [         4:0] record_beats;
   addr_t     [NumEdges-1:0] import_addr;
@@ -58,13 +59,12 @@ module dgv_boundary
 
   for (genvar side = 0; side < NumEdges; side++) begin : g_side
     assign import_side[side] = tile.cmd.side[side] == SideImport;
-    // Every outer iteration but the last of a level exports to each neighbour
-    assign export_side[side] = (cmd_q.out_kind == OutNone) && (cmd_q.side[side] != SideZero);
+    assign export_side[side] = side_exports(cmd_q.out_kind, cmd_q.side[side]);
+    assign cmd_export_side[side] = side_exports(tile.cmd.out_kind, tile.cmd.side[side]);
   end
 
   // Tiles of a block-based job carry no exchange and wait for no layout
-  assign has_work = tile.cmd.seeded || (import_side != '0)
-                 || ((tile.cmd.out_kind == OutNone) && (tile.cmd.side != '0));
+  assign has_work = tile.cmd.seeded || (import_side != '0) || (cmd_export_side != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -269,7 +269,7 @@ module dgv_boundary_checker
         logic [ NumEdges-1:0] sides;
         beats = '0;
         for (int side = 0; side < NumEdges; side++) begin
-          sides[side] = (cmd.out_kind == OutNone) && (cmd.side[side] != SideZero);
+          sides[side] = side_exports(cmd.out_kind, cmd.side[side]);
           if (sides[side]) begin
             beats = beats + BeatCount'(record_beats) * ((edge_e'(side) == EdgeEast || edge_e'(side) == EdgeWest)
                   ? BeatCount'(cmd.rows) : BeatCount'(cmd.cols));

@@ -356,7 +356,7 @@ module dgv_nodeplane_checker
         t.beats = (int'(desc.disp_range) + 8) / 8;
         for (int side = 0; side < NumEdges; side++) begin
           t.import_side[side] = (cmd.side[side] == SideImport);
-          t.export_side[side] = (cmd.side[side] != SideZero) && (cmd.out_kind == OutNone);
+          t.export_side[side] = side_exports(cmd.out_kind, cmd.side[side]);
           if (t.export_side[side]) begin
             export_queue[side].push_back(
                 256 * ((side == int'(EdgeNorth) || side == int'(EdgeSouth)) ? t.cols : t.rows)

@@ -58,6 +58,10 @@ module dgv_np_hexp
   // Senders
   // ---------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic edge_e side_edge(input int side);
+    return (side == SideNorth) ? EdgeNorth : EdgeSouth;
+  endfunction
+
   function automatic logic [RowWidth-1:0] sender_row(input np_tile_t t, input int side);
     return (side == SideNorth) ? RowWidth'(t.overlap)
         : RowWidth'(t.rows - (RowWidth + 1)'(t.overlap) - (RowWidth + 1)'(1));
@@ -70,8 +74,7 @@ module dgv_np_hexp
     row    = sender_row(t, side);
     odd    = row[0] ^ t.parity;
     column = z.left + column_t'(odd);
-    return (t.side[(side == SideNorth) ? EdgeNorth : EdgeSouth] != SideZero)
-        && (t.out_kind == OutNone) && z.final_level && z.col_ok[odd];
+    return side_exports(t.out_kind, t.side[side_edge(side)]) && z.final_level && z.col_ok[odd];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -109,8 +112,9 @@ module dgv_np_hexp
         if ((load || waiting[s]) && (drained[s] == total[s])) begin
           waiting[s] <= 1'b0;
           drained[s] <= '0;
-          total[s]   <= ((tile.side[(s == SideNorth) ? EdgeNorth : EdgeSouth] != SideZero)
-              && (tile.out_kind == OutNone)) ? (XWidth + 1)'(tile.cols) : '0;
+          total[s] <= side_exports(
+              tile.out_kind, tile.side[side_edge(s)]
+          ) ? (XWidth + 1)'(tile.cols) : '0;
         end else begin
           if (load) begin
             waiting[s] <= 1'b1;

@@ -157,6 +157,10 @@ module dgv_np_vimp
   // cols - OV - 1, each at the node's last update, which a final-level zigzag
   // holds. offset is the sender column's place in the zigzag.
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic edge_e side_edge(input int side);
+    return (side == SideWest) ? EdgeWest : EdgeEast;
+  endfunction
+
   function automatic logic sends(input np_tile_t t, input np_zig_t z, input int side,
                                  output logic offset);
     column_t sender;
@@ -165,9 +169,9 @@ module dgv_np_vimp
         : column_t'(t.cols) - column_t'(t.overlap) - column_t'(1);
     place = sender - z.left;
     offset = place[0];
-    return (t.side[(side == SideWest) ? EdgeWest : EdgeEast] != SideZero)
-        && (t.out_kind == OutNone) && z.final_level && ((place == 0) || (place == 1))
-        && z.col_ok[place[0]];
+    return side_exports(
+        t.out_kind, t.side[side_edge(side)]
+    ) && z.final_level && ((place == 0) || (place == 1)) && z.col_ok[place[0]];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

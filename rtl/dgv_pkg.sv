@@ -300,4 +300,10 @@ package dgv_pkg;
     return value[MsgWidth-1:0];
   endfunction
 
+  // Every outer iteration but the last of a level exports across each side
+  // that has a neighbour
+  function automatic logic side_exports(input out_kind_e out_kind, input logic [1:0] source);
+    return (out_kind == OutNone) && (side_e'(source) != SideZero);
+  endfunction
+
 endpackage
