@@ -262,6 +262,7 @@ module dgv_boundary_fetch
       .write_en  (beat_valid_q),
       .write_addr(write_slot),
       .write_data(beat_data_q),
+      .write_mask('1),
       .read_en   (read_en),
       .read_addr (read_q[SlotWidth-1:0]),
       .read_data (ring_data)

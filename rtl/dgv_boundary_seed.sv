@@ -316,6 +316,7 @@ module dgv_boundary_seed
       .write_en  (beat_valid_q),
       .write_addr(beat_place),
       .write_data(beat_data_q),
+      .write_mask('1),
       .read_en   (gather_busy_q),
       .read_addr ({drain_slot_q, gather_row_q}),
       .read_data (ram_data)

@@ -47,6 +47,7 @@ module dgv_cost_pixbuf
           .write_en  (write_en),
           .write_addr(write_right_addr),
           .write_data(write_data[(word_bank%2)*RightWordWidth+:RightWordWidth]),
+          .write_mask('1),
           .read_en   (right_read_en),
           .read_addr (right_read_addr[bank][word_bank]),
           .read_data (right_read_data[bank][word_bank])
@@ -67,6 +68,7 @@ module dgv_cost_pixbuf
           .write_en  (write_en),
           .write_addr(write_left_addr),
           .write_data(write_data),
+          .write_mask('1),
           .read_en   (left_read_en),
           .read_addr (left_read_addr[bank][word_bank]),
           .read_data (left_read_data[bank][word_bank])

@@ -219,6 +219,7 @@ module dgv_np_cost
         .write_en  (ram_write_en[g]),
         .write_addr(ram_write_addr[g]),
         .write_data(write_low ? word_low : word_high),
+        .write_mask('1),
         .read_en   (read_en),
         .read_addr (read_addr),
         .read_data (read_data)

@@ -220,6 +220,7 @@ module dgv_np_hexp
         .write_en(group_end && write_sends[s]),
         .write_addr({write_column[s][ExportSlotWidth-1:0], beat_write.d[DispIdxWidth-1:LaneWidth]}),
         .write_data(word[s]),
+        .write_mask('1),
         .read_en(drain_req && (drain_side == 1'(s))),
         .read_addr({drained[s][ExportSlotWidth-1:0], drain_beat[ValueBeatWidth-1:0]}),
         .read_data(read_data[s])

@@ -200,6 +200,7 @@ module dgv_np_himp
         .write_en  (take && (horiz_side == 1'(s))),
         .write_addr(written[s][HorizAddrWidth-1:0]),
         .write_data(horiz_data),
+        .write_mask('1),
         .read_en   (read_en[s]),
         .read_addr (read_addr[s]),
         .read_data (read_data[s])
@@ -247,6 +248,7 @@ module dgv_np_himp
       .write_en  (beat_write.valid && !beat_write.second),
       .write_addr(beat_write.d),
       .write_data(copy_in),
+      .write_mask('1),
       .read_en   (copy_read),
       .read_addr (copy_addr),
       .read_data (copy_out)

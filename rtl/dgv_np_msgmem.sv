@@ -283,6 +283,7 @@ module dgv_np_msgmem
         .write_en  (bank_write_en[b]),
         .write_addr(bank_write_addr[b]),
         .write_data(write_data[b]),
+        .write_mask('1),
         .read_en   (bank_read_en[b]),
         .read_addr (bank_read_addr[b]),
         .read_data (read_data[b])

@@ -173,6 +173,7 @@ module dgv_np_norm
       .write_en  (writing),
       .write_addr(RingAddrWidth'({write_diag, write_chunk})),
       .write_data(write_data),
+      .write_mask('1),
       .read_en   (reading),
       .read_addr (RingAddrWidth'({plan_zig.diag, read_chunk})),
       .read_data (read_data)

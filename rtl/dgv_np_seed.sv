@@ -204,6 +204,7 @@ module dgv_np_seed
       .write_en  (write_en),
       .write_addr(staged_col[WindowWidth-1:0]),
       .write_data(products),
+      .write_mask('1),
       .read_en   (read_en),
       .read_addr (read_addr),
       .read_data (read_data)

@@ -436,6 +436,7 @@ module dgv_np_vimp
         .write_en  (write_en),
         .write_addr(write_addr),
         .write_data(write_data),
+        .write_mask('1),
         .read_en   (ram_read_en),
         .read_addr (ram_read_addr),
         .read_data (read_data[m])

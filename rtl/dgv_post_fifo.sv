@@ -110,6 +110,7 @@ module dgv_post_fifo #(
       .write_en  (push),
       .write_addr(write_pointer),
       .write_data(push_data),
+      .write_mask('1),
       .read_en   (read_go),
       .read_addr (read_pointer),
       .read_data (read_data)

@@ -111,6 +111,7 @@ module dgv_post_rob
       .write_en  (fill_valid),
       .write_addr(fill_addr),
       .write_data(fill_data),
+      .write_mask('1),
       .read_en   (read_go),
       .read_addr ({head_slot, head_beat}),
       .read_data (read_data)

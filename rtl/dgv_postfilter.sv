@@ -291,6 +291,7 @@ module dgv_postfilter
       .write_en  (issued_valid_q && issued_q.has_input),
       .write_addr(LineAddrWidth'(issued_q.quad)),
       .write_data(line_write),
+      .write_mask('1),
       .read_en   (issue),
       .read_addr (LineAddrWidth'(quad)),
       .read_data (line_read)

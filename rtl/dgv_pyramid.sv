@@ -351,6 +351,7 @@ module dgv_pyramid
       .write_en  (acc_write),
       .write_addr(write_group),
       .write_data(acc_write_data),
+      .write_mask('1),
       .read_en   (weigh_valid),
       .read_addr (read_group),
       .read_data (acc_read)

@@ -4,22 +4,31 @@
 
 // A read in the same cycle as a write to the same address returns the old
 // word. Callers that need the new word must forward it themselves.
-// read_data is only defined in the cycle after read_en.
+// read_data is only defined in the cycle after read_en. Each write_mask bit
+// enables one field of Width / MaskWidth bits, so Width must be a multiple of
+// MaskWidth.
 module dgv_ram_1r1w #(
     parameter int Width = 32,
     parameter int Depth = 64,
+    parameter int MaskWidth = 1,
     localparam int AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk,
     input  logic                 write_en,
     input  logic [AddrWidth-1:0] write_addr,
     input  logic [    Width-1:0] write_data,
+    input  logic [MaskWidth-1:0] write_mask,
     input  logic                 read_en,
     input  logic [AddrWidth-1:0] read_addr,
     output logic [    Width-1:0] read_data
 );
 
   localparam int FlopLimit = 4096;
+  localparam int FieldWidth = Width / MaskWidth;
+
+  if (FieldWidth * MaskWidth != Width) begin : g_bad_mask
+    $error("dgv_ram_1r1w: Width %0d is not a multiple of MaskWidth %0d", Width, MaskWidth);
+  end
 
   // ---------------------------------------------------------------------------
   // Macro choice
@@ -70,7 +79,12 @@ module dgv_ram_1r1w #(
 
     always_ff @(posedge clk) begin
       if (write_en) begin
-        memory[write_addr] <= write_data;
+        for (int field = 0; field < MaskWidth; field++) begin
+          if (write_mask[field]) begin
+            memory[write_addr][field*FieldWidth+:FieldWidth] <=
+                write_data[field*FieldWidth+:FieldWidth];
+          end
+        end
       end
     end
 
@@ -92,6 +106,8 @@ module dgv_ram_1r1w #(
     logic [    BankWidth-1:0] read_bank;
     logic [    BankWidth-1:0] read_bank_q;
     logic [  PaddedWidth-1:0] write_data_padded;
+    logic [        Width-1:0] write_bits;
+    logic [  PaddedWidth-1:0] write_bits_padded;
     logic [  PaddedWidth-1:0] bank_data         [BankSlots];
 
     assign write_addr_full   = FullAddrWidth'(write_addr);
@@ -99,6 +115,13 @@ module dgv_ram_1r1w #(
     assign write_bank        = write_addr_full[FullAddrWidth-1:MacroAddrWidth];
     assign read_bank         = read_addr_full[FullAddrWidth-1:MacroAddrWidth];
     assign write_data_padded = PaddedWidth'(write_data);
+    assign write_bits_padded = PaddedWidth'(write_bits);
+
+    always_comb begin
+      for (int i = 0; i < Width; i++) begin
+        write_bits[i] = write_mask[i/FieldWidth];
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (read_en) begin
@@ -117,11 +140,13 @@ module dgv_ram_1r1w #(
         logic [MacroAddrWidth-1:0] waddr;
         logic [MacroAddrWidth-1:0] raddr;
         logic [    MacroWidth-1:0] wdata;
+        logic [    MacroWidth-1:0] wmask;
         logic [    MacroWidth-1:0] rdata;
 
         assign waddr = write_addr_full[MacroAddrWidth-1:0];
         assign raddr = read_addr_full[MacroAddrWidth-1:0];
         assign wdata = write_data_padded[slice*MacroWidth+:MacroWidth];
+        assign wmask = write_bits_padded[slice*MacroWidth+:MacroWidth];
         assign bank_data[bank][slice*MacroWidth+:MacroWidth] = rdata;
 
         case (Shape)
@@ -133,7 +158,7 @@ module dgv_ram_1r1w #(
                 .wdata_in (wdata),
                 .waddr_in (waddr),
                 .wen_in   (bank_write_en),
-                .wmask_in ('1),
+                .wmask_in (wmask),
                 .rclk     (clk),
                 .wclk     (clk)
             );
@@ -146,7 +171,7 @@ module dgv_ram_1r1w #(
                 .wdata_in (wdata),
                 .waddr_in (waddr),
                 .wen_in   (bank_write_en),
-                .wmask_in ('1),
+                .wmask_in (wmask),
                 .rclk     (clk),
                 .wclk     (clk)
             );
@@ -160,7 +185,7 @@ module dgv_ram_1r1w #(
                 .wdata_in (wdata),
                 .waddr_in (waddr),
                 .wen_in   (bank_write_en),
-                .wmask_in ('1),
+                .wmask_in (wmask),
                 .rclk     (clk),
                 .wclk     (clk)
             );

@@ -362,6 +362,7 @@ module dgv_regs
       .write_en  (submit_accept),
       .write_addr(queue_write_ptr),
       .write_data(staged[$bits(job_desc_t)-1:LutBits]),
+      .write_mask('1),
       .read_en   (queue_pop),
       .read_addr (queue_read_ptr),
       .read_data (head_params)
@@ -375,6 +376,7 @@ module dgv_regs
       .write_en  (submit_accept),
       .write_addr(queue_write_ptr),
       .write_data(staged[LutBits-1:0]),
+      .write_mask('1),
       .read_en   (queue_pop),
       .read_addr (queue_read_ptr),
       .read_data (head_luts)

@@ -248,6 +248,7 @@ module dgv_select_pack
         .write_en  (bank_write[column]),
         .write_addr(write_address),
         .write_data(write_entry),
+        .write_mask('1),
         .read_en   (bank_read),
         .read_addr (read_address),
         .read_data (read_entry[column])

@@ -255,6 +255,7 @@ module dgv_select_track
         .write_en  (snapshot_take),
         .write_addr(write_slot_q[SlotWidth-1:0]),
         .write_data(lane_result[lane]),
+        .write_mask('1),
         .read_en   (pick),
         .read_addr (head),
         .read_data (lane_read_data[lane])

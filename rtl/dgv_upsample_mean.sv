@@ -100,6 +100,7 @@ module dgv_upsample_mean
       .write_en  (take && !second),
       .write_addr(beat),
       .write_data(in_data),
+      .write_mask('1),
       .read_en   (take && second),
       .read_addr (beat),
       .read_data (first_data)

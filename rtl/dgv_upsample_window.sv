@@ -100,6 +100,7 @@ module dgv_upsample_window
         .write_en  (map_write && (map_slot == SlotWidth'(slot))),
         .write_addr(LineAddrWidth'(map_quad)),
         .write_data({map_disp, map_conf}),
+        .write_mask('1),
         .read_en   (read_go),
         .read_addr (LineAddrWidth'(fetch_quad)),
         .read_data (map_read[slot])
@@ -113,6 +114,7 @@ module dgv_upsample_window
         .write_en  (mean_write && (mean_slot == SlotWidth'(slot))),
         .write_addr(LineAddrWidth'(mean_quad)),
         .write_data(mean_value),
+        .write_mask('1),
         .read_en   (read_go),
         .read_addr (LineAddrWidth'(fetch_quad)),
         .read_data (mean_read[slot])
