@@ -166,6 +166,7 @@ module dgv_nodeplane
   // ---------------------------------------------------------------------------
   logic [2*Rows-1:0]                   bank_write_en;
   logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_write_addr;
+  logic [2*Rows-1:0][    NumEdges-1:0] bank_write_mask;
   logic [2*Rows-1:0]                   bank_read_en;
   logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_read_addr;
 
@@ -183,11 +184,14 @@ module dgv_nodeplane
       .outer_msg      (outer_msg),
       .border_bank    (border_bank),
       .init_msg       (init_msg),
+      .beat_out       (beat_out),
+      .zig_out        (zig_out),
       .beat_write     (beat_write),
       .zig_write      (zig_write),
       .out_msg        (pe.out_msg),
       .bank_write_en  (bank_write_en),
       .bank_write_addr(bank_write_addr),
+      .bank_write_mask(bank_write_mask),
       .bank_read_en   (bank_read_en),
       .bank_read_addr (bank_read_addr)
   );
@@ -198,7 +202,7 @@ module dgv_nodeplane
   logic unused_ports;
 
   assign unused_probes = ^{beat_out, cost_write_en, cost_write_addr, bank_write_en, bank_write_addr,
-                           bank_read_en, bank_read_addr};
+                           bank_write_mask, bank_read_en, bank_read_addr};
   assign unused_ports = ^{tile.cmd, tile.desc, cost_in.level, cost_in.col, cost_in.col_count,
                           cost_in.last, pe.out_valid, pe.out_second, pe.out_d, pe.out_lane_valid};
 

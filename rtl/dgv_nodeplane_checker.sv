@@ -54,6 +54,7 @@ module dgv_nodeplane_checker
     // Banks
     input logic [2*Rows-1:0]                           bank_write_en,
     input logic [2*Rows-1:0][        MsgAddrWidth-1:0] bank_write_addr,
+    input logic [2*Rows-1:0][            NumEdges-1:0] bank_write_mask,
     input logic [2*Rows-1:0]                           bank_read_en,
     input logic [2*Rows-1:0][        MsgAddrWidth-1:0] bank_read_addr,
     input logic [Rows/2-1:0]                           cost_write_en,
@@ -687,6 +688,19 @@ module dgv_nodeplane_checker
         continue;
       end
 
+      // Slots outside the mask keep their content, so the mask must be exactly
+      // the slots that the zigzag writes
+      assert (bank_write_mask[b] == slots)
+      else
+        $error(
+            "bank %0d word %0d written with mask %b, position %0d writes slots %b",
+            b,
+            a,
+            bank_write_mask[b],
+            c,
+            slots
+        );
+
       was_live = (pending[b][a] != '0);
       if (owner_tile[b][a] != sweep.serial || owner_col[b][a] != c
           || owner_d[b][a] != int'(out_d)) begin
@@ -889,6 +903,7 @@ bind dgv_nodeplane dgv_nodeplane_checker #(
     .norm_valid         (pe.norm_valid),
     .bank_write_en      (bank_write_en),
     .bank_write_addr    (bank_write_addr),
+    .bank_write_mask    (bank_write_mask),
     .bank_read_en       (bank_read_en),
     .bank_read_addr     (bank_read_addr),
     .cost_write_en      (cost_write_en),

@@ -27,6 +27,8 @@ module dgv_np_msgmem
     input logic [   NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] init_msg,
 
     // Write-back
+    input np_beat_t                                         beat_out,
+    input np_zig_t                                          zig_out,
     input np_beat_t                                         beat_write,
     input np_zig_t                                          zig_write,
     input logic     [NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] out_msg,
@@ -34,6 +36,7 @@ module dgv_np_msgmem
     // Bank ports, for the checker
     output logic [2*Rows-1:0]                   bank_write_en,
     output logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_write_addr,
+    output logic [2*Rows-1:0][    NumEdges-1:0] bank_write_mask,
     output logic [2*Rows-1:0]                   bank_read_en,
     output logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_read_addr
 );
@@ -42,19 +45,10 @@ module dgv_np_msgmem
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{rst_n, tile, beat_s2, beat_s4, zig_s2, zig_s4, beat_write, zig_write};
+  assign unused_inputs = ^{tile, beat_s2, beat_s4, zig_s2, zig_s4, beat_out, zig_out, beat_write,
+                          zig_write};
 
   typedef logic [NumEdges-1:0][MsgWidth-1:0] word_t;
-
-  // Slots of one row that a distributed zigzag reads but does not write: three
-  // of the word with one slot written (north, south and the outer east or west
-  // slot) and the outer slot of the word with three
-  typedef struct packed {
-    logic [MsgWidth-1:0] inner;
-    logic [MsgWidth-1:0] outer;
-    logic [MsgWidth-1:0] south;
-    logic [MsgWidth-1:0] north;
-  } keep_t;
 
   function automatic logic lane_odd(input int r, input logic parity);
     return (r % 2 == 1) ^ parity;
@@ -104,11 +98,9 @@ module dgv_np_msgmem
   // cleared between sweeps. Edges that leave the tile present the outer value,
   // except on the second pass of a west or east border slot kept in the banks.
   word_t [NumPe-1:0] lane_next;
-  keep_t [ Rows-1:0] keep_next;
 
   always_comb begin
     lane_next = '0;
-    keep_next = '0;
     for (int r = 0; r < Rows; r++) begin
       logic                 odd;
       int                   above;
@@ -116,8 +108,8 @@ module dgv_np_msgmem
       logic  [  RowWidth:0] row;
       logic  [NumEdges-1:0] in_tile;
       word_t                own;
-      word_t                left_word;
-      word_t                right_word;
+      logic  [MsgWidth-1:0] left_east;
+      logic  [MsgWidth-1:0] right_west;
 
       odd                = lane_odd(r, tile.parity);
       above              = (r == 0) ? 0 : r - 1;
@@ -130,16 +122,16 @@ module dgv_np_msgmem
       in_tile[EdgeWest]  = zig_s4.west_in[odd];
 
       own                = read_data[2*r+int'(zig_s4.pos_parity[1+odd])];
-      left_word          = read_data[2*r+int'(zig_s4.pos_parity[{1'b0, odd}])];
-      right_word         = read_data[2*r+int'(zig_s4.pos_parity[2+odd])];
+      left_east          = read_data[2*r+int'(zig_s4.pos_parity[{1'b0, odd}])][EdgeEast];
+      right_west         = read_data[2*r+int'(zig_s4.pos_parity[2+odd])][EdgeWest];
 
       if (zig_s4.centralized) begin
         lane_next[r] = own;
       end else begin
         lane_next[r][EdgeNorth] = read_data[2*above+int'(zig_s4.pos_parity[1+odd])][EdgeSouth];
-        lane_next[r][EdgeEast]  = right_word[EdgeWest];
+        lane_next[r][EdgeEast]  = right_west;
         lane_next[r][EdgeSouth] = read_data[2*below+int'(zig_s4.pos_parity[1+odd])][EdgeNorth];
-        lane_next[r][EdgeWest]  = left_word[EdgeEast];
+        lane_next[r][EdgeWest]  = left_east;
       end
 
       for (int j = 0; j < NumEdges; j++) begin
@@ -153,18 +145,6 @@ module dgv_np_msgmem
           lane_next[r][j] = init_msg[r][j];
         end
       end
-
-      if (odd) begin
-        keep_next[r].inner = left_word[EdgeWest];
-        keep_next[r].north = right_word[EdgeNorth];
-        keep_next[r].outer = right_word[EdgeEast];
-        keep_next[r].south = right_word[EdgeSouth];
-      end else begin
-        keep_next[r].north = left_word[EdgeNorth];
-        keep_next[r].outer = left_word[EdgeWest];
-        keep_next[r].south = left_word[EdgeSouth];
-        keep_next[r].inner = right_word[EdgeEast];
-      end
     end
   end
 
@@ -173,16 +153,11 @@ module dgv_np_msgmem
   end
 
   // ---------------------------------------------------------------------------
-  // Read-modify-write delay: untouched slots and addresses wait for the out beat
+  // Write addresses: the read address of the same beat
   // ---------------------------------------------------------------------------
-  keep_t [Rows-1:0]                        keep_line[PeMsgLatency+1];
-  logic  [     1:0][1:0][MsgAddrWidth-1:0] addr_line[PeMsgLatency+2];
+  logic [1:0][1:0][MsgAddrWidth-1:0] addr_line[PeMsgLatency+2];
 
   always_ff @(posedge clk) begin
-    keep_line[0] <= keep_next;
-    for (int k = 1; k <= PeMsgLatency; k++) begin
-      keep_line[k] <= keep_line[k-1];
-    end
     addr_line[0] <= kind_addr_s3;
     for (int k = 1; k <= PeMsgLatency + 1; k++) begin
       addr_line[k] <= addr_line[k-1];
@@ -190,84 +165,105 @@ module dgv_np_msgmem
   end
 
   // ---------------------------------------------------------------------------
+  // Write masks
+  // ---------------------------------------------------------------------------
+  // A centralized zigzag writes the four slots of its own positions. A
+  // distributed one writes four slots of each row: three in one word, from
+  // three lanes, and one in the other. The masks depend on the zigzag alone,
+  // so they are registered from zig_out in the cycle before its first
+  // write-back, when zig_write is loaded, and every mask bit drives 32 macro
+  // pins from a register.
+  logic                    start_out;
+  logic [PeMsgLatency-2:0] first_line;
+  logic [       Banks-1:0] write_open;
+
+  assign start_out = beat_out.valid && beat_out.first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_line <= '0;
+    end else begin
+      first_line <= (PeMsgLatency - 1)'({first_line, start_out});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_line[PeMsgLatency-2]) begin
+      for (int b = 0; b < Banks; b++) begin
+        int                  r;
+        int                  p;
+        logic                odd;
+        logic [  RowWidth:0] row;
+        logic                lane_ok;
+        logic                above_ok;
+        logic                below_ok;
+        logic                active;
+        logic [NumEdges-1:0] slots;
+
+        r        = b / 2;
+        p        = b % 2;
+        odd      = lane_odd(r, tile.parity);
+        row      = (RowWidth + 1)'(r);
+        lane_ok  = (row < tile.rows) && zig_out.col_ok[odd];
+        above_ok = (r != 0) && zig_out.col_ok[!odd];
+        below_ok = (row + 1 < tile.rows) && (r != Rows - 1) && zig_out.col_ok[!odd];
+        active   = lane_ok && zig_out.bank_active[odd][p];
+
+        slots    = '0;
+        if (zig_out.centralized) begin
+          slots[EdgeNorth] = active && (r != 0);
+          slots[EdgeEast]  = active && (zig_out.east_in[odd] || border_bank[EdgeEast]);
+          slots[EdgeSouth] = active && (row + 1 < tile.rows);
+          slots[EdgeWest]  = active && (zig_out.west_in[odd] || border_bank[EdgeWest]);
+        end else if (zig_out.bank_index[odd][p] == 2'(odd)) begin
+          // Word west of the lane's node
+          slots[EdgeEast] = lane_ok && (zig_out.west_in[odd] || border_bank[EdgeWest]);
+          if (odd) begin
+            slots[EdgeNorth] = above_ok;
+            slots[EdgeSouth] = below_ok;
+          end
+        end else begin
+          // Word east of the lane's node
+          slots[EdgeWest] = lane_ok && (zig_out.east_in[odd] || border_bank[EdgeEast]);
+          if (!odd) begin
+            slots[EdgeNorth] = above_ok;
+            slots[EdgeSouth] = below_ok;
+          end
+        end
+
+        bank_write_mask[b] <= slots;
+        write_open[b]      <= (row < tile.rows) && (slots != '0);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Write words
   // ---------------------------------------------------------------------------
-  // A distributed zigzag writes four slots of each row: three in one word and
-  // one in the other. Several lanes share a word and the macros have no write
-  // mask, so the other slots come back from the read of the same disparity.
+  // Each slot has one source per phase, and the mask picks the slots that are
+  // written.
   word_t [Banks-1:0] write_data;
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      int                   r;
-      int                   p;
-      int                   above;
-      int                   below;
-      logic                 odd;
-      logic  [  RowWidth:0] row;
-      logic                 lane_ok;
-      logic                 above_ok;
-      logic                 below_ok;
-      logic  [NumEdges-1:0] slot_en;
-      logic  [         1:0] index;
-      keep_t                keep;
+      int r;
+      int above;
+      int below;
 
       r             = b / 2;
-      p             = b % 2;
       above         = (r == 0) ? 0 : r - 1;
       below         = (r == Rows - 1) ? r : r + 1;
-      odd           = lane_odd(r, tile.parity);
-      row           = (RowWidth + 1)'(r);
-      index         = zig_write.bank_index[odd][p];
-      keep          = keep_line[PeMsgLatency][r];
-
-      lane_ok       = (row < tile.rows) && zig_write.col_ok[odd];
-      above_ok      = (r != 0) && zig_write.col_ok[!odd];
-      below_ok      = (row + 1 < tile.rows) && (r != Rows - 1) && zig_write.col_ok[!odd];
 
       write_data[b] = out_msg[r];
-      slot_en       = '0;
-      if (zig_write.centralized) begin
-        slot_en[EdgeNorth] = lane_ok && zig_write.bank_active[odd][p] && (r != 0);
-        slot_en[EdgeEast]  = lane_ok && zig_write.bank_active[odd][p]
-            && (zig_write.east_in[odd] || border_bank[EdgeEast]);
-        slot_en[EdgeSouth] = lane_ok && zig_write.bank_active[odd][p] && (row + 1 < tile.rows);
-        slot_en[EdgeWest]  = lane_ok && zig_write.bank_active[odd][p]
-            && (zig_write.west_in[odd] || border_bank[EdgeWest]);
-      end else if (index == 2'(odd)) begin
-        // Word west of the lane's node
-        write_data[b][EdgeEast] = out_msg[r][EdgeWest];
-        slot_en[EdgeEast]       = lane_ok && (zig_write.west_in[odd] || border_bank[EdgeWest]);
-        if (odd) begin
-          write_data[b][EdgeNorth] = out_msg[above][EdgeSouth];
-          write_data[b][EdgeSouth] = out_msg[below][EdgeNorth];
-          write_data[b][EdgeWest]  = keep.inner;
-          slot_en[EdgeNorth]       = above_ok;
-          slot_en[EdgeSouth]       = below_ok;
-        end else begin
-          write_data[b][EdgeNorth] = keep.north;
-          write_data[b][EdgeSouth] = keep.south;
-          write_data[b][EdgeWest]  = keep.outer;
-        end
-      end else begin
-        // Word east of the lane's node
-        write_data[b][EdgeWest] = out_msg[r][EdgeEast];
-        slot_en[EdgeWest]       = lane_ok && (zig_write.east_in[odd] || border_bank[EdgeEast]);
-        if (odd) begin
-          write_data[b][EdgeNorth] = keep.north;
-          write_data[b][EdgeEast]  = keep.outer;
-          write_data[b][EdgeSouth] = keep.south;
-        end else begin
-          write_data[b][EdgeNorth] = out_msg[above][EdgeSouth];
-          write_data[b][EdgeEast]  = keep.inner;
-          write_data[b][EdgeSouth] = out_msg[below][EdgeNorth];
-          slot_en[EdgeNorth]       = above_ok;
-          slot_en[EdgeSouth]       = below_ok;
-        end
+      if (!zig_write.centralized) begin
+        write_data[b][EdgeNorth] = out_msg[above][EdgeSouth];
+        write_data[b][EdgeEast]  = out_msg[r][EdgeWest];
+        write_data[b][EdgeSouth] = out_msg[below][EdgeNorth];
+        write_data[b][EdgeWest]  = out_msg[r][EdgeEast];
       end
 
-      bank_write_en[b]   = beat_write.valid && (row < tile.rows) && (slot_en != '0);
-      bank_write_addr[b] = addr_line[PeMsgLatency+1][r%2][p];
+      bank_write_en[b]   = beat_write.valid && write_open[b];
+      bank_write_addr[b] = addr_line[PeMsgLatency+1][r%2][b%2];
     end
   end
 
@@ -276,14 +272,15 @@ module dgv_np_msgmem
   // ---------------------------------------------------------------------------
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     dgv_ram_1r1w #(
-        .Width(MsgWordWidth),
-        .Depth(MsgBankDepth)
+        .Width    (MsgWordWidth),
+        .Depth    (MsgBankDepth),
+        .MaskWidth(NumEdges)
     ) u_ram (
         .clk       (clk),
         .write_en  (bank_write_en[b]),
         .write_addr(bank_write_addr[b]),
         .write_data(write_data[b]),
-        .write_mask('1),
+        .write_mask(bank_write_mask[b]),
         .read_en   (bank_read_en[b]),
         .read_addr (bank_read_addr[b]),
         .read_data (read_data[b])
