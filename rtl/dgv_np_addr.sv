@@ -64,6 +64,9 @@ module dgv_np_addr
   column_t [PositionCount-1:0] pos_col_1;
   column_t [              1:0] node_col_1;
   logic    [    PairWidth-1:0] need_pairs_1;
+  column_t                     need_col_1;
+  column_t                     free_col_1;
+  logic    [         XWidth:0] seed_need_1;
   logic                        step_last_1;
   logic    [    PairWidth-1:0] free_pairs_1;
   logic    [    DiagWidth-1:0] diag_1;
@@ -85,6 +88,9 @@ module dgv_np_addr
       pos_col_1    <= pos_col;
       node_col_1   <= node_col;
       need_pairs_1 <= PairWidth'(need_col >>> 1) + PairWidth'(1);
+      need_col_1   <= need_col;
+      free_col_1   <= column_t'(free_front - (FrontWidth + 2)'(1));
+      seed_need_1  <= (XWidth + 1)'((node_global[0] + global_t'(2)) >>> 1);
       step_last_1  <= (level == level_high);
       free_pairs_1 <= (free_front > 0) ? PairWidth'(free_front >>> 1) : '0;
       diag_1       <= diag;
@@ -184,6 +190,9 @@ module dgv_np_addr
       zig.pair_base   <= pair_base;
       zig.col_half    <= {node_col_1[1][0], node_col_1[0][0]};
       zig.need_pairs  <= need_pairs_1;
+      zig.need_col    <= need_col_1;
+      zig.free_col    <= free_col_1;
+      zig.seed_need   <= seed_need_1;
       zig.step_last   <= step_last_1;
       zig.free_pairs  <= free_pairs_1;
       zig.diag        <= diag_1;

@@ -109,9 +109,8 @@ module dgv_np_himp
 
         // Columns west of F - T are never read again once a zigzag of front F
         // has launched
-        if (launch && (plan_zig.left + column_t'(plan_zig.level) > column_t'(tile.iterations))) begin
-          free_target <= (XWidth + 1)'(plan_zig.left + column_t'(plan_zig.level)
-                                       - column_t'(tile.iterations));
+        if (launch && (plan_zig.free_col > 0)) begin
+          free_target <= (XWidth + 1)'(plan_zig.free_col);
         end
         if (columns_freed < free_target) begin
           columns_freed <= columns_freed + 1;
@@ -128,14 +127,7 @@ module dgv_np_himp
   // ---------------------------------------------------------------------------
   // Launch gate: both records of every column the zigzag touches
   // ---------------------------------------------------------------------------
-  always_comb begin
-    column_t need;
-    need = plan_zig.left + column_t'(1);
-    if (need > column_t'(tile.cols) - column_t'(1)) begin
-      need = column_t'(tile.cols) - column_t'(1);
-    end
-    plan_ok = (importing == 2'b00) || ($signed({1'b0, columns_done}) > need);
-  end
+  assign plan_ok = (importing == 2'b00) || ($signed({1'b0, columns_done}) > plan_zig.need_col);
 
   // ---------------------------------------------------------------------------
   // Read addresses

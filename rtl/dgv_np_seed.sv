@@ -173,13 +173,20 @@ module dgv_np_seed
   // ---------------------------------------------------------------------------
   // Launch gate: the parent columns of every sender of the zigzag
   // ---------------------------------------------------------------------------
+  // The zigzag brings its east senders' parent column, and the tile's last
+  // parent is registered, because the gate is on the path to every launch
+  // register. A new tile launches no zigzag in its first cycle.
+  logic [ParentWidth-1:0] last_parent_q;
+
+  always_ff @(posedge clk) begin
+    last_parent_q <= last_parent;
+  end
+
   always_comb begin
-    logic signed [ ColWidth+1:0] east;
-    logic        [ParentWidth:0] need;
-    east = wide(tile.x0) + wide_t'(plan_zig.left) + wide_t'(2);
-    need = (ParentWidth + 1)'(east >>> 1);
-    if (need > (ParentWidth + 1)'(last_parent)) begin
-      need = (ParentWidth + 1)'(last_parent);
+    logic [ParentWidth:0] need;
+    need = plan_zig.seed_need;
+    if (need > (ParentWidth + 1)'(last_parent_q)) begin
+      need = (ParentWidth + 1)'(last_parent_q);
     end
     plan_ok = !tile.seeded || (written > need);
   end

@@ -97,12 +97,12 @@ module dgv_np_vimp
   logic       current_open;
   logic       next_open;
   logic       take_last;
-  logic       export_write;
+  logic       export_write_next;
 
   assign current_open = tile_active && !load && (ready != 2'b11);
   assign next_open = tile_active && !load && (ready == 2'b11) && writer_next && west_dead
       && !next_west && (writer_tile.side[EdgeWest] == SideImport);
-  assign vert_ready = !flushing && !export_write
+  assign vert_ready = !flushing && !export_write_next
       && (current_open || (next_open && (vert_side == 1'(SideWest))));
   assign take = vert_valid && vert_ready;
   assign take_next = take && !current_open;
@@ -143,7 +143,7 @@ module dgv_np_vimp
         if (take_last && !current_open) begin
           next_west <= 1'b1;
         end
-        if (launch && (plan_zig.left + column_t'(plan_zig.level) > column_t'(tile.iterations))) begin
+        if (launch && (plan_zig.free_col > 0)) begin
           west_dead <= 1'b1;
         end
       end
@@ -161,13 +161,15 @@ module dgv_np_vimp
     return (side == SideWest) ? EdgeWest : EdgeEast;
   endfunction
 
-  function automatic logic sends(input np_tile_t t, input np_zig_t z, input int side,
-                                 output logic offset);
-    column_t sender;
-    column_t place;
-    sender = (side == SideWest) ? column_t'(t.overlap)
+  function automatic column_t sender_column(input np_tile_t t, input int side);
+    return (side == SideWest) ? column_t'(t.overlap)
         : column_t'(t.cols) - column_t'(t.overlap) - column_t'(1);
-    place = sender - z.left;
+  endfunction
+
+  function automatic logic sends(input np_tile_t t, input np_zig_t z, input int side,
+                                 input column_t sender, output logic offset);
+    column_t place;
+    place  = sender - z.left;
     offset = place[0];
     return side_exports(
         t.out_kind, t.side[side_edge(side)]
@@ -180,19 +182,31 @@ module dgv_np_vimp
   // ---------------------------------------------------------------------------
   // A zigzag waits for the imports it reads, and for the export half of its
   // sides to be free of an earlier tile's records.
-  logic [1:0] plan_sends;
-  logic       touches_west;
-  logic       touches_east;
+  // The tile's sender columns and east limit are registered, because the gate
+  // is on the path to every launch register. A new tile launches no zigzag in
+  // its first cycle.
+  column_t [1:0] sender_q;
+  column_t       east_limit_q;
+  logic    [1:0] plan_sends;
+  logic          touches_west;
+  logic          touches_east;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      sender_q[s] <= sender_column(tile, s);
+    end
+    east_limit_q <= column_t'(tile.cols) - column_t'(2);
+  end
 
   always_comb begin
     logic unused_offset;
     for (int s = 0; s < 2; s++) begin
-      plan_sends[s] = sends(tile, plan_zig, s, unused_offset);
+      plan_sends[s] = sends(tile, plan_zig, s, sender_q[s], unused_offset);
     end
   end
 
   assign touches_west = (plan_zig.left <= 0);
-  assign touches_east = (plan_zig.left + column_t'(1) >= column_t'(tile.cols) - column_t'(1));
+  assign touches_east = (plan_zig.left >= east_limit_q);
   assign plan_ok = (!touches_west || (tile.side[EdgeWest] != SideImport) || ready[SideWest])
       && (!touches_east || (tile.side[EdgeEast] != SideImport) || ready[SideEast])
       && !(plan_sends[SideWest] && capture_full[SideWest])
@@ -214,13 +228,12 @@ module dgv_np_vimp
   // ---------------------------------------------------------------------------
   // Import read address (stage 2 to 3)
   // ---------------------------------------------------------------------------
-  logic                    use_west;
-  logic                    use_east;
-  logic                    offset;
-  logic [RamAddrWidth-1:0] read_addr;
-  logic                    read_en;
-  logic [   LaneWidth-1:0] lane_s3;
-  logic [   LaneWidth-1:0] lane_s4;
+  logic                 use_west;
+  logic                 use_east;
+  logic                 offset;
+  logic                 read_en;
+  logic [LaneWidth-1:0] lane_s3;
+  logic [LaneWidth-1:0] lane_s4;
 
   always_comb begin
     column_t last_col;
@@ -240,9 +253,8 @@ module dgv_np_vimp
   end
 
   always_ff @(posedge clk) begin
-    read_addr <= {1'b0, use_east, offset ^ tile.parity, beat_s2.d[DispIdxWidth-1:LaneWidth]};
-    lane_s3   <= beat_s2.d[LaneWidth-1:0];
-    lane_s4   <= lane_s3;
+    lane_s3 <= beat_s2.d[LaneWidth-1:0];
+    lane_s4 <= lane_s3;
   end
 
   // ---------------------------------------------------------------------------
@@ -254,31 +266,29 @@ module dgv_np_vimp
   // cycle, one cycle later from its register. The senders of a zigzag are
   // registered too, which is early enough because captures come from the
   // second pass.
-  logic  [               1:0]                           write_sends;
-  logic  [               1:0]                           write_offset;
-  logic  [               1:0]                           write_row_bit;
-  logic  [               1:0]                           sends_q;
-  logic  [               1:0]                           row_bit_q;
-  logic                                                 capture_beat;
-  logic                                                 group_end;
-  logic                                                 beat_q;
-  logic                                                 end_q;
-  logic  [  DispIdxWidth-1:0]                           d_q;
-  logic  [               1:0][Pairs-1:0][ MsgWidth-1:0] value_q;
-  beat_t [               1:0][Pairs-1:0]                gather;
-  beat_t [         Pairs-1:0]                           west_word;
-  logic                                                 east_pending;
-  logic  [ValueBeatWidth-1:0]                           east_beat;
-  logic                                                 east_row;
-  logic  [               1:0]                           norm_sends;
-  logic  [               1:0]                           norm_row_bit;
-  logic  [               1:0][ Rows-1:0]                captured;
-  logic  [               1:0][ Rows-1:0][NormWidth-1:0] export_norm;
-  logic  [               1:0][ Rows-1:0]                row_mask;
+  logic  [             1:0]                           write_sends;
+  logic  [             1:0]                           write_offset;
+  logic  [             1:0]                           write_row_bit;
+  logic  [             1:0]                           sends_q;
+  logic  [             1:0]                           row_bit_q;
+  logic                                               capture_beat;
+  logic                                               group_end;
+  logic                                               beat_q;
+  logic                                               end_q;
+  logic  [DispIdxWidth-1:0]                           d_q;
+  logic  [             1:0][Pairs-1:0][ MsgWidth-1:0] value_q;
+  beat_t [             1:0][Pairs-1:0]                gather;
+  beat_t [       Pairs-1:0]                           west_word;
+  logic                                               east_pending;
+  logic  [             1:0]                           norm_sends;
+  logic  [             1:0]                           norm_row_bit;
+  logic  [             1:0][ Rows-1:0]                captured;
+  logic  [             1:0][ Rows-1:0][NormWidth-1:0] export_norm;
+  logic  [             1:0][ Rows-1:0]                row_mask;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      write_sends[s]   = sends(tile, zig_write, s, write_offset[s]);
+      write_sends[s]   = sends(tile, zig_write, s, sender_column(tile, s), write_offset[s]);
       write_row_bit[s] = write_offset[s] ^ tile.parity;
     end
   end
@@ -307,8 +317,6 @@ module dgv_np_vimp
       value_q[SideWest][m] <= out_msg[2*m+int'(row_bit_q[SideWest])][EdgeWest];
       value_q[SideEast][m] <= out_msg[2*m+int'(row_bit_q[SideEast])][EdgeEast];
     end
-    east_beat <= d_q[DispIdxWidth-1:LaneWidth];
-    east_row  <= row_bit_q[SideEast];
   end
 
   always_comb begin
@@ -391,23 +399,46 @@ module dgv_np_vimp
   // ---------------------------------------------------------------------------
   // Write priority: the west export beat, the east export beat, then imports.
   // Reads of the sweep come first, and the export stream takes the free cycles.
+  // An import is written the cycle after it is taken, so it is refused when an
+  // export beat will be written then.
+  localparam int GroupPairs = 4;
+  localparam int Groups = (Pairs + GroupPairs - 1) / GroupPairs;
+
   logic                    west_write;
-  logic [RamAddrWidth-1:0] write_addr;
+  logic                    west_write_next;
+  logic                    east_write_next;
   logic                    import_write;
+  logic [RamAddrWidth-1:0] write_addr_next;
+  logic [       Pairs-1:0] pair_write_en;
 
   assign west_write = end_q && sends_q[SideWest];
   assign capture_write = {east_pending, west_write};
-  assign export_write = west_write || east_pending;
+  assign west_write_next = group_end && write_sends[SideWest];
+  assign east_write_next = end_q && sends_q[SideEast];
+  assign export_write_next = west_write_next || east_write_next;
   assign import_write = take && (vert_beat < BndBeatWidth'(ValueBeats));
   assign drain_grant = drain_req && !read_en;
 
   always_comb begin
-    if (west_write) begin
-      write_addr = {1'b1, 1'(SideWest), row_bit_q[SideWest], d_q[DispIdxWidth-1:LaneWidth]};
-    end else if (east_pending) begin
-      write_addr = {1'b1, 1'(SideEast), east_row, east_beat};
+    if (west_write_next) begin
+      write_addr_next = {
+        1'b1, 1'(SideWest), write_row_bit[SideWest], beat_write.d[DispIdxWidth-1:LaneWidth]
+      };
+    end else if (east_write_next) begin
+      write_addr_next = {1'b1, 1'(SideEast), row_bit_q[SideEast], d_q[DispIdxWidth-1:LaneWidth]};
     end else begin
-      write_addr = {1'b0, vert_side, vert_pos[0], vert_beat[ValueBeatWidth-1:0]};
+      write_addr_next = {1'b0, vert_side, vert_pos[0], vert_beat[ValueBeatWidth-1:0]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair_write_en <= '0;
+    end else begin
+      for (int m = 0; m < Pairs; m++) begin
+        pair_write_en[m] <= export_write_next
+            || (import_write && (vert_pos[RowWidth-1:1] == (RowWidth - 1)'(m)));
+      end
     end
   end
 
@@ -417,32 +448,67 @@ module dgv_np_vimp
 
   assign drain_addr = {1'b1, drain_side, drain_row[0], drain_beat[ValueBeatWidth-1:0]};
 
-  for (genvar m = 0; m < Pairs; m++) begin : g_pair
-    logic                    write_en;
-    logic [AxiDataWidth-1:0] write_data;
-    logic                    ram_read_en;
-    logic [RamAddrWidth-1:0] ram_read_addr;
+  // Each group of four row pairs (eight macros) has its own copy of the write
+  // controls, the import data and the sweep's read address, because one net
+  // to every macro misses the clock. The copies must stay apart in synthesis.
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    logic                    group_west;
+    logic                    group_east;
+    logic [RamAddrWidth-1:0] group_write_addr;
+    logic [AxiDataWidth-1:0] group_import;
+    logic                    group_read_en;
+    logic [RamAddrWidth-1:0] group_read_addr;
 
-    assign write_en = export_write || (import_write && (vert_pos[RowWidth-1:1] == (RowWidth - 1)'(m)));
-    assign write_data = west_write ? west_word[m] : east_pending ? gather[SideEast][m] : vert_data;
-    assign ram_read_en = read_en || (drain_grant && (drain_row[RowWidth-1:1] == (RowWidth - 1)'(m)));
-    assign ram_read_addr = read_en ? read_addr : drain_addr;
+    (* keep *)
+    always_ff @(posedge clk) begin
+      group_west <= west_write_next;
+      group_east <= east_write_next;
+      group_write_addr <= write_addr_next;
+      group_import <= vert_data;
+      group_read_addr <= {
+        1'b0, use_east, offset ^ tile.parity, beat_s2.d[DispIdxWidth-1:LaneWidth]
+      };
+    end
 
-    dgv_ram_1r1w #(
-        .Width(AxiDataWidth),
-        .Depth(Depth)
-    ) u_ram (
-        .clk       (clk),
-        .write_en  (write_en),
-        .write_addr(write_addr),
-        .write_data(write_data),
-        .write_mask('1),
-        .read_en   (ram_read_en),
-        .read_addr (ram_read_addr),
-        .read_data (read_data[m])
-    );
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        group_read_en <= 1'b0;
+      end else begin
+        group_read_en <= beat_s2.valid && !beat_s2.second && (use_west || use_east);
+      end
+    end
 
-    assign pair_value[m] = read_data[m][lane_s4*MsgWidth+:MsgWidth];
+    for (genvar k = 0; k < GroupPairs; k++) begin : g_pair
+      localparam int M = g * GroupPairs + k;
+
+      if (M < Pairs) begin : g_built
+        logic                    ram_read_en;
+        logic [RamAddrWidth-1:0] ram_read_addr;
+        logic [AxiDataWidth-1:0] write_data;
+
+        assign write_data = group_west ? west_word[M] : group_east ? gather[SideEast][M] : group_import;
+        assign ram_read_en = group_read_en
+            || (drain_grant && (drain_row[RowWidth-1:1] == (RowWidth - 1)'(M)));
+        assign ram_read_addr = group_read_en ? group_read_addr : drain_addr;
+
+        dgv_ram_1r1w #(
+            .Width(AxiDataWidth),
+            .Depth(Depth)
+        ) u_ram (
+            .clk       (clk),
+            .write_en  (pair_write_en[M]),
+            .write_addr(group_write_addr),
+            .write_data(write_data),
+            .write_mask('1),
+            .read_en   (ram_read_en),
+            .read_addr (ram_read_addr),
+            .read_data (read_data[M])
+        );
+
+        assign pair_value[M] = read_data[M][lane_s4*MsgWidth+:MsgWidth];
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
