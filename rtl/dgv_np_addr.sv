@@ -63,7 +63,6 @@ module dgv_np_addr
   logic    [              1:0] core_col_1;
   column_t [PositionCount-1:0] pos_col_1;
   column_t [              1:0] node_col_1;
-  logic    [    PairWidth-1:0] need_pairs_1;
   column_t                     need_col_1;
   column_t                     free_col_1;
   logic    [         XWidth:0] seed_need_1;
@@ -87,7 +86,6 @@ module dgv_np_addr
       level_1      <= level;
       pos_col_1    <= pos_col;
       node_col_1   <= node_col;
-      need_pairs_1 <= PairWidth'(need_col >>> 1) + PairWidth'(1);
       need_col_1   <= need_col;
       free_col_1   <= column_t'(free_front - (FrontWidth + 2)'(1));
       seed_need_1  <= (XWidth + 1)'((node_global[0] + global_t'(2)) >>> 1);
@@ -189,7 +187,7 @@ module dgv_np_addr
       zig.bank_active <= bank_active;
       zig.pair_base   <= pair_base;
       zig.col_half    <= {node_col_1[1][0], node_col_1[0][0]};
-      zig.need_pairs  <= need_pairs_1;
+      zig.need_pairs  <= PairWidth'(need_col_1 >>> 1) + PairWidth'(1);
       zig.need_col    <= need_col_1;
       zig.free_col    <= free_col_1;
       zig.seed_need   <= seed_need_1;
