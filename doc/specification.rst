@@ -261,7 +261,10 @@ upsampler              dgv_upsample               joint bilateral upsampling, 1 
 =====================  =========================  ====================================================
 
 RAMs sit behind dgv_ram_1r1w and dgv_ram_1rw, which map arrays above 4096 bits onto the ASAP7 fakeram and
-fakeregfile macros and keep smaller arrays in flops.
+fakeregfile macros and keep smaller arrays in flops. dgv_ram_1r1w has a write mask of MaskWidth bits (1 by
+default), each of which enables one field of Width / MaskWidth bits. It drives the per-bit wmask_in pins of
+the fakeregfile macros, and the flop arrays honour it too. Width must be a multiple of MaskWidth. The
+message banks use one mask bit per 16-bit slot, and every other instance ties its single mask bit high.
 
 4 Engine
 ========
@@ -302,8 +305,10 @@ slots before the back has read its last ones, so the live window is T + 2 column
 The message banks are split by row and by the parity of floor(x / 2) of the position. The two horizontal
 neighbours of a colour-1 node then fall in different banks, and each bank serves at most one word (the four
 slots of one position at one disparity) per cycle in either phase. In the distributed phase three PEs write
-different slots of one word in the same cycle, and the macros have no write mask, so the store merges them
-with the fourth slot as read at the same disparity. Each bank needs a read and a write every cycle.
+different slots of one word in the same cycle, and one PE writes a single slot of another word. Every bank
+write carries a mask with one bit per slot, and the slots outside it keep their content, so no slot is read
+back for a merge. The masks depend only on the zigzag and are registered in the cycle before its first
+write-back. Each bank needs a read and a write every cycle.
 
 Every parity bank holds 256 four-slot words of 16-bit messages, 2 Mbit per engine. Three live column pairs
 split two to one between the two parity banks, and the fuller bank alternates at every step. At L = 128 and
@@ -394,6 +399,13 @@ records                back, export slots for 8 columns per side, and a copy of 
                        the border edges for the second pass
 seed window            32 parent columns of up to 34 parent seeds
 =====================  ==================================================================================
+
+The 64 macros of the west and east records are fed in groups of four row pairs (eight macros). Each group
+has its own registers for the write address and the write selects, the import data and the sweep's read
+address, because one net to all 64 macros misses the clock at the slow corner. The copies carry the keep
+attribute, so synthesis does not merge them. An import beat is written in the cycle after the store takes
+it, and the store refuses an import beat in the cycle before an export beat is written. The first read of an
+import comes several cycles after its side is marked loaded, so the write lands in time.
 
 In a seeded tile the store forms the initial message min(s · abs(d − seed), K) with a norm of 0 for every
 level-1 read and every SideInit edge, from the parent seed of the sending node. The seed window spans the

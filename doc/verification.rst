@@ -114,7 +114,8 @@ in the known-issues list. The suites are listed below.
 =========  ===========================  =============================================================
 suite      testbench                    checks
 =========  ===========================  =============================================================
-ram        dv/unit/ram                  RAM wrappers at flop and macro sizes against a reference array
+ram        dv/unit/ram                  RAM wrappers at flop and macro sizes against a reference array,
+                                        with random write masks of whole words, fields and bytes
 dma        dv/unit/rdma, dv/unit/wdma   every byte read and written, 16 bursts in flight, hazard hold,
                                         errors, stop and idle, reset in mid-traffic
 regs       dv/unit/regs                 register map, W1C, interrupt, every reason code against the
@@ -129,7 +130,8 @@ pe         dv/unit/pe                   message outputs, norms and beliefs of 64
                                         model's node update, saturation, both pass directions
 select     dv/unit/select               written maps against the model's selection
 nodeplane  dv/unit/nodeplane            access order against textbook bipartite order, with the
-                                        slot-liveness checker
+                                        slot-liveness checker, which also requires every bank write
+                                        mask to equal the slots that the zigzag writes
 engine     dv/unit/engine               store, PEs and selection against the model's tile sweep,
                                         bit-exact, and the zigzag period; tiles with imports, exports
                                         and seeds against the model's tile trace (OV = 0 and 4, edge
