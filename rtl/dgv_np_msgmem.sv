@@ -167,12 +167,11 @@ module dgv_np_msgmem
   // ---------------------------------------------------------------------------
   // Write masks
   // ---------------------------------------------------------------------------
-  // A centralized zigzag writes the four slots of its own positions. A
-  // distributed one writes four slots of each row: three in one word, from
-  // three lanes, and one in the other. The masks depend on the zigzag alone,
-  // so they are registered from zig_out in the cycle before its first
-  // write-back, when zig_write is loaded, and every mask bit drives 32 macro
-  // pins from a register.
+  // A centralized zigzag writes the four slots of its own positions, and a
+  // distributed one three slots of one word (from three lanes) and one of the
+  // other. The masks depend on the zigzag alone. They are loaded from zig_out
+  // when zig_write is, a cycle before the first write-back, so that each mask
+  // bit, which drives 32 macro pins, leaves a register.
   logic                    start_out;
   logic [PeMsgLatency-2:0] first_line;
   logic [       Banks-1:0] write_open;
