@@ -450,7 +450,8 @@ module dgv_np_vimp
 
   // Each group of four row pairs (eight macros) has its own copy of the write
   // controls, the import data and the sweep's read address, because one net
-  // to every macro misses the clock. The copies must stay apart in synthesis.
+  // to every macro misses the clock. The keep attribute stops synthesis from
+  // merging the copies.
   for (genvar g = 0; g < Groups; g++) begin : g_group
     logic                    group_west;
     logic                    group_east;
