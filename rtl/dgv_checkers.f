@@ -3,6 +3,7 @@ rtl/dgv_arb_rr_checker.sv
 rtl/dgv_rdma_checker.sv
 rtl/dgv_wdma_checker.sv
 rtl/dgv_pe_checker.sv
+rtl/dgv_np_seq_checker.sv
 rtl/dgv_nodeplane_checker.sv
 rtl/dgv_post_fifo_checker.sv
 rtl/dgv_post_rob_checker.sv

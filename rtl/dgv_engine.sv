@@ -113,7 +113,8 @@ module dgv_engine
       .tile   (unit_tile[UnitStore]),
       .cost_in(level_cost),
       .pe     (pe),
-      .bnd    (bnd)
+      .bnd    (bnd),
+      .belief (node_belief)
   );
 
   dgv_boundary u_boundary (

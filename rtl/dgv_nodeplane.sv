@@ -9,12 +9,13 @@ module dgv_nodeplane
 #(
     parameter int Rows = NumPe
 ) (
-    input logic              clk,
-    input logic              rst_n,
-          dgv_tile_if.engine tile,
-          dgv_cost_if.sink   cost_in,
-          dgv_pe_if.store    pe,
-          dgv_bnd_if.store   bnd
+    input logic               clk,
+    input logic               rst_n,
+          dgv_tile_if.engine  tile,
+          dgv_cost_if.sink    cost_in,
+          dgv_pe_if.store     pe,
+          dgv_bnd_if.store    bnd,
+          dgv_belief_if.store belief
 );
 
   // ---------------------------------------------------------------------------
@@ -74,11 +75,13 @@ module dgv_nodeplane
   logic                                                             sample;
 
   dgv_np_seq #(
-      .Rows(Rows)
+      .Rows   (Rows),
+      .Credits(belief.Credits)
   ) u_seq (
       .clk           (clk),
       .rst_n         (rst_n),
       .tile_port     (tile),
+      .credit_return (belief.credit),
       .tile          (tile_const),
       .writer_tile   (writer_tile),
       .start         (start),

@@ -80,13 +80,31 @@ module dgv_nodeplane_flat
     output logic  [      XWidth-1:0]                exp_pos,
     output logic  [BndBeatWidth-1:0]                exp_beat,
     output logic  [AxiDataWidth-1:0]                exp_data,
-    output logic                                    exp_last
+    output logic                                    exp_last,
+
+    // Selection credits
+    input  logic                                    select_credit
 );
 
   dgv_tile_if tile ();
   dgv_cost_if #(.Columns(2)) cost_in ();
   dgv_pe_if pe ();
   dgv_bnd_if bnd ();
+  dgv_belief_if beliefs ();
+
+  // Only the credit of the belief interface reaches the store
+  logic unused_beliefs;
+
+  assign beliefs.credit     = select_credit;
+  assign beliefs.valid      = 1'b0;
+  assign beliefs.first      = 1'b0;
+  assign beliefs.last       = 1'b0;
+  assign beliefs.descending = 1'b0;
+  assign beliefs.d          = '0;
+  assign beliefs.belief     = '0;
+  assign beliefs.info       = '0;
+  assign unused_beliefs     = ^{beliefs.valid, beliefs.first, beliefs.last, beliefs.descending,
+                                beliefs.d, beliefs.belief, beliefs.info};
 
   assign tile.cmd_valid    = cmd_valid;
   assign cmd_ready         = tile.cmd_ready;
@@ -162,7 +180,8 @@ module dgv_nodeplane_flat
       .tile   (tile),
       .cost_in(cost_in),
       .pe     (pe),
-      .bnd    (bnd)
+      .bnd    (bnd),
+      .belief (beliefs)
   );
 
 endmodule

@@ -7,11 +7,15 @@ module dgv_np_seq
   import dgv_pkg::*;
   import dgv_np_pkg::*;
 #(
-    parameter int Rows = NumPe
+    parameter int Rows    = NumPe,
+    parameter int Credits = 4
 ) (
     input logic              clk,
     input logic              rst_n,
           dgv_tile_if.engine tile_port,
+
+    // Queue slots freed in selection
+    input logic credit_return,
 
     // Tile constants: the tile being swept, and the tile whose costs are taken
     output np_tile_t tile,
@@ -241,9 +245,11 @@ module dgv_np_seq
   logic                   descending_next;
   logic [ CountWidth-1:0] updates;
 
+  logic                   credit_ok;
+
   assign plan_valid = (state == StateRun) && zig_valid && !plan;
   assign plan_zig = zig;
-  assign launch = plan_valid && !flush_q && (wait_count == '0)
+  assign launch = plan_valid && !flush_q && (wait_count == '0) && credit_ok
       && (pairs_in >= zig.need_pairs) && (prefetch_ready || !zig.prefetch) && boundary_ready;
 
   always_ff @(posedge clk) begin
@@ -319,6 +325,46 @@ module dgv_np_seq
         level     <= next_level_low;
         diag_base <= (diag_base == '0) ? DiagWidth'(tile.iterations) : diag_base - 1;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Selection credits
+  // ---------------------------------------------------------------------------
+  // A zigzag with final nodes takes a queue slot in selection, so it starts
+  // only with a credit in hand. The test must give exactly the OR of the
+  // final_node flags formed at stage 4, or credits leak or slots overflow.
+  // The column parities that hold final rows follow the tile a cycle late,
+  // which is before its first launch.
+  localparam int CreditWidth = $clog2(Credits + 1);
+
+  logic [CreditWidth-1:0] credits;
+  logic [            1:0] final_cols;
+  logic                   zig_final;
+  logic                   credit_take;
+
+  always_ff @(posedge clk) begin
+    logic [RowWidth:0] last_row;
+    logic              any_row;
+    last_row = tile.core_row1;
+    if (last_row > tile.rows - 1'b1) last_row = tile.rows - 1'b1;
+    if (last_row > (RowWidth + 1)'(Rows - 1)) last_row = (RowWidth + 1)'(Rows - 1);
+    any_row = (tile.rows != '0) && (last_row >= tile.core_row0) && (tile.out_kind != OutNone);
+    for (int odd = 0; odd < 2; odd++) begin
+      final_cols[odd] <= any_row
+          && ((last_row > tile.core_row0) || (tile.core_row0[0] == (odd[0] ^ tile.parity)));
+    end
+  end
+
+  assign zig_final   = zig.final_level && ((zig.col_ok & zig.core_col & final_cols) != '0);
+  assign credit_ok   = !zig_final || (credits != '0);
+  assign credit_take = launch && zig_final;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flushing) begin
+      credits <= CreditWidth'(Credits);
+    end else begin
+      credits <= credits + CreditWidth'(credit_return) - CreditWidth'(credit_take);
     end
   end
 

@@ -2,11 +2,13 @@
 // dgv_select.sv  Disparity selection of one engine
 // =============================================================================
 
-// Beliefs are never held back. A tile command sets where the nodes of that
-// tile go, and the queue holds nodes of the next tile until its command is
-// taken, which is as soon as the tile before has all its nodes out of the
-// queue. A tile is done once the buffers it filled have drained and the last
-// of its writes has its response.
+// Beliefs are never held back. The store starts a zigzag with final nodes
+// only against a credit, one for each queue slot, and every slot freed sends
+// its credit back. A tile command sets where the nodes of that tile go, and
+// the queue holds nodes of the next tile until its command is taken, which is
+// as soon as the tile before has all its nodes out of the queue. A tile is
+// done once the buffers it filled have drained and the last of its writes has
+// its response.
 module dgv_select
   import dgv_pkg::*;
 (
@@ -17,7 +19,7 @@ module dgv_select
           dgv_wr_if.client   map_wr
 );
 
-  localparam int QueueSlots = 4;
+  localparam int QueueSlots = belief.Credits;
   localparam int DoneDepth = 2;
   localparam int NodeWidth = XWidth + RowWidth + 1;
   localparam int TagWidth = map_wr.TagWidth;
@@ -60,6 +62,7 @@ module dgv_select
   logic  [CountWidth-1:0] writes_done;
   logic                   node_take;
   logic                   track_empty;
+  logic                   slot_freed;
 
   assign cmd_take       = tile.cmd_valid && tile.cmd_ready;
   assign tile.cmd_ready = (tile_q == TileIdle) && !drain_full && !tile.flush;
@@ -159,8 +162,17 @@ module dgv_select
       .node_plus        (node_plus),
       .node_x           (node_x),
       .node_y           (node_y),
+      .slot_freed       (slot_freed),
       .empty            (track_empty)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tile.flush) begin
+      belief.credit <= 1'b0;
+    end else begin
+      belief.credit <= slot_freed;
+    end
+  end
 
   // A node leaves the queue once its tile runs and its chunk has a buffer
   assign node_ready = (tile_q == TileRun) && (nodes_taken_q != nodes_expected_q) && claim_ok;

@@ -24,6 +24,7 @@ module dgv_select_flat
     input  logic       [DispIdxWidth-1:0]               belief_d,
     input  logic       [       NumPe-1:0][MsgWidth-1:0] belief,
     input  node_info_t                                  belief_info,
+    output logic                                        belief_credit,
     output logic                                        req_valid,
     input  logic                                        req_ready,
     output addr_t                                       req_addr,
@@ -58,6 +59,7 @@ module dgv_select_flat
   assign beliefs.d          = belief_d;
   assign beliefs.belief     = belief;
   assign beliefs.info       = belief_info;
+  assign belief_credit      = beliefs.credit;
 
   assign req_valid          = map_wr.req_valid;
   assign map_wr.req_ready   = req_ready;

@@ -39,6 +39,7 @@ module dgv_select_track
     output logic [      XWidth-1:0] node_x,
     output logic [      YWidth-1:0] node_y,
 
+    output logic slot_freed,
     output logic empty
 );
 
@@ -190,8 +191,8 @@ module dgv_select_track
   assign slots_empty   = (write_slot_q == read_slot_q);
   assign head          = read_slot_q[SlotWidth-1:0];
 
-  // Only zigzags with final nodes take a slot; the queue is sized so that
-  // one is always free
+  // Only zigzags with final nodes take a slot. The store starts such a zigzag
+  // only with a credit in hand, so a slot is always free here.
   assign snapshot_take = snapshot_q && (zigzag_final_q != '0) && !slots_full;
 
   always_ff @(posedge clk) begin
@@ -214,7 +215,8 @@ module dgv_select_track
     end
   end
 
-  assign head_done = (head_pending & ~(NumPe'(1) << pick_lane)) == '0;
+  assign head_done  = (head_pending & ~(NumPe'(1) << pick_lane)) == '0;
+  assign slot_freed = pick && head_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

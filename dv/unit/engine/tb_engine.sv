@@ -151,7 +151,8 @@ module tb_engine;
       .tile   (tile_store),
       .cost_in(cost_bus),
       .pe     (pe),
-      .bnd    (bnd_if)
+      .bnd    (bnd_if),
+      .belief (belief_bus)
   );
 
   initial begin
@@ -1067,9 +1068,14 @@ module tb_engine;
     end
   end
 
+  // Chance in percent that the write port takes a request or beat in a cycle
+  int write_ready;
+
+  initial if (!$value$plusargs("write_ready=%d", write_ready)) write_ready = 75;
+
   always @(negedge clk) begin
-    map_wr.req_ready  <= rst_n && $urandom_range(0, 3) != 0;
-    map_wr.data_ready <= rst_n && write_queue.size() > 0 && $urandom_range(0, 3) != 0;
+    map_wr.req_ready  <= rst_n && $urandom_range(0, 99) < write_ready;
+    map_wr.data_ready <= rst_n && write_queue.size() > 0 && $urandom_range(0, 99) < write_ready;
     map_wr.done_valid <= 1'b0;
     if (rst_n && done_queue.size() > 0 && done_queue[0].due <= cycle) begin
       map_wr.done_valid <= 1'b1;
@@ -1447,6 +1453,8 @@ module tb_engine;
     $display(
         "%s: %0d zigzags, period %0d typical, %0d longest, limit 2L + 6 = %0d, %0d waits on costs",
         tile_name, zigzag_starts, common, longest, limit, cost_bound_count);
+    // A slow write port holds zigzags back through selection's credits
+    if (write_ready < 75) return;
     if (!cost_gaps && !boundary_gaps && over > 0) begin
       fail($sformatf(
            "%0d zigzag periods above 2L + 6 = %0d, first %s", over, limit, first_long_period));
@@ -1739,6 +1747,12 @@ module tb_engine;
         c = base_cfg("t32_l16", 3, 0, 0, 32, 16);
         run_at(c, 20, 0, 32, 64);
         run_at(c, 224, 100, 32, 28);
+      end
+      "t4_l16": begin
+        // Zigzags back to back with final nodes in every other one
+        c = base_cfg("t4_l16", 12, 0, 0, 4, 16);
+        run_at(c, 20, 0, 64, 64);
+        run_at(c, 150, 60, 48, 64);
       end
       "edge": begin
         // No overlap, so that tiles of one column or one row are legal last tiles

@@ -4,6 +4,7 @@ rtl/dgv_tile_if.sv
 rtl/dgv_cost_if.sv
 rtl/dgv_pe_if.sv
 rtl/dgv_bnd_if.sv
+rtl/dgv_belief_if.sv
 rtl/dgv_ram_1r1w.sv
 rtl/dgv_ram_1rw.sv
 rtl/dgv_np_addr.sv

@@ -18,6 +18,7 @@ module tb_nodeplane;
   dgv_cost_if #(.Columns(2)) cost_if ();
   dgv_pe_if pe_if ();
   dgv_bnd_if bnd_if ();
+  dgv_belief_if belief_if ();
 
   tile_t current;
   bit    checking;
@@ -37,8 +38,15 @@ module tb_nodeplane;
       .tile   (tile_if),
       .cost_in(cost_if),
       .pe     (pe_if),
-      .bnd    (bnd_if)
+      .bnd    (bnd_if),
+      .belief (belief_if)
   );
+
+  // Selection credits come back as soon as a zigzag with final nodes is
+  // presented, so the store never waits for them here
+  always @(posedge clk) begin
+    belief_if.credit <= rst_n && pe_if.valid && pe_if.first && (pe_if.info.final_node != '0);
+  end
 
   initial begin
     bnd_if.vert_valid  = 1'b0;

@@ -488,6 +488,24 @@ module tb_select;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
+  // Credits
+  // ---------------------------------------------------------------------------
+  // The testbench starts a zigzag with final nodes only against a credit, as
+  // the store does, and counts the zigzags that had to wait for one
+  int credits;
+  int credit_waits;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && !tile.flush && beliefs.credit) begin
+        credits++;
+        if (credits > beliefs.Credits) fail($sformatf("%0d credits returned", credits));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Belief driver
   // ---------------------------------------------------------------------------
   // Sends the first-pass beliefs of every zigzag of the tile's sweep, and
@@ -532,6 +550,12 @@ module tb_select;
             info.final_node[lane] = 1'b1;
             expect_node(current.out_kind, int'(current.level), x, y, values[lane]);
           end
+        end
+
+        if (info.final_node != '0) begin
+          if (credits == 0) credit_waits++;
+          while (credits == 0) @(negedge clk);
+          credits--;
         end
 
         // One zigzag's first pass, then the rest of its period
@@ -663,6 +687,7 @@ module tb_select;
     completed_bytes.delete();
     collecting.delete();
     tile.flush <= 1'b0;
+    credits = beliefs.Credits;
     @(negedge clk);
     dones_seen = tiles_done;
     expected.delete();
@@ -675,6 +700,8 @@ module tb_select;
   initial begin
     errors         = 0;
     flushes_done   = 0;
+    credits        = beliefs.Credits;
+    credit_waits   = 0;
     tiles_done     = 0;
     nodes_checked  = 0;
     sweep_index    = 0;
@@ -739,8 +766,8 @@ module tb_select;
 
     repeat (50) @(negedge clk);
     if (!tile.idle) fail("not idle at the end");
-    $display("%0d tiles, %0d bytes checked, %0d writes, %0d flushes", tiles_done, nodes_checked,
-             writes_answered, flushes_done);
+    $display("%0d tiles, %0d bytes checked, %0d writes, %0d flushes, %0d zigzags waited for a credit",
+             tiles_done, nodes_checked, writes_answered, flushes_done, credit_waits);
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;
