@@ -13,6 +13,7 @@ rtl/dgv_upsample_checker.sv
 rtl/dgv_regs_checker.sv
 rtl/dgv_sched_checker.sv
 rtl/dgv_select_checker.sv
+rtl/dgv_request_mux_checker.sv
 rtl/dgv_cost_checker.sv
 rtl/dgv_pyramid_checker.sv
 rtl/dgv_boundary_checker.sv

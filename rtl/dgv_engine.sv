@@ -145,44 +145,35 @@ module dgv_engine
   // Read client
   // ---------------------------------------------------------------------------
   // The top tag bit names the unit, 0 for the cost channel and 1 for the
-  // boundary unit. Requests pass through a register, which holds a request
-  // that waits, so neither unit sees its request change once taken.
-  logic  read_load;
-  logic  read_pick_boundary;
-  logic  read_last_boundary;
-  logic  read_to_boundary;
+  // boundary unit
+  logic [1:0] read_ready;
+  logic       read_to_boundary;
+  logic       unused_read_load;
+  logic       unused_read_pick;
 
-  always_comb begin
-    read_pick_boundary = boundary_rd.req_valid;
-    if (cost_rd.req_valid && boundary_rd.req_valid) read_pick_boundary = !read_last_boundary;
-  end
+  dgv_request_mux #(
+      .TagWidth(ReadTagWidth - 1)
+  ) u_read_mux (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (tile.flush),
+      .hold     (1'b0),
+      .in_valid ({boundary_rd.req_valid, cost_rd.req_valid}),
+      .in_ready (read_ready),
+      .in_addr  ('{cost_rd.req_addr, boundary_rd.req_addr}),
+      .in_beats ('{cost_rd.req_beats, boundary_rd.req_beats}),
+      .in_tag   ('{cost_rd.req_tag, boundary_rd.req_tag}),
+      .out_valid(img_rd.req_valid),
+      .out_ready(img_rd.req_ready),
+      .out_addr (img_rd.req_addr),
+      .out_beats(img_rd.req_beats),
+      .out_tag  (img_rd.req_tag),
+      .load     (unused_read_load),
+      .pick     (unused_read_pick)
+  );
 
-  assign read_load = (!img_rd.req_valid || img_rd.req_ready) && !tile.flush
-                  && (cost_rd.req_valid || boundary_rd.req_valid);
-  assign cost_rd.req_ready     = read_load && !read_pick_boundary;
-  assign boundary_rd.req_ready = read_load && read_pick_boundary;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || tile.flush) begin
-      img_rd.req_valid   <= 1'b0;
-      read_last_boundary <= 1'b0;
-    end else if (read_load) begin
-      img_rd.req_valid   <= 1'b1;
-      read_last_boundary <= read_pick_boundary;
-    end else if (img_rd.req_ready) begin
-      img_rd.req_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_load) begin
-      img_rd.req_addr  <= read_pick_boundary ? boundary_rd.req_addr : cost_rd.req_addr;
-      img_rd.req_beats <= read_pick_boundary ? boundary_rd.req_beats : cost_rd.req_beats;
-      img_rd.req_tag   <= read_pick_boundary ? {1'b1, boundary_rd.req_tag}
-                                             : {1'b0, cost_rd.req_tag};
-    end
-  end
-
+  assign cost_rd.req_ready      = read_ready[0];
+  assign boundary_rd.req_ready  = read_ready[1];
   assign read_to_boundary       = img_rd.data_tag[ReadTagWidth-1];
   assign cost_rd.data_valid     = img_rd.data_valid && !read_to_boundary;
   assign cost_rd.data           = img_rd.data;
@@ -202,45 +193,38 @@ module dgv_engine
   // tag bit.
   localparam int WriteOrderDepth = 4;
 
+  logic [1:0] write_ready;
   logic write_load;
   logic write_pick_boundary;
-  logic write_last_boundary;
   logic order_full;
   logic order_empty;
   logic order_boundary;
   logic write_beat;
   logic write_to_boundary;
 
-  always_comb begin
-    write_pick_boundary = boundary_wr.req_valid;
-    if (select_wr.req_valid && boundary_wr.req_valid) write_pick_boundary = !write_last_boundary;
-  end
+  dgv_request_mux #(
+      .TagWidth(WriteTagWidth - 1)
+  ) u_write_mux (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (tile.flush),
+      .hold     (order_full),
+      .in_valid ({boundary_wr.req_valid, select_wr.req_valid}),
+      .in_ready (write_ready),
+      .in_addr  ('{select_wr.req_addr, boundary_wr.req_addr}),
+      .in_beats ('{select_wr.req_beats, boundary_wr.req_beats}),
+      .in_tag   ('{select_wr.req_tag, boundary_wr.req_tag}),
+      .out_valid(map_wr.req_valid),
+      .out_ready(map_wr.req_ready),
+      .out_addr (map_wr.req_addr),
+      .out_beats(map_wr.req_beats),
+      .out_tag  (map_wr.req_tag),
+      .load     (write_load),
+      .pick     (write_pick_boundary)
+  );
 
-  assign write_load = (!map_wr.req_valid || map_wr.req_ready) && !order_full && !tile.flush
-                   && (select_wr.req_valid || boundary_wr.req_valid);
-  assign select_wr.req_ready   = write_load && !write_pick_boundary;
-  assign boundary_wr.req_ready = write_load && write_pick_boundary;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || tile.flush) begin
-      map_wr.req_valid    <= 1'b0;
-      write_last_boundary <= 1'b0;
-    end else if (write_load) begin
-      map_wr.req_valid    <= 1'b1;
-      write_last_boundary <= write_pick_boundary;
-    end else if (map_wr.req_ready) begin
-      map_wr.req_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (write_load) begin
-      map_wr.req_addr  <= write_pick_boundary ? boundary_wr.req_addr : select_wr.req_addr;
-      map_wr.req_beats <= write_pick_boundary ? boundary_wr.req_beats : select_wr.req_beats;
-      map_wr.req_tag   <= write_pick_boundary ? {1'b1, boundary_wr.req_tag}
-                                              : {1'b0, select_wr.req_tag};
-    end
-  end
+  assign select_wr.req_ready   = write_ready[0];
+  assign boundary_wr.req_ready = write_ready[1];
 
   dgv_fifo #(
       .Width(1),

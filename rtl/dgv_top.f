@@ -61,6 +61,7 @@ rtl/dgv_boundary_fetch.sv
 rtl/dgv_boundary_seed.sv
 rtl/dgv_boundary_export.sv
 rtl/dgv_boundary.sv
+rtl/dgv_request_mux.sv
 rtl/dgv_engine.sv
 rtl/dgv_post_fifo.sv
 rtl/dgv_post_rob.sv
