@@ -1,6 +1,6 @@
 // =============================================================================
 // dgv_rdma.sv
-// Read DMA: client arbitration, AR issue, R routing
+// Read DMA: client queues, AR issue, R routing
 // =============================================================================
 
 module dgv_rdma
@@ -45,110 +45,105 @@ module dgv_rdma
   } request_t;
 
   // ---------------------------------------------------------------------------
-  // Client arbitration
+  // Client queues
   // ---------------------------------------------------------------------------
+  // Every client has its own queue of requests that wait for AR, so a read
+  // held by the hazard check stops only the later reads of its own client.
   logic     [NumClients-1:0] request_valid;
-  request_t [NumClients-1:0] request_info;
+  logic     [NumClients-1:0] queue_empty;
+  logic     [NumClients-1:0] queue_full;
+  logic     [NumClients-1:0] queue_pop;
+  request_t [NumClients-1:0] queue_head;
+  logic     [NumClients-1:0] head_hold;
+  logic     [NumClients-1:0] eligible;
   logic     [NumClients-1:0] grant;
-  logic                      accept;
-  logic                      accepted;
-  request_t                  granted;
-  request_t                  pending_in;
-  logic                      pending_full;
+  logic                      ar_load;
+  logic                      pending_rst_n;
+
+  // The queues are synchronous, so their reset doubles as the flush of
+  // requests that were accepted but never issued
+  assign pending_rst_n = rst_n && !ctrl.flush;
 
   for (genvar index = 0; index < NumClients; index++) begin : g_client_request
-    logic [LenWidth:0] beats;
-    logic              unused_offset;
+    logic     [    LenWidth:0] beats;
+    logic                      unused_offset;
+    logic                      push;
+    request_t                  request;
+    logic     [WriteSlots-1:0] write_overlap;
 
     // Requests are 16-byte aligned
     assign unused_offset = ^client[index].req_addr[BeatShift-1:0];
     assign beats = client[index].req_beats;
-    assign request_valid[index] = client[index].req_valid;
-    assign request_info[index] = '{
+    assign request = '{
             page: client[index].req_addr[AddrWidth-1:PageShift],
             first: client[index].req_addr[PageShift-1:BeatShift],
-            last: '0,
+            last: client[index].req_addr[PageShift-1:BeatShift] + BeatIndexWidth'(beats - 1'b1),
             len: LenWidth'(beats - 1'b1),
             client: ClientWidth'(index),
             tag: client[index].req_tag
         };
-    assign client[index].req_ready = grant[index] && accept;
+
+    // Stop holds every client off
+    assign client[index].req_ready = !ctrl.stop && !queue_full[index];
+    assign request_valid[index] = client[index].req_valid;
+    assign push = request_valid[index] && client[index].req_ready;
+
+    dgv_fifo #(
+        .Width($bits(request_t)),
+        .Depth(PendingDepth)
+    ) u_pending (
+        .clk      (clk),
+        .rst_n    (pending_rst_n),
+        .push     (push),
+        .push_data(request),
+        .pop      (queue_pop[index]),
+        .pop_data (queue_head[index]),
+        .empty    (queue_empty[index]),
+        .full     (queue_full[index])
+    );
+
+    // A head that overlaps a write the write DMA holds, issued or not, waits
+    // for its B response
+    for (genvar slot = 0; slot < WriteSlots; slot++) begin : g_hazard
+      assign write_overlap[slot] = hazard.write_valid[slot]
+          && (hazard.write_page[slot] == queue_head[index].page)
+          && (queue_head[index].first <= hazard.write_last[slot])
+          && (hazard.write_first[slot] <= queue_head[index].last);
+    end
+
+    assign head_hold[index] = !queue_empty[index] && (write_overlap != '0);
+    assign eligible[index]  = !queue_empty[index] && !head_hold[index];
   end
+
+  logic unused_issued;
+
+  assign unused_issued = ^hazard.write_issued;
+
+  // ---------------------------------------------------------------------------
+  // AR arbitration
+  // ---------------------------------------------------------------------------
+  request_t head;
 
   dgv_arb_rr #(
       .NumRequests(NumClients)
   ) u_arbiter (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(request_valid),
-      .advance(accept),
+      .request(eligible),
+      .advance(ar_load),
       .grant  (grant)
   );
 
-  // Stop holds every client off, and a full queue waits for the AR side
-  assign accept   = !ctrl.stop && !pending_full;
-  assign accepted = accept && (request_valid != '0);
+  assign queue_pop = ar_load ? grant : '0;
 
   always_comb begin
-    granted = '0;
+    head = '0;
     for (int index = 0; index < NumClients; index++) begin
       if (grant[index]) begin
-        granted = granted | request_info[index];
+        head = head | queue_head[index];
       end
     end
   end
-
-  always_comb begin
-    pending_in      = granted;
-    pending_in.last = granted.first + BeatIndexWidth'(granted.len);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Requests waiting for AR
-  // ---------------------------------------------------------------------------
-  request_t head;
-  logic     pending_empty;
-  logic     ar_load;
-  logic     pending_rst_n;
-
-  // The queue is synchronous, so its reset doubles as the flush of requests
-  // that were accepted but never issued
-  assign pending_rst_n = rst_n && !ctrl.flush;
-
-  dgv_fifo #(
-      .Width($bits(request_t)),
-      .Depth(PendingDepth)
-  ) u_pending (
-      .clk      (clk),
-      .rst_n    (pending_rst_n),
-      .push     (accepted),
-      .push_data(pending_in),
-      .pop      (ar_load),
-      .pop_data (head),
-      .empty    (pending_empty),
-      .full     (pending_full)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Boundary-read hazard
-  // ---------------------------------------------------------------------------
-  // A read that overlaps a write the write DMA holds waits for its B response.
-  logic [WriteSlots-1:0] write_overlap;
-  logic                  hazard_hold;
-
-  for (genvar slot = 0; slot < WriteSlots; slot++) begin : g_hazard
-    assign write_overlap[slot] = hazard.write_valid[slot]
-        && (hazard.write_page[slot] == head.page)
-        && (head.first <= hazard.write_last[slot])
-        && (hazard.write_first[slot] <= head.last);
-  end
-
-  assign hazard_hold = (write_overlap != '0);
-
-  // The hold covers every write the table holds, issued or not
-  logic unused_issued;
-
-  assign unused_issued = ^hazard.write_issued;
 
   // ---------------------------------------------------------------------------
   // Slot allocation and AR issue
@@ -179,7 +174,7 @@ module dgv_rdma
     end
   end
 
-  assign ar_load = !pending_empty && !ctrl.stop && !hazard_hold && (slot_free != '0)
+  assign ar_load = (eligible != '0) && !ctrl.stop && (slot_free != '0)
       && (!ar_valid_q || axi.arready);
 
   always_ff @(posedge clk) begin

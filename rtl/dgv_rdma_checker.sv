@@ -12,15 +12,16 @@ module dgv_rdma_checker
     parameter int NumClients = 2,
     parameter int Slots = 16
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-          dgv_rd_if.dma                      client     [NumClients],
-          dgv_axi_if.read_master             axi,
-          dgv_dma_ctrl_if.dma                ctrl,
-          dgv_hazard_if.reader               hazard,
-    input logic                              ar_load,
-    input logic                              hazard_hold,
-    input logic                  [Slots-1:0] slot_busy
+    input logic                                   clk,
+    input logic                                   rst_n,
+          dgv_rd_if.dma                           client   [NumClients],
+          dgv_axi_if.read_master                  axi,
+          dgv_dma_ctrl_if.dma                     ctrl,
+          dgv_hazard_if.reader                    hazard,
+    input logic                                   ar_load,
+    input logic                  [NumClients-1:0] grant,
+    input logic                  [NumClients-1:0] head_hold,
+    input logic                  [     Slots-1:0] slot_busy
 );
 
   localparam int WriteSlots = hazard.WriteSlots;
@@ -210,12 +211,25 @@ module dgv_rdma_checker
   else
     $error("read at %h len %0d issued while it overlaps a write in flight", axi.araddr, axi.arlen);
 
+  // A held head stops its own client only
   a_hold_respected :
-  assert property (@(posedge clk) disable iff (!checking) ar_load -> !hazard_hold)
-  else $error("AR loaded while the hazard check holds it");
+  assert property (@(posedge clk) disable iff (!checking) ar_load -> (grant & head_hold) == '0)
+  else $error("AR loaded from a client whose head the hazard check holds");
+
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!checking)
+      ar_load -> grant != '0 && (grant & (grant - 1'b1)) == '0)
+  else $error("AR loaded without exactly one client granted");
+
+  // A client held in the cycle before
+  logic [NumClients-1:0] held_before;
+
+  always_ff @(posedge clk) begin
+    held_before <= head_hold;
+  end
 
   c_hold_then_load :
-  cover property (@(posedge clk) disable iff (!checking) $past(hazard_hold) && ar_load);
+  cover property (@(posedge clk) disable iff (!checking) ar_load && (held_before & grant) != '0);
 
   c_ar_backpressure :
   cover property (@(posedge clk) disable iff (!checking) $past(
@@ -285,13 +299,14 @@ bind dgv_rdma dgv_rdma_checker #(
     .NumClients(NumClients),
     .Slots(Slots)
 ) u_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .client     (client),
-    .axi        (axi),
-    .ctrl       (ctrl),
-    .hazard     (hazard),
-    .ar_load    (ar_load),
-    .hazard_hold(hazard_hold),
-    .slot_busy  (slot_busy)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .client   (client),
+    .axi      (axi),
+    .ctrl     (ctrl),
+    .hazard   (hazard),
+    .ar_load  (ar_load),
+    .grant    (grant),
+    .head_hold(head_hold),
+    .slot_busy(slot_busy)
 );

@@ -17,8 +17,9 @@ module dgv_rdma_cover #(
     input logic                  stop,
     input logic                  flush,
     input logic                  idle,
-    input logic                  pending_empty,
-    input logic                  hazard_hold,
+    input logic [NumClients-1:0] queue_empty,
+    input logic [NumClients-1:0] head_hold,
+    input logic [NumClients-1:0] issue,
     input logic [     Slots-1:0] slot_busy
 );
 
@@ -59,7 +60,11 @@ module dgv_rdma_cover #(
   cover property (@(posedge clk) disable iff (!checking) arvalid && !arready);
 
   c_hazard_hold :
-  cover property (@(posedge clk) disable iff (!checking) hazard_hold && !pending_empty && !stop);
+  cover property (@(posedge clk) disable iff (!checking) (head_hold != '0) && !stop);
+
+  // Another client issues past a held read
+  c_issue_beside_hold :
+  cover property (@(posedge clk) disable iff (!checking) (issue != '0) && (head_hold & ~issue) != '0);
 
   // ---------------------------------------------------------------------------
   // Errors, stop and reset
@@ -71,7 +76,7 @@ module dgv_rdma_cover #(
   cover property (@(posedge clk) disable iff (!checking) rvalid && (rresp == RespDecode));
 
   c_flush_pending :
-  cover property (@(posedge clk) disable iff (!checking) flush && !pending_empty);
+  cover property (@(posedge clk) disable iff (!checking) flush && (queue_empty != '1));
 
   c_idle_after_stop :
   cover property (@(posedge clk) disable iff (!checking) stopped_busy && idle);
@@ -95,7 +100,8 @@ bind dgv_rdma dgv_rdma_cover #(
     .stop         (ctrl.stop),
     .flush        (ctrl.flush),
     .idle         (ctrl.idle),
-    .pending_empty(pending_empty),
-    .hazard_hold  (hazard_hold),
+    .queue_empty  (queue_empty),
+    .head_hold    (head_hold),
+    .issue        (queue_pop),
     .slot_busy    (slot_busy)
 );

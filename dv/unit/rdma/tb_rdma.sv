@@ -20,6 +20,7 @@ module tb_rdma;
   int     read_errors_seen;
   int     hazard_hold_cycles;
   int     hazard_reads;
+  int     isolation_rounds;
   int     stops_done;
   int     flushes_done;
   int     resets_done;
@@ -148,7 +149,7 @@ module tb_rdma;
       @(posedge clk);
       if (rst_n) begin
         if (read_ctrl.error) read_errors_seen++;
-        if (u_rdma.hazard_hold && !u_rdma.pending_empty) hazard_hold_cycles++;
+        if (u_rdma.head_hold != '0) hazard_hold_cycles++;
       end
     end
   end
@@ -264,6 +265,88 @@ module tb_rdma;
     if (waited == DrainCycles) $fatal(1, "hazard reads did not finish");
   endtask
 
+  // A boundary read of client 0 held behind a write whose B response comes
+  // thousands of cycles late, with image reads of client 1 queued behind it.
+  // The image reads must finish while the hold lasts, and the held read must
+  // issue only after the B response.
+  task automatic isolation_round();
+    addr_t  write_address;
+    int     write_beats;
+    addr_t  held_address;
+    int     held_beats;
+    addr_t  address;
+    int     beats;
+    int     waited;
+    int     image_reads;
+    longint b_cycle;
+    longint held_cycle;
+    longint images_done_cycle;
+
+    u_memory.write_latency_min = 2000;
+    u_memory.write_latency_max = 4000;
+    random_request(HazardBase, 'h1000, MaxBurstBeats, write_address, write_beats);
+    u_writer.directed_address.push_back(write_address);
+    u_writer.directed_beats.push_back(write_beats);
+
+    // The read starts inside the write
+    held_address = write_address + addr_t'($urandom_range(write_beats - 1) * BeatBytes);
+    held_beats   = $urandom_range(MaxBurstBeats, 1);
+    if (int'(held_address[11:0]) + held_beats * BeatBytes > PageBytes) begin
+      held_beats = (PageBytes - int'(held_address[11:0])) / BeatBytes;
+    end
+
+    // Once the write has its AW taken, the read goes in and is held
+    waited = 0;
+    while (!(axi.awvalid && axi.awready) && waited < DrainCycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == DrainCycles) $fatal(1, "isolation write never reached AW");
+    g_read[0].u_client.directed_address.push_back(held_address);
+    g_read[0].u_client.directed_beats.push_back(held_beats);
+    waited = 0;
+    while (!u_rdma.head_hold[0] && waited < DrainCycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == DrainCycles) $fatal(1, "isolation read was never held");
+
+    image_reads = $urandom_range(24, 8);
+    for (int index = 0; index < image_reads; index++) begin
+      random_request(ReadBase, ReadSize, MaxBurstBeats, address, beats);
+      g_read[1].u_client.directed_address.push_back(address);
+      g_read[1].u_client.directed_beats.push_back(beats);
+    end
+
+    // Watch the B response, the held read's AR and the image reads
+    b_cycle           = 0;
+    held_cycle        = 0;
+    images_done_cycle = 0;
+    waited            = 0;
+    while ((held_cycle == 0 || reads_open[0] != 0) && waited < 4 * DrainCycles) begin
+      @(posedge clk);
+      waited++;
+      if (axi.bvalid && axi.bready && b_cycle == 0) b_cycle = cycle;
+      if (axi.arvalid && axi.arready && axi.araddr == held_address) held_cycle = cycle;
+      if (images_done_cycle == 0 && reads_open[1] == 0
+          && g_read[1].u_client.directed_address.size() == 0) begin
+        images_done_cycle = cycle;
+      end
+    end
+    if (waited == 4 * DrainCycles) $fatal(1, "isolation round did not finish");
+
+    if (images_done_cycle == 0 || (b_cycle != 0 && images_done_cycle > b_cycle)) begin
+      fail($sformatf("%0d image reads of client 1 done in cycle %0d, not before the B in cycle %0d",
+                     image_reads, images_done_cycle, b_cycle));
+    end
+    if (b_cycle == 0 || held_cycle <= b_cycle) begin
+      fail($sformatf("held read at %h issued in cycle %0d, B response of its write in cycle %0d",
+                     held_address, held_cycle, b_cycle));
+    end
+    isolation_rounds++;
+    drain();
+  endtask
+
   // Stop in the middle of traffic; everything issued must come back
   task automatic stop_round();
     int waited = 0;
@@ -350,6 +433,7 @@ module tb_rdma;
     read_errors_seen   = 0;
     hazard_hold_cycles = 0;
     hazard_reads       = 0;
+    isolation_rounds   = 0;
     stops_done         = 0;
     flushes_done       = 0;
     resets_done        = 0;
@@ -388,6 +472,12 @@ module tb_rdma;
     read_enable[0] = 1'b0;
     repeat (30 * scale) hazard_round();
     drain();
+
+    // A held boundary read beside another client's image reads
+    $display("phase: hold isolation");
+    memory_timing(100, 100, 1, 40);
+    set_reads(1'b0, 0, 0, MaxBurstBeats);
+    repeat (4 * scale) isolation_round();
 
     // Stop and idle
     $display("phase: stop");
@@ -459,8 +549,8 @@ module tb_rdma;
         u_memory.reordered_bursts, u_memory.interleaved_beats);
     $display("errors: %0d beats delivered from error windows, %0d error cycles", error_beats,
              read_errors_seen);
-    $display("hazard: %0d reads over writes in flight, held for %0d cycles", hazard_reads,
-             hazard_hold_cycles);
+    $display("hazard: %0d reads over writes in flight, held for %0d cycles, %0d isolation rounds",
+             hazard_reads, hazard_hold_cycles, isolation_rounds);
     $display("writes: %0d made, %0d done; W bursts checked %0d", u_writer.writes_made,
              u_writer.writes_done, u_w_scoreboard.bursts_checked);
 
@@ -481,6 +571,7 @@ module tb_rdma;
     if (u_memory.interleaved_beats == 0) fail("no bursts were interleaved");
     if (error_beats == 0) fail("no error response was delivered");
     if (hazard_hold_cycles == 0) fail("no read was held by the hazard check");
+    if (isolation_rounds == 0) fail("no image reads passed a held read");
     if (stops_done == 0) fail("no stop was exercised");
     if (flushes_done == 0 || dropped == 0) fail("no flush dropped a read");
     if (resets_done == 0 || first_cycle == 0) begin
