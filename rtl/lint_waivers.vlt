@@ -11,3 +11,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/dgv_pkg.sv"
 // abort is the natural name of the job interface's abort request; the word only
 // matters to C++ code, which Verilator renames for itself
 lint_off -rule SYMRSVDWORD -file "*rtl/dgv_job_if.sv" -match "*abort*"
+
+// The message array only drives beliefs, so its unit build neither lends nor
+// returns the selection credits that share the belief interface
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dgv_belief_if.sv" -match "*'credit'"
+lint_off -rule UNUSEDPARAM -file "*rtl/dgv_belief_if.sv" -match "*'Credits'"

@@ -49,6 +49,21 @@ module tb_nodeplane;
   end
 
   initial begin
+    belief_if.valid      = 1'b0;
+    belief_if.first      = 1'b0;
+    belief_if.last       = 1'b0;
+    belief_if.descending = 1'b0;
+    belief_if.d          = '0;
+    belief_if.belief     = '0;
+    belief_if.info       = '0;
+  end
+
+  logic unused_beliefs;
+
+  assign unused_beliefs = ^{belief_if.valid, belief_if.first, belief_if.last, belief_if.descending,
+                            belief_if.d, belief_if.belief, belief_if.info};
+
+  initial begin
     bnd_if.vert_valid  = 1'b0;
     bnd_if.vert_side   = 1'b0;
     bnd_if.vert_pos    = '0;
