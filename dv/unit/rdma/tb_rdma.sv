@@ -335,8 +335,11 @@ module tb_rdma;
     end
     if (waited == 4 * DrainCycles) $fatal(1, "isolation round did not finish");
 
-    if (images_done_cycle == 0 || (b_cycle != 0 && images_done_cycle > b_cycle)) begin
-      fail($sformatf("%0d image reads of client 1 done in cycle %0d, not before the B in cycle %0d",
+    if (images_done_cycle == 0) begin
+      fail($sformatf("%0d image reads of client 1 still open when the held read finished",
+                     image_reads));
+    end else if (b_cycle != 0 && images_done_cycle > b_cycle) begin
+      fail($sformatf("%0d image reads of client 1 done in cycle %0d, after the B in cycle %0d",
                      image_reads, images_done_cycle, b_cycle));
     end
     if (b_cycle == 0 || held_cycle <= b_cycle) begin
