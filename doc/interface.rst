@@ -296,6 +296,12 @@ return in order. The block reads no address range while a write to an overlappin
 issued, B not yet received). Apart from that rule, reads and writes of one job are independent and their
 order on the bus is free.
 
+The read clients are the two engines, the post-filter and the upsampler, and the image strip, boundary
+record and seed reads of an engine all belong to its one client. A read held by that rule holds back the
+later reads of its own client only. The ARs of one client appear on the bus in the order the client
+made its requests, and the ARs of different clients are interleaved in any order, so reads of other clients
+may pass a held read while it waits.
+
 7.3 Error responses
 -------------------
 
@@ -334,4 +340,7 @@ reset at any point                             see section 3: everything is aban
                                                from before the reset is delivered
 an access in the first cycle after reset       accepted normally
 AW and W of a register write in either order   the write happens when both have arrived
+a read over a write in flight, with reads of   the read waits for the write's B response, and so do
+its own and other clients behind it            the later reads of its own client. Reads of the other
+                                               clients are issued while it waits, before or after it
 =============================================  ========================================================

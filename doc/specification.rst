@@ -242,8 +242,8 @@ register block         dgv_regs                   AXI4-Lite slave, descriptor ch
                                                   shadow set, completion records, interrupt, abort
 scheduler              dgv_sched                  levels, outer iterations, tiles, engine assignment,
                                                   error and abort path
-read DMA               dgv_rdma                   AXI4 AR and R, 16 bursts in flight, boundary-read
-                                                  hazard hold
+read DMA               dgv_rdma                   AXI4 AR and R, 16 bursts in flight, a request
+                                                  queue per client, boundary-read hazard hold
 write DMA              dgv_wdma                   AXI4 AW, W and B, writes issued with buffered data
 cost channel           dgv_cost                   pixel buffers, census, Hamming and AD blend
 pyramid unit           dgv_pyramid                coarse-level 2x2 sums
@@ -354,6 +354,24 @@ the two neighbours of the winner in either pass direction. Finished nodes are qu
 cycle by the pipelined divider. Nodes finish two columns at a time, so results are gathered in a
 double-buffered transpose store and written as row chunks with byte strobes.
 
+Beliefs are never held back, so a queue slot must be free whenever the beliefs of a zigzag with final nodes
+end. The queue has four slots, and selection lends each one to the store's sequencer as a credit on
+dgv_belief_if. The sequencer launches a zigzag whose final_node flags are not all clear only while it holds a
+credit, and takes one at the launch. Selection pulses credit for one cycle each time a slot has handed out
+its last node. A write port that takes few requests therefore stretches the zigzag period, and no node
+result is lost. The sequencer predicts the flags at launch from the zigzag's columns and the tile's core
+rows, by the rule that forms final_node at stage 4. An assertion in the selection checker flags a full queue
+at the end of such a zigzag, and one in the sequencer's checker flags a credit returned that was never lent.
+A flush empties the slots and gives every credit back to the sequencer.
+
+A credit is out from the launch of its zigzag until the last of its nodes leaves the queue. That spans the
+L first-pass beats, the pipeline of the store, the PEs and the trackers, and one cycle per final node, at
+most 64. The levels T − 1 and T carry final nodes, so at T = 4 every second zigzag does, and at L = 16 a slot
+of 64 nodes drains in 64 cycles against a zigzag period of 37. With four credits and a write port that takes
+every request and beat, every zigzag of that case keeps the period of 2L + 5 (make test SUITE=engine
+TEST=engine_t4_l16). With a port that takes 10 % of them the longest period grows to about 1200 cycles and
+every node still arrives bit-exact (engine_slow_writes and select_writes_10pc).
+
 4.6 Boundary exchange and seeds
 -------------------------------
 
@@ -410,10 +428,16 @@ separated by a barrier.
 
 The read DMA holds any read that overlaps a write still in flight until that write's response arrives, so no
 boundary is read back before the write that produced it has completed. The write DMA shows its table of
-writes in flight (4 KB page and first and last beat of each) to the read DMA through dgv_hazard_if. A read
-is loaded into the AR register only when it overlaps no entry, and a write that is ready for AW waits while
-the AR register holds an overlapping read, which passed its check first. Assertions in both DMA checkers flag
-an AR that overlaps an issued write and an AW that overlaps a pending read.
+writes in flight (4 KB page and first and last beat of each) to the read DMA through dgv_hazard_if. Every
+read client has its own queue of two requests in front of the AR register. The head of each queue is
+checked against every entry of the table, and only heads that overlap no entry take part in the round-robin
+choice of the next AR. A held read therefore stops only the later reads of its own client, and the other
+engine and the post units keep reading while it waits. Reads of one client leave in the order the client
+made them. The cost channel and the boundary unit of an engine share one client, so a held boundary read
+also holds the later image reads of its own engine. A write that is ready for AW waits while the AR register
+holds an overlapping read, which passed its check first. Assertions in both DMA checkers flag an AR that
+overlaps an issued write and an AW that overlaps a pending read, and the read DMA checker flags an AR taken
+from a client whose head is held.
 
 The post-pass starts when every raw-map write of the final sweep has its write response. The scheduler gives
 both post units the shadow set and the base of the raw maps, starts them, and ends the job when both report

@@ -116,7 +116,9 @@ suite      testbench                    checks
 =========  ===========================  =============================================================
 ram        dv/unit/ram                  RAM wrappers at flop and macro sizes against a reference array
 dma        dv/unit/rdma, dv/unit/wdma   every byte read and written, 16 bursts in flight, hazard hold,
-                                        errors, stop and idle, reset in mid-traffic
+                                        another client's reads finishing while a read is held, the
+                                        held read issued after its write's B response, errors, stop
+                                        and idle, reset in mid-traffic
 regs       dv/unit/regs                 register map, W1C, interrupt, every reason code against the
                                         model, queue full, five jobs without completion reads, abort,
                                         reset in mid-access
@@ -127,14 +129,16 @@ cost       dv/unit/cost                 every cost beat against the model for ea
                                         against the census footprint, a one-cycle reset in mid-tile
 pe         dv/unit/pe                   message outputs, norms and beliefs of 64 lanes against the
                                         model's node update, saturation, both pass directions
-select     dv/unit/select               written maps against the model's selection
+select     dv/unit/select               written maps against the model's selection, zigzags started
+                                        against credits, a write port that takes 10 % of cycles
 nodeplane  dv/unit/nodeplane            access order against textbook bipartite order, with the
                                         slot-liveness checker
 engine     dv/unit/engine               store, PEs and selection against the model's tile sweep,
                                         bit-exact, and the zigzag period; tiles with imports, exports
                                         and seeds against the model's tile trace (OV = 0 and 4, edge
                                         tiles at L = 128, 2048-column north and south records, a
-                                        seeded finer level)
+                                        seeded finer level), a write port that takes 10 % of cycles
+                                        at L = 16 and T = 4
 boundary   dv/unit/boundary             every boundary read and write address against the scratch
                                         layout, every side combination, both parities, flush
 post       dv/unit/post                 post-filter and upsampler against the model
@@ -209,7 +213,7 @@ fifo       dgv_fifo, 4 words of 4 bits  handshake rules, count, flags and pointe
                                         a tracked word kept, in order and intact      k-induction
 arb_rr     dgv_arb_rr, 5 requesters     one-hot grant to a requester, a waiting       unbounded,   pass    9 / 5
                                         requester granted within 4 taken grants       PDR
-dma_read   dgv_rdma beside dgv_wdma,    hazard hold before the AR load, no AR over    bounded,     pass    296 / 19
+dma_read   dgv_rdma beside dgv_wdma,    hazard hold of the loaded client, no AR over    bounded,     pass    296 / 19
            2 clients each               an issued write, AR held and stable under     depth 16
                                         backpressure, AR fields, IDs and page, R
                                         routing, error and idle
