@@ -213,7 +213,7 @@ fifo       dgv_fifo, 4 words of 4 bits  handshake rules, count, flags and pointe
                                         a tracked word kept, in order and intact      k-induction
 arb_rr     dgv_arb_rr, 5 requesters     one-hot grant to a requester, a waiting       unbounded,   pass    9 / 5
                                         requester granted within 4 taken grants       PDR
-dma_read   dgv_rdma beside dgv_wdma,    hazard hold of the loaded client, no AR over    bounded,     pass    296 / 19
+dma_read   dgv_rdma beside dgv_wdma,    hazard hold of the client loaded, no AR over  bounded,     pass    1593 / 192
            2 clients each               an issued write, AR held and stable under     depth 16
                                         backpressure, AR fields, IDs and page, R
                                         routing, error and idle
