@@ -356,20 +356,21 @@ module tb_engine;
   // Per-tile state: costs, update history, final beliefs
   // ---------------------------------------------------------------------------
   int      updates_per_node;
-  int      tile_cost           [];
-  int      started             [];
-  int      hist_done           [];
-  shortint hist_msg            [];
-  shortint hist_norm           [];
-  shortint final_belief        [];
-  int      final_count         [];
+  int      tile_cost         [];
+  int      started           [];
+  int      hist_done         [];
+  shortint hist_msg          [];
+  shortint hist_norm         [];
+  shortint final_belief      [];
+  int      final_count       [];
   int      zigzag_starts;
   int      previous_start;
-  int      period_count        [int];
+  int      period_count      [int];
   int      cost_bound_count;
+  int      late_after_costs;
   string   first_long_period;
-  int      backpressure_cycles;
-  logic    costs_pending;
+  int      cost_taken        [int];
+  int      cost_refused      [int];
   logic    cost_gaps;
   logic    skip_zero_out;
 
@@ -413,8 +414,11 @@ module tb_engine;
     final_count       = new[nodes];
     zigzag_starts     = 0;
     cost_bound_count  = 0;
+    late_after_costs  = 0;
     first_long_period = "";
     period_count.delete();
+    cost_taken.delete();
+    cost_refused.delete();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -692,20 +696,43 @@ module tb_engine;
       end
     end
 
-    // Period between successive zigzags of the tile. A long interval in which
-    // the store took every cost beat offered, with beats still to come, waited
-    // on the cost channel and is counted apart.
+    // Period between successive zigzags of the tile. The cost channel sends a
+    // column pair row by row, so the costs that a zigzag reads can arrive after
+    // the previous zigzag started. Such a wait counts from the last of those
+    // beats instead, unless the store refused one of them in the meantime.
     if (zigzag_starts > 0) begin
+      int   limit;
       int   period;
-      logic waited;
-      period = cycle - previous_start;
-      waited = period > 2 * cfg.disp_range + 6 && backpressure_cycles == 0 && costs_pending;
-      if (waited) begin
+      int   costs_in;
+      logic refused;
+      limit    = 2 * cfg.disp_range + 6;
+      period   = cycle - previous_start;
+      costs_in = previous_start;
+      refused  = 1'b0;
+      for (int lane = 0; lane < NumPe; lane++) begin
+        if (!z.lanes[lane]) continue;
+        if (cost_taken.exists(z.x[lane]) && cost_taken[z.x[lane]] > costs_in)
+          costs_in = cost_taken[z.x[lane]];
+        if (cost_refused.exists(z.x[lane]) && cost_refused[z.x[lane]] >= previous_start)
+          refused = 1'b1;
+      end
+      if (period > limit && costs_in > previous_start && !refused) begin
         cost_bound_count++;
+        if (cycle - costs_in > limit) begin
+          late_after_costs++;
+          if (first_long_period == "") begin
+            first_long_period = $sformatf(
+                "%0d cycles after the last cost beat before the zigzag at x_left %0d in cycle %0d",
+                cycle - costs_in,
+                pe.info.x_left,
+                cycle
+            );
+          end
+        end
       end else begin
         if (period_count.exists(period)) period_count[period]++;
         else period_count[period] = 1;
-        if (period > 2 * cfg.disp_range + 6 && first_long_period == "") begin
+        if (period > limit && first_long_period == "") begin
           first_long_period = $sformatf(
               "%0d cycles before the zigzag at x_left %0d in cycle %0d",
               period,
@@ -717,7 +744,6 @@ module tb_engine;
     end
     zigzag_starts++;
     previous_start = cycle;
-    backpressure_cycles = 0;
 
     in_zigzag = z;
     norm_sample_cycle = cycle + PeNormSkew;
@@ -730,7 +756,13 @@ module tb_engine;
   // inputs in the same cycle
   always @(posedge clk) begin
     if (rst_n) begin
-      if (cost_bus.valid && !cost_bus.ready) backpressure_cycles++;
+      // Cost beats by level column: the cycle each was last taken or refused
+      if (cost_bus.valid) begin
+        for (int column = 0; column < int'(cost_bus.col_count); column++) begin
+          if (cost_bus.ready) cost_taken[int'(cost_bus.col)+column] = cycle;
+          else cost_refused[int'(cost_bus.col)+column] = cycle;
+        end
+      end
 
       // New norms complete the oldest zigzag
       if (pe.norm_valid) begin
@@ -833,9 +865,8 @@ module tb_engine;
   task automatic drive_costs();
     int pairs;
     int groups;
-    pairs = (cfg.cols + 1) / 2;
+    pairs  = (cfg.cols + 1) / 2;
     groups = (cfg.disp_range + CostLanes - 1) / CostLanes;
-    costs_pending = 1'b1;
     for (int pair = 0; pair < pairs; pair++) begin
       for (int row = 0; row < cfg.rows; row++) begin
         for (int group = 0; group < groups; group++) begin
@@ -874,7 +905,6 @@ module tb_engine;
       end
     end
     cost_bus.valid <= 1'b0;
-    costs_pending = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -919,6 +949,35 @@ module tb_engine;
     bnd_if.exp_ready <= !boundary_gaps || $urandom_range(0, 3) != 0;
   end
 
+  // One record beat on the vertical or horizontal import port, after random gaps
+  task automatic send_record_beat(logic horizontal, int side, int edge_index, int pos, int beat);
+    while (boundary_gaps && $urandom_range(
+        0, 3
+    ) == 0) begin
+      if (horizontal) bnd_if.horiz_valid <= 1'b0;
+      else bnd_if.vert_valid <= 1'b0;
+      @(negedge clk);
+    end
+    if (horizontal) begin
+      bnd_if.horiz_valid <= 1'b1;
+      bnd_if.horiz_side  <= 1'(side);
+      bnd_if.horiz_pos   <= XWidth'(pos);
+      bnd_if.horiz_beat  <= 5'(beat);
+      bnd_if.horiz_data  <= record_beat(edge_index, pos, beat);
+      @(posedge clk);
+      while (!bnd_if.horiz_ready) @(posedge clk);
+    end else begin
+      bnd_if.vert_valid <= 1'b1;
+      bnd_if.vert_side  <= 1'(side);
+      bnd_if.vert_pos   <= RowWidth'(pos);
+      bnd_if.vert_beat  <= 5'(beat);
+      bnd_if.vert_data  <= record_beat(edge_index, pos, beat);
+      @(posedge clk);
+      while (!bnd_if.vert_ready) @(posedge clk);
+    end
+    @(negedge clk);
+  endtask
+
   // West records, then east, each in row order
   task automatic drive_vert();
     for (int side = 0; side < 2; side++) begin
@@ -927,20 +986,7 @@ module tb_engine;
       if (side_source[edge_index] != SideImport) continue;
       for (int pos = 0; pos < cfg.rows; pos++) begin
         for (int beat = 0; beat < record_beats; beat++) begin
-          while (boundary_gaps && $urandom_range(
-              0, 3
-          ) == 0) begin
-            bnd_if.vert_valid <= 1'b0;
-            @(negedge clk);
-          end
-          bnd_if.vert_valid <= 1'b1;
-          bnd_if.vert_side  <= 1'(side);
-          bnd_if.vert_pos   <= RowWidth'(pos);
-          bnd_if.vert_beat  <= 5'(beat);
-          bnd_if.vert_data  <= record_beat(edge_index, pos, beat);
-          @(posedge clk);
-          while (!bnd_if.vert_ready) @(posedge clk);
-          @(negedge clk);
+          send_record_beat(1'b0, side, edge_index, pos, beat);
         end
       end
     end
@@ -987,20 +1033,7 @@ module tb_engine;
         edge_index = 2 * side;
         if (side_source[edge_index] != SideImport) continue;
         for (int beat = 0; beat < record_beats; beat++) begin
-          while (boundary_gaps && $urandom_range(
-              0, 3
-          ) == 0) begin
-            bnd_if.horiz_valid <= 1'b0;
-            @(negedge clk);
-          end
-          bnd_if.horiz_valid <= 1'b1;
-          bnd_if.horiz_side  <= 1'(side);
-          bnd_if.horiz_pos   <= XWidth'(pos);
-          bnd_if.horiz_beat  <= 5'(beat);
-          bnd_if.horiz_data  <= record_beat(edge_index, pos, beat);
-          @(posedge clk);
-          while (!bnd_if.horiz_ready) @(posedge clk);
-          @(negedge clk);
+          send_record_beat(1'b1, side, edge_index, pos, beat);
         end
       end
     end
@@ -1444,6 +1477,7 @@ module tb_engine;
       end
       if (period > limit) over += period_count[period];
     end
+    over += late_after_costs;
     $display(
         "%s: %0d zigzags, period %0d typical, %0d longest, limit 2L + 6 = %0d, %0d waits on costs",
         tile_name, zigzag_starts, common, longest, limit, cost_bound_count);
