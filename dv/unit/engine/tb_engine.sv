@@ -950,7 +950,7 @@ module tb_engine;
   end
 
   // One record beat on the vertical or horizontal import port, after random gaps
-  task automatic send_record_beat(logic horizontal, int side, int edge_index, int pos, int beat);
+  task automatic send_record_beat(logic horizontal, logic side, int edge_index, int pos, int beat);
     while (boundary_gaps && $urandom_range(
         0, 3
     ) == 0) begin
@@ -960,7 +960,7 @@ module tb_engine;
     end
     if (horizontal) begin
       bnd_if.horiz_valid <= 1'b1;
-      bnd_if.horiz_side  <= 1'(side);
+      bnd_if.horiz_side  <= side;
       bnd_if.horiz_pos   <= XWidth'(pos);
       bnd_if.horiz_beat  <= 5'(beat);
       bnd_if.horiz_data  <= record_beat(edge_index, pos, beat);
@@ -968,7 +968,7 @@ module tb_engine;
       while (!bnd_if.horiz_ready) @(posedge clk);
     end else begin
       bnd_if.vert_valid <= 1'b1;
-      bnd_if.vert_side  <= 1'(side);
+      bnd_if.vert_side  <= side;
       bnd_if.vert_pos   <= RowWidth'(pos);
       bnd_if.vert_beat  <= 5'(beat);
       bnd_if.vert_data  <= record_beat(edge_index, pos, beat);
@@ -986,7 +986,7 @@ module tb_engine;
       if (side_source[edge_index] != SideImport) continue;
       for (int pos = 0; pos < cfg.rows; pos++) begin
         for (int beat = 0; beat < record_beats; beat++) begin
-          send_record_beat(1'b0, side, edge_index, pos, beat);
+          send_record_beat(1'b0, 1'(side), edge_index, pos, beat);
         end
       end
     end
@@ -1033,7 +1033,7 @@ module tb_engine;
         edge_index = 2 * side;
         if (side_source[edge_index] != SideImport) continue;
         for (int beat = 0; beat < record_beats; beat++) begin
-          send_record_beat(1'b1, side, edge_index, pos, beat);
+          send_record_beat(1'b1, 1'(side), edge_index, pos, beat);
         end
       end
     end
