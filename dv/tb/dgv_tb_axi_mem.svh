@@ -58,7 +58,10 @@ class dgv_tb_axi_mem;
   int unsigned                             read_latency;
   int unsigned                             write_latency;
   int unsigned                             ready_percent;
+  int unsigned                             write_ready_percent;
   int unsigned                             valid_percent;
+  int unsigned                             scratch_hold_min;
+  int unsigned                             scratch_hold_max;
   bit                                      interleave;
   bit                                      hold_requests;
 
@@ -103,6 +106,8 @@ class dgv_tb_axi_mem;
   int unsigned                             read_beats;
   int unsigned                             write_beats;
   int unsigned                             max_reads_outstanding;
+  int unsigned                             write_valid_cycles;
+  int unsigned                             responses_held;
   int unsigned                             stray_reads;
   int unsigned                             scratch_beats_checked;
   int unsigned                             unwritten_scratch_reads;
@@ -118,8 +123,11 @@ class dgv_tb_axi_mem;
     if (!$value$plusargs("MEM_RD_LAT=%d", read_latency)) read_latency = 24;
     if (!$value$plusargs("MEM_WR_LAT=%d", write_latency)) write_latency = 12;
     if (!$value$plusargs("MEM_READY=%d", ready_percent)) ready_percent = 70;
+    if (!$value$plusargs("MEM_WREADY=%d", write_ready_percent)) write_ready_percent = ready_percent;
     if (!$value$plusargs("MEM_VALID=%d", valid_percent)) valid_percent = 80;
     if (!$value$plusargs("MEM_INTERLEAVE=%d", interleave)) interleave = 0;
+    if (!$value$plusargs("MEM_HOLD_MIN=%d", scratch_hold_min)) scratch_hold_min = 0;
+    if (!$value$plusargs("MEM_HOLD_MAX=%d", scratch_hold_max)) scratch_hold_max = 0;
     hold_requests         = 0;
     watch_low             = 0;
     watch_high            = 0;
@@ -146,6 +154,12 @@ class dgv_tb_axi_mem;
     $display(
         "memory: read latency %0d, write latency %0d, ready %0d %%, valid %0d %%, interleave %0d",
         read_latency, write_latency, ready_percent, valid_percent, interleave);
+    report_write_settings();
+  endfunction
+
+  function void report_write_settings();
+    $display("memory: AW and W ready %0d %%, scratch write responses held %0d to %0d cycles",
+             write_ready_percent, scratch_hold_min, scratch_hold_max);
   endfunction
 
   function void clear_statistics();
@@ -154,6 +168,8 @@ class dgv_tb_axi_mem;
     read_beats              = 0;
     write_beats             = 0;
     max_reads_outstanding   = 0;
+    write_valid_cycles      = 0;
+    responses_held          = 0;
     stray_reads             = 0;
     scratch_beats_checked   = 0;
     unwritten_scratch_reads = 0;
@@ -376,6 +392,15 @@ class dgv_tb_axi_mem;
 
   function bit chance(input int unsigned percent);
     return $urandom_range(99) < percent;
+  endfunction
+
+  // A write into a scratch region may have its response held for a drawn time
+  function int unsigned response_latency(input logic [AddrWidth-1:0] addr);
+    if (scratch_hold_max > 0 && (region_kinds(longint'(addr)) & RegionScratch) != 0) begin
+      responses_held++;
+      return $urandom_range(scratch_hold_max, scratch_hold_min);
+    end
+    return draw_latency(write_latency);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -610,7 +635,7 @@ class dgv_tb_axi_mem;
       writes[index].beats++;
       write_beats++;
       if (writes[index].beats > {1'b0, writes[index].len}) begin
-        writes[index].due = cycle + longint'(draw_latency(write_latency));
+        writes[index].due = cycle + longint'(response_latency(writes[index].addr));
       end
     end
   endfunction
@@ -678,6 +703,7 @@ class dgv_tb_axi_mem;
     // Address and data handshakes
     if (vif.arvalid && vif.arready) accept_read();
     if (vif.awvalid && vif.awready) accept_write_address();
+    if (vif.wvalid) write_valid_cycles++;
     if (vif.wvalid && vif.wready) begin
       write_beat_t beat;
       beat.data = vif.wdata;
@@ -724,8 +750,8 @@ class dgv_tb_axi_mem;
       end
     end
 
-    vif.awready <= !hold_requests && chance(ready_percent);
-    vif.wready  <= !hold_requests && chance(ready_percent);
+    vif.awready <= !hold_requests && chance(write_ready_percent);
+    vif.wready  <= !hold_requests && chance(write_ready_percent);
     vif.arready <= !hold_requests && chance(ready_percent);
   endtask
 endclass

@@ -1183,6 +1183,8 @@ class dgv_tb_tests extends dgv_tb_env;
     end
   endtask
 
+  `include "dgv_tb_tests_stress.svh"
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1218,6 +1220,8 @@ class dgv_tb_tests extends dgv_tb_env;
       "seeds_read":          test_seeds_read();
       "behind_tile":         test_behind_tile();
       "boundary_scoreboard": test_boundary_scoreboard();
+      "write_pressure":      test_write_pressure();
+      "held_exports":        test_held_exports();
       "reject":              test_reject();
       "reset":               test_reset();
       "regs":                test_regs();
