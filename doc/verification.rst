@@ -90,10 +90,12 @@ The components of the top-level testbench are listed below.
 component                function
 =======================  ==================================================================================
 AXI4 memory              sparse memory with random latency (mean settable, 200 cycles for throughput
-                         runs), random ready and valid on every channel, reordering across IDs, SLVERR and
-                         DECERR injection by address window or transaction count, protocol assertions, a
-                         scoreboard that checks every scratch read against the last write of that line,
-                         and a flag on every read that overlaps a write whose B response has not been sent
+                         runs), random ready and valid on every channel, a ready rate of its own for AW
+                         and W, write responses to the scratch area held for a set range of cycles,
+                         reordering across IDs, SLVERR and DECERR injection by address window or
+                         transaction count, protocol assertions, a scoreboard that checks every scratch
+                         read against the last write of that line, and a flag on every read that
+                         overlaps a write whose B response has not been sent
 boundary scoreboard      at the end of a tile-based or hierarchical job, compares every boundary record
                          in the scratch area with the model's and prints the first that differ by level,
                          parity, border, tile, direction, position and value index
@@ -140,8 +142,32 @@ boundary   dv/unit/boundary             every boundary read and write address ag
 post       dv/unit/post                 post-filter and upsampler against the model
 model      dv/model                     the model's DPI functions under the simulator
 top        dv/tb                        whole jobs bit-exact against the model, errors, abort, queue,
-                                        rejections, reset, accuracy and utilization
+                                        rejections, reset, accuracy and utilization, a slow write
+                                        port and held export write responses (section 4.1)
 =========  ===========================  =============================================================
+
+4.1 Write-port stress
+---------------------
+
+The top-level tests below load the write side. At L = 16 and T = 4 the zigzags of a 64-row tile run
+back to back, so selection produces results at its highest rate. Both engines run in every test, and the
+maps are checked bit-identical to the model. The memory settings are plusargs of the AXI4 memory
+(MEM_WREADY, MEM_WR_LAT, MEM_HOLD_MIN and MEM_HOLD_MAX), which the tests set when none is given.
+
+========================  =========================================  =======================================
+test                      job                                        memory
+========================  =========================================  =======================================
+top_write_pressure_block  block-based, 64x64, TW = 32, L = 16,       AW and W ready on 10 % of cycles,
+                          T = 4                                      write responses after 200 to 600
+                                                                     cycles
+top_write_pressure_tile   tile-based, the same frame, K = 2          the same
+top_held_exports          tile-based, 128x96, TW = 48, OV = 4,       every scratch write response held for
+                          K = 3, L = 16, T = 4                       2000 to 5000 cycles
+========================  =========================================  =======================================
+
+The job of top_held_exports has no post-pass, so every scratch write is a boundary export. Write
+responses return in order, so a held export also holds every write behind it. A job that stops making
+progress ends at the watchdog of its completion record.
 
 5 Targets and measurements
 ==========================
@@ -161,6 +187,11 @@ fixed point against double precision   at most 1 % of pixels      model accuracy
                                        apart
 zigzag period                          2L + 6 cycles or less      PE and engine tests
 =====================================  =========================  ==========================================
+
+The cost channel sends a column pair row by row, and level 1 of a step reads the new pair, so a zigzag can
+wait for costs in a narrow tile. The engine test measures such a period from the cycle in which the store
+took the last cost beat of the zigzag's own columns, when that beat came after the previous zigzag
+started. A store that refused one of those beats during the wait gets no such allowance.
 
 6 Sign-off checks
 =================
