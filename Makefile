@@ -40,7 +40,8 @@ help:
 	@echo "make synth [TOP=t FILELIST=f]  synthesis at the slow corner into build/synth/TOP"
 	@echo "make pnr [TOP=t]               place and route of the synthesized netlist"
 	@echo "make coverage                  line and branch coverage, at least COVERAGE_MIN=$(COVERAGE_MIN)%"
-	@echo "make formal [PROOF=name]       the proofs of dv/formal, each must pass (BUILD_DIR=folder)"
+	@echo "make formal [PROOF=name]       the proofs of dv/formal in parallel, each must pass"
+	@echo "                               (FORMAL_JOBS=n, FORMAL_TIMEOUT=seconds, BUILD_DIR=folder)"
 	@echo "make mutants [MUTANT=id]       run rows of dv/mutants/mutants.tsv"
 	@echo "make mutants-ci                run the rows of units listed in dv/mutants/ci_units.list"
 	@echo "make prove MUTANT=id           prove a surviving mutant equivalent"
@@ -98,12 +99,15 @@ coverage:
 # Formal proofs
 # -----------------------------------------------------------------------------
 
-PROOF ?=
+PROOF         ?=
+FORMAL_JOBS    ?= $(shell nproc)
+FORMAL_TIMEOUT ?= 900
 
 .PHONY: formal
 
 formal:
-	dv/formal/run.sh $(or $(BUILD_DIR),build/formal) $(PROOF)
+	FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) \
+	  dv/formal/run.sh $(or $(BUILD_DIR),build/formal) $(PROOF)
 
 # -----------------------------------------------------------------------------
 # Mutation
