@@ -15,6 +15,11 @@ rtl/dgv_select_checker.sv
 rtl/dgv_cost_checker.sv
 rtl/dgv_pyramid_checker.sv
 rtl/dgv_boundary_checker.sv
+rtl/dgv_dma_props.sv
+rtl/dgv_dma_props_bind.sv
+rtl/dgv_wdma_props.sv
+rtl/dgv_regs_props.sv
+rtl/dgv_sched_props.sv
 rtl/dgv_rdma_cover.sv
 rtl/dgv_wdma_cover.sv
 rtl/dgv_sched_cover.sv

@@ -268,26 +268,26 @@ module dgv_dma_formal
     end
   end
 
-  // A write response follows the AW and the last W beat of its write
-  int aw_taken;
-  int w_bursts;
-  int b_taken;
+  // A write response follows the AW and the last W beat of its write. The
+  // counts are kept as differences, so that they stay small in an unbounded
+  // proof.
+  logic signed [5:0] aw_open;
+  logic signed [5:0] w_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aw_taken <= 0;
-      w_bursts <= 0;
-      b_taken  <= 0;
+      aw_open <= '0;
+      w_open  <= '0;
     end else begin
-      aw_taken <= aw_taken + int'(m_axi_awvalid && m_axi_awready);
-      w_bursts <= w_bursts + int'(m_axi_wvalid && m_axi_wready && m_axi_wlast);
-      b_taken  <= b_taken + int'(m_axi_bvalid && m_axi_bready);
+      aw_open <= aw_open + 6'(m_axi_awvalid && m_axi_awready) - 6'(m_axi_bvalid && m_axi_bready);
+      w_open  <= w_open + 6'(m_axi_wvalid && m_axi_wready && m_axi_wlast)
+          - 6'(m_axi_bvalid && m_axi_bready);
     end
   end
 
   always_comb begin
     if (m_axi_bvalid) begin
-      assume (aw_taken > b_taken && w_bursts > b_taken);
+      assume (aw_open > 6'sd0 && w_open > 6'sd0);
     end
   end
 

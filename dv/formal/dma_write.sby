@@ -1,13 +1,17 @@
-# Bounded proof of the write DMA checker beside the read DMA, two clients each,
-# 12 cycles from reset, and a cover run of its cover statements
+# Bounded proofs of the write DMA checker and of the response accounting,
+# beside the read DMA with two clients each, 12 and 16 cycles from reset, and
+# a cover run of their cover statements
 [tasks]
 proof
+response
 cover
 
 [options]
 vcd_sim on
 proof: mode bmc
 proof: depth 12
+response: mode bmc
+response: depth 16
 cover: mode cover
 cover: depth 12
 
@@ -15,7 +19,9 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -f dma.f --top dgv_dma_formal
+proof: read_slang -D FORMAL -f dma.f --top dgv_dma_formal
+response: read_slang -D FORMAL -f dma.f dgv_wdma_props.sv --top dgv_dma_formal
+cover: read_slang -D FORMAL -f dma.f dgv_wdma_props.sv --top dgv_dma_formal
 prep -top dgv_dma_formal
 
 # Client, scheduler and AXI slave rules are the environment
@@ -26,7 +32,11 @@ chformal -remove -assert c:u_dma.u_rdma.u_checker.*
 # The FIFOs and arbiters inside keep only their handshake rules here, because
 # their own proofs cover the rest
 chformal -remove -assert c:*.u_pending.u_checker.* c:*.u_requests.u_checker.* %u c:*.u_beats.u_checker.* %u c:*.u_arbiter.u_checker.* %u c:*.a_push_full c:*.a_pop_empty %u %d
-chformal -remove -cover c:* c:u_dma.u_wdma.u_checker.* %d
+chformal -remove -cover c:* c:u_dma.u_wdma.u_checker.* c:u_dma.u_wdma.u_props.* %u %d
+
+# The response accounting alone, because the checker's own rules are proved
+# by the proof task
+response: chformal -remove -assert c:* c:u_dma.u_wdma.u_props.* %d
 opt_clean
 
 [files]
@@ -46,4 +56,5 @@ dma.f
 ../../rtl/dgv_arb_rr_checker.sv
 ../../rtl/dgv_rdma_checker.sv
 ../../rtl/dgv_wdma_checker.sv
+../../rtl/dgv_wdma_props.sv
 dgv_dma_formal.sv

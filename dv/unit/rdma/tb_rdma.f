@@ -5,6 +5,9 @@ rtl/dgv_rdma_checker.sv
 rtl/dgv_wdma_checker.sv
 rtl/dgv_rdma_cover.sv
 rtl/dgv_wdma_cover.sv
+rtl/dgv_wdma_props.sv
+rtl/dgv_dma_props.sv
+dv/unit/rdma/tb_dma_props_bind.sv
 dv/unit/rdma/tb_dma_pkg.sv
 dv/unit/rdma/tb_axi_mem.sv
 dv/unit/rdma/tb_w_scoreboard.sv

@@ -1,0 +1,53 @@
+# Boundary-read hazard on the memory port of both DMAs, two clients each,
+# proved for every reachable state, and a cover run of a read after the B
+# response of the write it overlaps
+[tasks]
+proof
+bounded
+cover
+
+[options]
+vcd_sim on
+proof: mode prove
+bounded: mode bmc
+bounded: depth 12
+cover: mode cover
+cover: depth 14
+
+[engines]
+proof: abc pdr
+bounded: smtbmc yices
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -f dma.f dgv_dma_props.sv dgv_dma_formal_bind.sv --top dgv_dma_formal
+prep -top dgv_dma_formal
+
+# Client, scheduler and AXI slave rules are the environment
+chformal -assert2assume c:*.a_request_* c:*.a_flush_with_stop c:*.a_r_id_known c:*.a_r_last c:*.a_b_expected
+
+# Only the memory-port rule is proved here
+chformal -remove -assert c:* c:u_dma.u_dma_props.* %d
+chformal -remove -cover c:* c:u_dma.u_dma_props.* %d
+opt_clean
+
+[files]
+dma.f
+../../rtl/dgv_pkg.sv
+../../rtl/dgv_axi_if.sv
+../../rtl/dgv_rd_if.sv
+../../rtl/dgv_wr_if.sv
+../../rtl/dgv_dma_ctrl_if.sv
+../../rtl/dgv_hazard_if.sv
+../../rtl/dgv_fifo.sv
+../../rtl/dgv_arb_rr.sv
+../../rtl/dgv_rdma.sv
+../../rtl/dgv_wdma.sv
+../../rtl/dgv_dma_flat.sv
+../../rtl/dgv_fifo_checker.sv
+../../rtl/dgv_arb_rr_checker.sv
+../../rtl/dgv_rdma_checker.sv
+../../rtl/dgv_wdma_checker.sv
+../../rtl/dgv_dma_props.sv
+dgv_dma_formal.sv
+dgv_dma_formal_bind.sv
