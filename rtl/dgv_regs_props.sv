@@ -75,7 +75,7 @@ module dgv_regs_props
   logic [JobIdWidth-1:0] record_id;
   status_e               record_status;
   logic [           2:0] ahead;
-  logic                  read_comp_id;
+  logic                  read_checked;
   logic                  reading;
 
   always_ff @(posedge clk) begin
@@ -93,15 +93,24 @@ module dgv_regs_props
     end
   end
 
-  // Address of the read being answered
+  // A COMP_ID read taken while the tracked record was already the head, with
+  // no pop until its answer, must return that record. A read that meets a pop
+  // may return either record.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reading <= 1'b0;
+      reading      <= 1'b0;
+      read_checked <= 1'b0;
     end else if (arvalid && arready) begin
       reading      <= 1'b1;
-      read_comp_id <= (araddr == RegCompId[AxilAddrWidth-1:2]);
-    end else if (rvalid && rready) begin
-      reading <= 1'b0;
+      read_checked <= (araddr == RegCompId[AxilAddrWidth-1:2]) && tracking && (ahead == '0)
+          && !comp_pop;
+    end else begin
+      if (rvalid && rready) begin
+        reading <= 1'b0;
+      end
+      if (comp_pop) begin
+        read_checked <= 1'b0;
+      end
     end
   end
 
@@ -111,13 +120,13 @@ module dgv_regs_props
 
   a_record_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tracking && (ahead == '0) && rvalid && reading && read_comp_id
+      rvalid && reading && read_checked
       -> rdata[31] && rdata[JobIdWidth-1:0] == record_id && rdata[18:16] == record_status)
   else $error("COMP_ID reads %h where the head record is job %h", rdata, record_id);
 
   c_record_read :
   cover property (@(posedge clk) disable iff (!rst_n)
-      tracking && (ahead == '0) && rvalid && reading && read_comp_id && record_id != '0);
+      rvalid && reading && read_checked && record_id != '0);
 
 endmodule
 

@@ -6,9 +6,11 @@
 module dgv_sched_formal
   import dgv_pkg::*;
 #(
-    parameter int AcceptCycles = 1,
-    parameter int TileCycles   = 2,
-    parameter int PostCycles   = 2
+    parameter int    AcceptCycles = 1,
+    parameter int    TileCycles   = 2,
+    parameter int    PostCycles   = 2,
+    parameter algo_e Algorithm    = AlgoHierarchical,
+    parameter bit    Faults       = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,7 +18,6 @@ module dgv_sched_formal
     // Register block
     input logic job_start_valid,
     input logic job_abort,
-    input algo_e algorithm,
 
     // Engines, post units and DMAs
     input logic [NumEngines-1:0] engine_cmd_ready,
@@ -35,8 +36,12 @@ module dgv_sched_formal
   // A hierarchical job of two levels with two outer iterations each, 48x100
   // pixels in tiles 32 and 16 wide with an overlap of 4. Level 1 is 24x50 in
   // two tiles side by side, and level 0 has 2x2 tiles. A tile-based job takes
-  // level 0 alone, and a block-based job one iteration of it.
+  // level 0 alone, and a block-based job one iteration of it. With Faults set,
+  // read and write errors and aborts may end any job.
   job_desc_t desc;
+  algo_e     algorithm;
+
+  assign algorithm = Algorithm;
 
   always_comb begin
     desc               = '0;
@@ -123,11 +128,9 @@ module dgv_sched_formal
   logic  running;
   logic  start_waiting;
   logic  abort_q;
-  algo_e algorithm_q;
 
   always_ff @(posedge clk) begin
     first_cycle   <= 1'b0;
-    algorithm_q   <= algorithm;
     abort_q       <= rst_n && job_abort;
     start_waiting <= rst_n && job_start_valid && !job_start_ready;
     if (!rst_n) begin
@@ -140,14 +143,10 @@ module dgv_sched_formal
   end
 
   // The register block holds start and the shadow set until they are taken,
-  // and an abort until the job ends. The job kind changes only between jobs.
+  // and an abort until the job ends.
   always_comb begin
     if (first_cycle) begin
       assume (!rst_n);
-    end
-    assume (algorithm inside {AlgoBlock, AlgoTile, AlgoHierarchical});
-    if (!first_cycle && (running || start_waiting)) begin
-      assume (algorithm == algorithm_q);
     end
     if (start_waiting) begin
       assume (job_start_valid);
@@ -158,8 +157,8 @@ module dgv_sched_formal
     if (job_abort) begin
       assume (running);
     end
-    if (!running) begin
-      assume (!rd_error && !wr_error);
+    if (!running || !Faults) begin
+      assume (!rd_error && !wr_error && !job_abort);
     end
   end
 

@@ -16,7 +16,7 @@ cover: depth 14
 
 [engines]
 proof: abc pdr
-bounded: smtbmc yices
+bounded: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]

@@ -94,7 +94,8 @@ run_one() {
     fi
   fi
   seconds=$(($(date +%s) - start))
-  echo "$status $seconds" > "$output/$name.result"
+  cpu=$(sed -n 's/.*summary: Elapsed process time.*(\([0-9]*\)).*/\1/p' "$output/$name.log" | tail -1)
+  echo "$status $seconds ${cpu:--}" > "$output/$name.result"
 }
 
 # Runs start in list order, which puts the longest first, so that the slowest
@@ -121,16 +122,16 @@ wait || true
 passed=0
 failed=0
 summary="$output/summary.txt"
-format="%-18s %-14s %-34s %-14s %-8s %-6s %s\n"
+format="%-18s %-14s %-34s %-14s %-6s %-8s %-8s %s\n"
 
 {
   # shellcheck disable=SC2059
-  printf "$format" proof unit sizes mode depth result seconds
+  printf "$format" proof unit sizes mode depth result seconds "cpu s"
   for entry in "${runs[@]}"; do
     IFS='|' read -r proof task unit sizes <<< "$entry"
     name=${proof}_$task
     file="$here/$proof.sby"
-    mode=- depth=- status=ERROR seconds=-
+    mode=- depth=- status=ERROR seconds=- cpu=-
     if [ -f "$file" ]; then
       mode=$(option "$file" "$task" mode)
       case $mode in
@@ -147,21 +148,21 @@ format="%-18s %-14s %-34s %-14s %-8s %-6s %s\n"
           ;;
       esac
       if [ -f "$output/$name.result" ]; then
-        read -r status seconds < "$output/$name.result"
+        read -r status seconds cpu < "$output/$name.result"
       fi
     else
       status=MISSING
     fi
     [ -n "$depth" ] || depth=-
     # shellcheck disable=SC2059
-    printf "$format" "$name" "$unit" "$sizes" "$mode" "$depth" "$status" "$seconds"
+    printf "$format" "$name" "$unit" "$sizes" "$mode" "$depth" "$status" "$seconds" "$cpu"
   done
 } > "$summary"
 
 for entry in "${runs[@]}"; do
   IFS='|' read -r proof task unit sizes <<< "$entry"
   name=${proof}_$task
-  status=$(awk -v name="$name" '$1 == name { print $0 }' "$summary" | awk '{ print $(NF - 1) }')
+  status=$(awk -v name="$name" '$1 == name { print $(NF - 2) }' "$summary")
   if [ "$status" = PASS ]; then
     passed=$((passed + 1))
   else

@@ -1,25 +1,27 @@
-# Tiles issued once each and the job length of the scheduler, on a job of two
-# levels with two outer iterations each, and a cover run of a finished job
+# Tiles issued once each and the job length of the scheduler on a job of two
+# levels with two outer iterations each, the job length with errors and
+# aborts, and a cover run of a finished job
 [tasks]
-proof
-bounded
+tiles
+faults
 cover
 
 [options]
 vcd_sim on
-proof: mode prove
-bounded: mode bmc
-bounded: depth 40
+tiles: mode bmc
+tiles: depth 60
+faults: mode bmc
+faults: depth 60
 cover: mode cover
-cover: depth 40
+cover: depth 70
 
 [engines]
-proof: abc pdr
-bounded: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -f sched.f --top dgv_sched_formal
+tiles: read_slang -D FORMAL -f sched.f --top dgv_sched_formal
+faults: read_slang -D FORMAL -f sched.f -G Faults=1 --top dgv_sched_formal
+cover: read_slang -D FORMAL -f sched.f --top dgv_sched_formal
 prep -top dgv_sched_formal
 
 # The raw-map layout only gates the post-pass, which the proof job has none of
