@@ -101,7 +101,7 @@ coverage:
 
 PROOF         ?=
 FORMAL_JOBS    ?= $(shell nproc)
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1200
 
 .PHONY: formal
 

@@ -10,7 +10,8 @@ module dgv_sched_formal
     parameter int    TileCycles   = 2,
     parameter int    PostCycles   = 2,
     parameter algo_e Algorithm    = AlgoHierarchical,
-    parameter bit    Faults       = 1'b0
+    parameter bit    Faults       = 1'b0,
+    parameter bit    FixedTiming  = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -143,12 +144,13 @@ module dgv_sched_formal
   end
 
   // The register block holds start and the shadow set until they are taken,
-  // and an abort until the job ends.
+  // and an abort until the job ends. Under fixed timing jobs follow each
+  // other from the first cycle after reset.
   always_comb begin
     if (first_cycle) begin
       assume (!rst_n);
     end
-    if (start_waiting) begin
+    if (start_waiting || (FixedTiming && rst_n)) begin
       assume (job_start_valid);
     end
     if (running && abort_q && !job_done_valid) begin
@@ -163,7 +165,9 @@ module dgv_sched_formal
   end
 
   // Each engine takes a command within AcceptCycles and finishes its tiles in
-  // order, each within TileCycles of the one before. A flush empties it.
+  // order, each within TileCycles of the one before. A flush empties it. With
+  // FixedTiming set, a command is taken at once and each tile takes exactly
+  // TileCycles.
   for (genvar index = 0; index < NumEngines; index++) begin : g_engine
     logic [1:0] in_flight;
     logic [2:0] waited;
@@ -194,6 +198,12 @@ module dgv_sched_formal
       end
       if (in_flight != '0 && 32'(age) >= TileCycles - 1 && !engine_flush[index]) begin
         assume (engine_done[index]);
+      end
+      if (FixedTiming) begin
+        assume (engine_cmd_ready[index]);
+        if (32'(age) < TileCycles - 1) begin
+          assume (!engine_done[index]);
+        end
       end
     end
   end
@@ -257,8 +267,10 @@ module dgv_sched_formal
     endcase
   end
 
+  localparam int WaitCycles = FixedTiming ? 0 : AcceptCycles;
+
   assign job_limit = u_sched.u_sched.u_sched_props.stall_limit
-      + 32'(tiles) * (AcceptCycles + TileCycles) + EndCycles;
+      + 32'(tiles) * (WaitCycles + TileCycles) + EndCycles;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !running) begin

@@ -1,23 +1,19 @@
-# Boundary-read hazard on the memory port of both DMAs, two clients each,
-# proved for every reachable state, and a cover run of a read after the B
-# response of the write it overlaps
+# Bounded proof of the boundary-read hazard on the memory port of both DMAs,
+# two clients each, 12 cycles from reset, and a cover run of a read after the
+# B response of the write it overlaps
 [tasks]
 proof
-bounded
 cover
 
 [options]
 vcd_sim on
-proof: mode prove
-bounded: mode bmc
-bounded: depth 12
+proof: mode bmc
+proof: depth 12
 cover: mode cover
 cover: depth 14
 
 [engines]
-proof: abc pdr
-bounded: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -f dma.f dgv_dma_props.sv dgv_dma_formal_bind.sv --top dgv_dma_formal

@@ -4,6 +4,7 @@
 [tasks]
 port
 queue
+shadow
 records
 cover
 
@@ -13,6 +14,8 @@ port: mode bmc
 port: depth 30
 queue: mode bmc
 queue: depth 30
+shadow: mode bmc
+shadow: depth 30
 records: mode bmc
 records: depth 30
 cover: mode cover
@@ -32,9 +35,10 @@ chformal -assert2assume c:*.a_done_running
 chformal -remove -assert c:*.u_records.u_checker.* c:*.a_push_full c:*.a_pop_empty %u %d
 chformal -remove -cover c:* c:u_regs.u_regs_checker.* c:u_regs.u_regs_props.* %u %d
 
-# Port rules, queue and job rules, and records, one group per task
+# Port rules, queue rules, shadow set rules and records, one group per task
 port: chformal -remove -assert c:u_regs.u_regs_checker.a_queue_bound c:u_regs.u_regs_checker.a_record_* %u c:u_regs.u_regs_checker.a_pop_record_free %u c:u_regs.u_regs_checker.a_token_* %u c:u_regs.u_regs_checker.a_start_held %u c:u_regs.u_regs_checker.a_desc_* %u c:u_regs.u_regs_checker.a_abort_* %u c:u_regs.u_regs_props.* %u
-queue: chformal -remove -assert c:* c:u_regs.u_regs_checker.a_queue_bound c:u_regs.u_regs_checker.a_record_* %u c:u_regs.u_regs_checker.a_pop_record_free %u c:u_regs.u_regs_checker.a_token_* %u c:u_regs.u_regs_checker.a_start_held %u c:u_regs.u_regs_checker.a_desc_* %u c:u_regs.u_regs_checker.a_abort_* %u %d
+queue: chformal -remove -assert c:* c:u_regs.u_regs_checker.a_queue_bound c:u_regs.u_regs_checker.a_record_* %u c:u_regs.u_regs_checker.a_pop_record_free %u c:u_regs.u_regs_checker.a_token_* %u c:u_regs.u_regs_checker.a_abort_* %u %d
+shadow: chformal -remove -assert c:* c:u_regs.u_regs_checker.a_start_held c:u_regs.u_regs_checker.a_desc_* %u %d
 records: chformal -remove -assert c:* c:u_regs.u_regs_props.* %d
 opt_clean
 

@@ -15,7 +15,7 @@ mkdir -p "$output"
 output=$(cd "$output" && pwd)
 
 jobs=${FORMAL_JOBS:-$(nproc)}
-limit=${FORMAL_TIMEOUT:-900}
+limit=${FORMAL_TIMEOUT:-1200}
 
 # A proof that cannot run fails
 for tool in sby yosys yosys-smtbmc bitwuzla yosys-abc timeout; do

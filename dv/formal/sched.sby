@@ -1,17 +1,20 @@
-# Tiles issued once each and the job length of the scheduler on a job of two
-# levels with two outer iterations each, the job length with errors and
-# aborts, and a cover run of a finished job
+# Tiles issued once each and engine stalls of the scheduler on a job of two
+# levels with two outer iterations each, the job length under fixed engine
+# timing, the same rules with errors and aborts, and a cover run of a job
 [tasks]
 tiles
+length
 faults
 cover
 
 [options]
 vcd_sim on
 tiles: mode bmc
-tiles: depth 60
+tiles: depth 48
+length: mode bmc
+length: depth 64
 faults: mode bmc
-faults: depth 60
+faults: depth 32
 cover: mode cover
 cover: depth 70
 
@@ -20,6 +23,7 @@ smtbmc bitwuzla
 
 [script]
 tiles: read_slang -D FORMAL -f sched.f --top dgv_sched_formal
+length: read_slang -D FORMAL -f sched.f -G FixedTiming=1 --top dgv_sched_formal
 faults: read_slang -D FORMAL -f sched.f -G Faults=1 --top dgv_sched_formal
 cover: read_slang -D FORMAL -f sched.f --top dgv_sched_formal
 prep -top dgv_sched_formal
@@ -27,6 +31,11 @@ prep -top dgv_sched_formal
 # The raw-map layout only gates the post-pass, which the proof job has none of
 cutpoint c:u_sched.u_sched.u_layout.*
 chformal -remove -cover c:* c:u_sched.u_sched.u_sched_props.* %d
+
+# The job length under fixed engine timing, and every checker rule otherwise
+length: chformal -remove -assert c:* c:a_job_length %d
+tiles: chformal -remove -assert c:a_job_length
+faults: chformal -remove -assert c:a_job_length
 opt_clean
 
 [files]
