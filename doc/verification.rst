@@ -177,70 +177,110 @@ was hit. The test plan's cover points are cover properties in dgv_<unit>_cover.s
 and listed in rtl/dgv_checkers.f. dv/coverage/units.select and dv/coverage/top_block.select name the tests of
 the unit suites and of the block-based top level.
 
-Coverage and the formal proofs join CI once their run time allows. Mutation testing uses one-line faults drawn
-once across the units from the RTL by dv/mutants/draw.sh, kept in dv/mutants/mutants.tsv and applied to copies
-of the RTL. A unit's rows join CI (dv/mutants/ci_units.list) in the landing where its own tests first pass. A
+Coverage joins CI once its run time allows. The formal proofs are sized to run in CI (section 7). Mutation
+testing uses one-line faults drawn once across the units from the RTL by dv/mutants/draw.sh, kept in
+dv/mutants/mutants.tsv and applied to copies of the RTL. A unit's rows join CI (dv/mutants/ci_units.list) in the landing where its own tests first pass. A
 surviving row that make prove MUTANT=id (dv/mutants/prove.sh, an equivalence proof by eqy) proves equivalent
 is marked equivalent in the table and left out of CI.
 
 7 Formal proofs
 ===============
 
-The ordering, ownership and progress rules of the control units, which simulation checks least easily, are also
-proved with SymbiYosys. make formal runs every proof in dv/formal through dv/formal/run.sh and fails unless each
-one passes. A proof that ends undecided, or an induction that does not close, counts as a failure. Each proof
-reads the RTL and its bound checkers through the read_slang front end of Yosys, so the properties proved are the
-concurrent assertions of the rtl/dgv_*_checker.sv files that also run in both simulators. A harness in
-dv/formal instantiates the unit at a small size and drives its inputs freely within the environment rules of
-section 7.3.
+The ordering, ownership, loss and progress rules of the control units, which simulation checks least easily, are
+also proved with SymbiYosys. Each proof reads the RTL and its bound checkers through the read_slang front end of
+Yosys, so the properties proved are the concurrent assertions of the rtl/dgv_*_checker.sv and
+rtl/dgv_*_props.sv files that also run in both simulators. A harness in dv/formal instantiates the unit at a
+small size and drives its inputs freely within the environment rules of section 7.5.
+
+make formal runs every line of dv/formal/proofs.list (an .sby file, its task, the unit and its sizes) through
+dv/formal/run.sh. The runs are independent and single-threaded, and FORMAL_JOBS of them (the number of
+processors by default) run at once, longest first. A run that is still going after FORMAL_TIMEOUT seconds
+(1200 by default) is stopped. The script prints a summary table with the mode and depth of every run, writes it
+to build/formal/summary.txt, and fails unless every run passed. A failed or undecided proof, an unreached
+cover statement, a time-out, a crash and a missing .sby file or result all count as failures. PROOF=name runs
+one .sby file or one task (fifo, regs_queue).
 
 7.1 Proofs
 ----------
 
-The proofs and their last results are listed below. Every proof has a cover run beside it, which must reach each
-cover statement of the unit's checker within the depth of the proof, so that a proof cannot pass because its
-assumptions exclude the interesting behaviour. Times are the wall-clock seconds of the proof and of its cover
-run on a shared eight-core machine.
+The runs and their last results are listed below. Every proof has a cover run beside it, which must reach each
+cover statement of the unit's checkers within its depth, so that a proof cannot pass because its assumptions
+exclude the interesting behaviour. A bounded proof covers every behaviour of the given number of cycles after
+reset. The times are wall-clock and processor seconds of make formal FORMAL_JOBS=3 on an eight-core machine
+that other jobs kept at a load of 30 to 45, so the processor time is the figure to plan with.
 
-=========  ===========================  ============================================  ===========  ======  ==========
-proof      unit and size                properties                                    kind         result  time, s
-=========  ===========================  ============================================  ===========  ======  ==========
-fifo       dgv_fifo, 4 words of 4 bits  handshake rules, count, flags and pointers,   unbounded,   pass    7 / 4
-                                        a tracked word kept, in order and intact      k-induction
-arb_rr     dgv_arb_rr, 5 requesters     one-hot grant to a requester, a waiting       unbounded,   pass    9 / 5
-                                        requester granted within 4 taken grants       PDR
-dma_read   dgv_rdma beside dgv_wdma,    hazard hold before the AR load, no AR over    bounded,     pass    296 / 19
-           2 clients each               an issued write, AR held and stable under     depth 16
-                                        backpressure, AR fields, IDs and page, R
-                                        routing, error and idle
-dma_write  dgv_wdma beside dgv_rdma,    responses in request order and one for each   bounded,     pass    532 / 126
-           2 clients each               request, AW and W held and stable, W beats    depth 12
-                                        of each burst matching AWLEN, no AW over a
-                                        waiting read, error and idle
-regs       dgv_regs with a stand-in     AXI4-Lite responses held, one response for    bounded,     pass    1854 / 401
-           descriptor check             each request, jobs started in submit order    depth 30
-                                        with their own descriptor, a job taken from
-                                        the queue only with a record free (R10), no
-                                        record lost, abort and interrupt
-=========  ===========================  ============================================  ===========  ======  ==========
+RESULTS_TABLE
 
-The FIFO and arbiter proofs cover every reachable state. With a grant taken in every cycle, the arbiter bound
-means that a waiting requester is granted within four cycles. The DMA and register proofs are bounded and cover
-every behaviour of the first 16, 12 or 30 cycles after reset. Longer sequences, such as a full write table of 16
-entries, are left to the unit tests. The FIFOs and arbiters inside the DMAs and the register block keep only
-their handshake rules in those proofs, because their own proofs cover the rest.
+7.2 Properties
+--------------
 
-7.2 Tracked items
+The properties of each proof run are listed below. The checkers named rtl/dgv_*_props.sv hold the rules that
+span a unit's ports end to end. The memory-port checker (dgv_dma_props) is bound to the top level, to the read
+DMA testbench and, in the proof, to the flat wrapper of both DMAs, because no single DMA sees both the AR and
+the AW channel.
+
+==============  ==============================================================================================
+run             properties
+==============  ==============================================================================================
+regs_port       AXI4-Lite responses held until taken, one response for each request, one request at a time,
+                no write response before the descriptor check ends, interrupt output
+regs_queue      queue and record counts in range, a job taken from the queue only with a record free (R10),
+                descriptors leave the four-entry queue in submit order (a_token_queued, a_token_running),
+                abort held and empties the queue
+regs_shadow     start held until taken, shadow set stable from start until done
+regs_records    every job that starts gets exactly one completion record, pushed when its done arrives, the
+                record count moves only by pushes and pops, and a COMP_ID read of the tracked record at the
+                head returns its job ID and status (a_record_read)
+sched_tiles     a tracked tile (level, outer iteration, row, column) is issued at most once, only when the job
+                has it, and exactly once by the end of a job that ends OK, and the engines are left empty for
+                at most the stall limit of section 7.3
+sched_length    a job ends within the bound of section 7.3 under fixed engine timing
+sched_faults    the rules of sched_tiles with read errors, write errors and aborts at any time
+dma_read        hazard hold before the AR load, no AR over an issued write, AR held and stable, AR fields, IDs
+                and page, R routing, error and idle
+dma_hazard      on the memory port alone, no AR overlaps an AW that is up, and no AR overlaps a write from its
+                AW valid until its B response (a_read_after_response)
+dma_write       responses in request order and one for each request, AW and W held and stable, W beats of each
+                burst matching AWLEN, no AW over a waiting read, error and idle
+dma_write       the B response of every write chosen for AW goes, two cycles later, to exactly the client
+(response)      whose request it was, and only after the write's AW (a_response_owner, a_response_after_aw)
+arb_rr          one-hot grant to a requester, a waiting requester granted within 4 taken grants
+fifo            handshake rules, count, flags and pointers, a tracked word kept, in order and intact
+==============  ==============================================================================================
+
+dma_hazard states the rule of the interface specification (section 7.2, IDs and ordering) on the AXI4 port
+only, so it does not depend on how the read DMA orders the reads behind a held one.
+
+7.3 Scheduler bound
+-------------------
+
+A stall is a cycle of the tile phase (level setup and run) in which neither engine holds a command or a tile.
+With nothing in flight every dependency of the next tile has finished, so stalls come from the scheduler alone.
+dgv_sched_props limits them per job to
+
+    S = 4 + 4 · (levels run) + 4 · (outer iterations summed over the levels run)
+
+(a_stall_limit), where a block-based job counts one iteration per level. When every engine takes a command
+within A cycles and finishes each tile within E cycles of the one before, a job of N tiles therefore ends
+within S + N · (A + E) + C cycles of its start, where C = 6 + P covers the finish and a post-pass whose units
+each take at most P cycles. The proof job is hierarchical with two levels and two outer iterations at each, on a
+48x100 frame with tiles 32 (level 0) and 16 (level 1) wide and an overlap of 4, so level 1 has 2x1 and level 0
+has 2x2 tiles: S = 28 and N = 12. sched_tiles and sched_faults take A = 1 and E = 2, with engines free to be
+faster. sched_length takes A = 0 and E = 2 exactly and P = 2, for a bound of 60 cycles, and runs to a depth
+of 64 with jobs started back to back from reset, so the first job lies wholly inside the proof.
+
+7.4 Tracked items
 -----------------
 
 Ordering and loss are checked on one item at a time. The checker records a tracked item as it enters and counts
 the items ahead of it. It asserts that the item stays inside while any are ahead, and that the item is the one
-that leaves when none are. A FIFO word, a write request and its response, an AW burst and its W beats, and a
-submitted job are tracked this way. In a proof the prover chooses the item, so the property holds for every
+that leaves when none are. A FIFO word, a write request and its response, an AW burst and its W beats, a
+write chosen for AW and its B response, a write on the memory port from its AW to its B, a submitted job and a
+completion record are tracked this way, and a tile position is tracked by counting its issues. In a proof the prover chooses the item, so the property holds for every
 item. In simulation the checker tracks each item that enters while none is tracked. A dropped item shows up as
 a wrong item at its place, so a loss is found when a later item leaves within the depth of the proof.
 
-7.3 Environment
+7.5 Environment
 ---------------
 
 The checker assertions that describe a unit's neighbours become assumptions in the proofs. They are the client
@@ -256,18 +296,27 @@ dgv_fifo_formal   No push meets a full FIFO and no pop an empty one.
 dgv_dma_formal    Inputs are quiet in the first cycle after reset, because the checkers start one cycle
                   later. Addresses stay in the lowest two 4 KB pages, and data bits above bit 7 are tied to
                   zero. Each write client sends requests of one length and marks the last beat of each. A
-                  write response comes only after its AW and its last W beat. Write flush is held until the
-                  write DMA is idle, and no beats are sent meanwhile.
+                  write response comes only after its AW and its last W beat, which the harness checks
+                  with counts of writes open rather than totals. Write flush is held until the write DMA
+                  is idle, and no beats are sent meanwhile. Nothing keeps reads away from writes, so the
+                  hazard proof meets every overlap the interface allows.
 dgv_regs_formal   AXI4-Lite valid and payload are held until ready. Writes go to CTRL, COMP_POP, INT_STATUS,
                   INT_ENABLE and JOB_ID, reads to STATUS, COMP_ID and JOB_ID, and either may go to one
                   unmapped word.
+dgv_sched_formal  The descriptor is the fixed job of section 7.3. Start is held until taken, and an abort
+                  until the job ends. Each engine takes a command within one cycle of waiting and finishes
+                  its tiles in order within two cycles each, and a flush empties it. Post units take their
+                  start at once and end within two cycles. The DMAs are idle whenever the engines and post
+                  units are. Errors and aborts come only in sched_faults. The raw-map layout is cut from
+                  the model, so its outputs are free, because it only gates a post-pass that the job does
+                  not have.
 ================  ===========================================================================================
 
 The register proof reads dv/formal/dgv_regs_check.sv in place of the descriptor check. It answers each check
 with any reason code after 1 to 6 cycles, which covers every answer of the real check but not its latency, so
 the bound of 256 cycles (a_check_bound) is checked in simulation only.
 
-7.4 Limits of the prover front end
+7.6 Limits of the prover front end
 ----------------------------------
 
 The read_slang front end takes a concurrent assertion only as a clocked Boolean expression with an optional
