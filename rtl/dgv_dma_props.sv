@@ -8,17 +8,17 @@
 module dgv_dma_props
   import dgv_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   awvalid,
-    input logic                   awready,
-    input addr_t                  awaddr,
-    input logic [AxiLenWidth-1:0] awlen,
-    input logic                   bvalid,
-    input logic                   bready,
-    input logic                   arvalid,
-    input addr_t                  araddr,
-    input logic [AxiLenWidth-1:0] arlen
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    awvalid,
+    input logic                    awready,
+    input addr_t                   awaddr,
+    input logic  [AxiLenWidth-1:0] awlen,
+    input logic                    bvalid,
+    input logic                    bready,
+    input logic                    arvalid,
+    input addr_t                   araddr,
+    input logic  [AxiLenWidth-1:0] arlen
 );
 
   localparam int PageShift = 12;
@@ -72,13 +72,13 @@ module dgv_dma_props
 
   range_t aw_range;
   range_t ar_range;
-  logic   aw_taken;
-  logic   b_taken;
-  logic   aw_waiting;
-  logic   aw_new;
-  logic   tracking;
+  logic aw_taken;
+  logic b_taken;
+  logic aw_waiting;
+  logic aw_new;
+  logic tracking;
   range_t tracked;
-  logic   answered;
+  logic answered;
   range_t answered_range;
 
   // Counts are signed, so that a response with no write open shows as -1
@@ -119,13 +119,15 @@ module dgv_dma_props
   // Reads against writes in flight
   // ---------------------------------------------------------------------------
   a_read_beside_write :
-  assert property (@(posedge clk) disable iff (!checking)
-      awvalid && arvalid -> !overlap(aw_range, ar_range))
+  assert property (@(posedge clk) disable iff (!checking) awvalid && arvalid -> !overlap(
+      aw_range, ar_range
+  ))
   else $error("AR at %h up beside an overlapping AW at %h", araddr, awaddr);
 
   a_read_after_response :
-  assert property (@(posedge clk) disable iff (!checking)
-      tracking && arvalid -> !overlap(tracked, ar_range))
+  assert property (@(posedge clk) disable iff (!checking) tracking && arvalid -> !overlap(
+      tracked, ar_range
+  ))
   else $error("AR at %h issued before the B response of an overlapping write", araddr);
 
   a_tracked_open :
@@ -134,8 +136,9 @@ module dgv_dma_props
   else $error("tracked write lost, %0d responses ahead and %0d writes open", ahead, writes_open);
 
   c_read_after_response :
-  cover property (@(posedge clk) disable iff (!checking)
-      answered && arvalid && overlap(answered_range, ar_range));
+  cover property (@(posedge clk) disable iff (!checking) answered && arvalid && overlap(
+      answered_range, ar_range
+  ));
 
 `ifndef FORMAL
   // Every write in flight, in AW order

@@ -8,23 +8,23 @@
 module dgv_regs_props
   import dgv_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          arvalid,
-    input logic                          arready,
-    input logic      [AxilAddrWidth-1:2] araddr,
-    input logic                          rvalid,
-    input logic                          rready,
-    input logic      [AxilDataWidth-1:0] rdata,
-    input logic                          start_valid,
-    input logic                          start_ready,
-    input logic      [   JobIdWidth-1:0] job_id,
-    input logic                          done_valid,
-    input status_e                       done_status,
-    input logic                          started,
-    input logic                          comp_push,
-    input logic                          comp_pop,
-    input logic      [              2:0] comp_count
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        arvalid,
+    input logic                        arready,
+    input logic    [AxilAddrWidth-1:2] araddr,
+    input logic                        rvalid,
+    input logic                        rready,
+    input logic    [AxilDataWidth-1:0] rdata,
+    input logic                        start_valid,
+    input logic                        start_ready,
+    input logic    [   JobIdWidth-1:0] job_id,
+    input logic                        done_valid,
+    input status_e                     done_status,
+    input logic                        started,
+    input logic                        comp_push,
+    input logic                        comp_pop,
+    input logic    [              2:0] comp_count
 );
 
   // Every job that starts ends with one done, and every done adds one record
@@ -71,12 +71,12 @@ module dgv_regs_props
   assign pick = 1'b1;
 `endif
 
-  logic                  tracking;
-  logic [JobIdWidth-1:0] record_id;
-  status_e               record_status;
-  logic [           2:0] ahead;
-  logic                  read_checked;
-  logic                  reading;
+  logic                     tracking;
+  logic    [JobIdWidth-1:0] record_id;
+  status_e                  record_status;
+  logic    [           2:0] ahead;
+  logic                     read_checked;
+  logic                     reading;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -101,7 +101,7 @@ module dgv_regs_props
       reading      <= 1'b0;
       read_checked <= 1'b0;
     end else if (arvalid && arready) begin
-      reading      <= 1'b1;
+      reading <= 1'b1;
       read_checked <= (araddr == RegCompId[AxilAddrWidth-1:2]) && tracking && (ahead == '0)
           && !comp_pop;
     end else begin

@@ -6,28 +6,28 @@
 module dgv_sched_props
   import dgv_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  start_valid,
-    input logic                                  start_ready,
-    input logic      [XWidth-1:0]                     width,
-    input logic      [YWidth-1:0]                     height,
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       start_valid,
+    input logic                                       start_ready,
+    input logic    [      XWidth-1:0]                 width,
+    input logic    [      YWidth-1:0]                 height,
     input algo_e                                      algorithm,
-    input logic      [LevelWidth-1:0]                 levels,
+    input logic    [  LevelWidth-1:0]                 levels,
     input logic                                       half_res,
-    input logic      [NumLevels-1:0][OuterWidth-1:0]  outer,
-    input logic      [NumLevels-1:0][XWidth-1:0]      tile_width,
-    input logic      [OverlapWidth-1:0]               overlap,
-    input logic                                  done_valid,
-    input status_e                               done_status,
-    input logic                                  tile_phase,
-    input logic      [NumEngines-1:0]            cmd_full,
-    input logic      [NumEngines-1:0]            cmd_accept,
-    input logic      [NumEngines-1:0][LevelWidth-1:0] cmd_level,
-    input logic      [NumEngines-1:0][OuterWidth-1:0] cmd_iter,
-    input logic      [NumEngines-1:0][    YWidth-1:0] cmd_row,
-    input logic      [NumEngines-1:0][    XWidth-1:0] cmd_col,
-    input logic      [NumEngines-1:0][      1:0] tag_count
+    input logic    [   NumLevels-1:0][OuterWidth-1:0] outer,
+    input logic    [   NumLevels-1:0][    XWidth-1:0] tile_width,
+    input logic    [OverlapWidth-1:0]                 overlap,
+    input logic                                       done_valid,
+    input status_e                                    done_status,
+    input logic                                       tile_phase,
+    input logic    [  NumEngines-1:0]                 cmd_full,
+    input logic    [  NumEngines-1:0]                 cmd_accept,
+    input logic    [  NumEngines-1:0][LevelWidth-1:0] cmd_level,
+    input logic    [  NumEngines-1:0][OuterWidth-1:0] cmd_iter,
+    input logic    [  NumEngines-1:0][    YWidth-1:0] cmd_row,
+    input logic    [  NumEngines-1:0][    XWidth-1:0] cmd_col,
+    input logic    [  NumEngines-1:0][           1:0] tag_count
 );
 
   // ---------------------------------------------------------------------------
@@ -158,8 +158,8 @@ module dgv_sched_props
   logic [   OuterWidth-1:0] track_iter;
   logic [TrackRowWidth-1:0] track_row;
   logic [TrackColWidth-1:0] track_col;
-  logic [           1:0] issued;
-  logic [           1:0] hits;
+  logic [              1:0] issued;
+  logic [              1:0] hits;
 
   always_comb begin
     hits = '0;
@@ -198,14 +198,20 @@ module dgv_sched_props
     );
 
   a_tile_not_extra :
-  assert property (@(posedge clk) disable iff (!rst_n) running && (issued != '0)
-      -> tile_exists(grid, track_level, track_iter, YWidth'(track_row), XWidth'(track_col)))
-  else $error("tile (%0d, %0d) of level %0d issued outside the job", track_col, track_row, track_level);
+  assert property (@(posedge clk) disable iff (!rst_n) running && (issued != '0) -> tile_exists(
+      grid, track_level, track_iter, YWidth'(track_row), XWidth'(track_col)
+  ))
+  else
+    $error(
+        "tile (%0d, %0d) of level %0d issued outside the job", track_col, track_row, track_level
+    );
 
   a_tile_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
       running && done_valid && (done_status == StatusOk)
-      && tile_exists(grid, track_level, track_iter, YWidth'(track_row), XWidth'(track_col)) -> issued == 2'd1)
+      && tile_exists(
+      grid, track_level, track_iter, YWidth'(track_row), XWidth'(track_col)
+  ) -> issued == 2'd1)
   else
     $error(
         "job ended without tile (%0d, %0d) of level %0d, iteration %0d",
@@ -276,19 +282,26 @@ module dgv_sched_props
     wrong     = 0;
     positions = 0;
     for (int level = 0; level < NumLevels; level++) begin
-      for (int iter = 1; tile_exists(job, LevelWidth'(level), OuterWidth'(iter), '0, '0); iter++) begin
-        for (int row = 0; tile_exists(job, LevelWidth'(level), OuterWidth'(iter), YWidth'(row), '0);
-             row++) begin
-          for (int col = 0;
-               tile_exists(job, LevelWidth'(level), OuterWidth'(iter), YWidth'(row), XWidth'(col));
-               col++) begin
+      for (
+          int iter = 1; tile_exists(job, LevelWidth'(level), OuterWidth'(iter), '0, '0); iter++
+      ) begin
+        for (
+            int row = 0;
+            tile_exists(job, LevelWidth'(level), OuterWidth'(iter), YWidth'(row), '0);
+            row++
+        ) begin
+          for (
+              int col = 0;
+              tile_exists(job, LevelWidth'(level), OuterWidth'(iter), YWidth'(row), XWidth'(col));
+              col++
+          ) begin
             string key;
 
             key = tile_key(level, iter, row, col);
             positions++;
             if (!tile_count.exists(key) || (tile_count[key] != 1)) begin
-              $display("dgv_sched_props: tile %s issued %0d times", key,
-                       tile_count.exists(key) ? tile_count[key] : 0);
+              $display("dgv_sched_props: tile %s issued %0d times", key, tile_count.exists(key
+                       ) ? tile_count[key] : 0);
               wrong++;
             end
           end
@@ -302,8 +315,24 @@ module dgv_sched_props
     tile_count[position] = (tile_count.exists(position) ? tile_count[position] : 0) + 1;
   endfunction
 
-  int    job_tiles;
-  string key      [NumEngines];
+  // Every position of the job issued exactly once, and no other
+  function automatic void check_job(grid_t job);
+    int wrong;
+    int positions;
+
+    wrong = check_tiles(job, positions);
+    a_every_tile :
+    assert (wrong == 0 && tile_count.size() == positions)
+    else
+      $error(
+          "job issued %0d tile positions, %0d of its %0d not exactly once",
+          tile_count.size(),
+          wrong,
+          positions
+      );
+  endfunction
+
+  string key[NumEngines];
 
   for (genvar index = 0; index < NumEngines; index++) begin : g_key
     assign key[index] = tile_key(
@@ -321,10 +350,7 @@ module dgv_sched_props
         end
       end
       if (running && done_valid && (done_status == StatusOk)) begin
-        a_every_tile :
-        assert (check_tiles(grid, job_tiles) == 0 && tile_count.size() == job_tiles)
-        else $error("job issued %0d tile positions, %0d of its %0d not exactly once",
-                    tile_count.size(), check_tiles(grid, job_tiles), job_tiles);
+        check_job(grid);
       end
     end
   end

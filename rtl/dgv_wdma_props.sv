@@ -11,12 +11,12 @@ module dgv_wdma_props
 #(
     parameter int NumClients = 2
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-          dgv_wr_if.dma          client [NumClients],
-          dgv_axi_if.write_master axi,
-    input logic                  select,
-    input logic [NumClients-1:0] grant
+    input logic                                    clk,
+    input logic                                    rst_n,
+          dgv_wr_if.dma                            client[NumClients],
+          dgv_axi_if.write_master                  axi,
+    input logic                                    select,
+    input logic                   [NumClients-1:0] grant
 );
 
   // Counts are signed, so that a count that goes below zero shows
@@ -42,18 +42,18 @@ module dgv_wdma_props
   // ---------------------------------------------------------------------------
   // Tracked write
   // ---------------------------------------------------------------------------
-  logic [NumClients-1:0] done_valid;
-  logic                  aw_taken;
-  logic                  b_taken;
-  logic signed [OpenWidth:0] chosen_open;
-  logic signed [OpenWidth:0] unissued;
-  logic                  tracking;
-  logic [NumClients-1:0] owner;
-  logic signed [OpenWidth:0] ahead;
-  logic signed [OpenWidth:0] aw_ahead;
-  logic                  issued;
-  logic [NumClients-1:0] due;
-  logic [NumClients-1:0] due_q;
+  logic        [NumClients-1:0] done_valid;
+  logic                         aw_taken;
+  logic                         b_taken;
+  logic signed [   OpenWidth:0] chosen_open;
+  logic signed [   OpenWidth:0] unissued;
+  logic                         tracking;
+  logic        [NumClients-1:0] owner;
+  logic signed [   OpenWidth:0] ahead;
+  logic signed [   OpenWidth:0] aw_ahead;
+  logic                         issued;
+  logic        [NumClients-1:0] due;
+  logic        [NumClients-1:0] due_q;
 
   for (genvar index = 0; index < NumClients; index++) begin : g_done
     assign done_valid[index] = client[index].done_valid;
@@ -111,8 +111,9 @@ module dgv_wdma_props
 
   // Exactly one response, to the client that owns the write, two cycles later
   a_response_owner :
-  assert property (@(posedge clk) disable iff (!checking)
-      due_q != '0 && $past(checking) -> done_valid == due_q)
+  assert property (@(posedge clk) disable iff (!checking) due_q != '0 && $past(
+      checking
+  ) -> done_valid == due_q)
   else $error("response of a write of clients %b went to clients %b", due_q, done_valid);
 
   c_response_owner :

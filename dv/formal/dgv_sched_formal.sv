@@ -63,26 +63,26 @@ module dgv_sched_formal
   // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
-  logic                                        job_start_ready;
-  logic                                        job_done_valid;
-  status_e                                     job_done_status;
-  logic      [      CountWidth-1:0]            job_done_cycles;
-  logic      [      CountWidth-1:0]            job_done_updates;
-  logic      [      NumEngines-1:0]            engine_cmd_valid;
-  tile_cmd_t [      NumEngines-1:0]            engine_cmd;
-  job_desc_t [      NumEngines-1:0]            engine_desc;
-  logic      [      NumEngines-1:0]            engine_flush;
-  logic      [      NumEngines-1:0]            engine_idle;
-  logic      [      NumEngines-1:0][CountWidth-1:0] engine_updates;
-  logic      [                 1:0]            post_start_valid;
-  job_desc_t [                 1:0]            post_desc;
-  addr_t     [                 1:0]            post_raw_base;
-  logic      [                 1:0]            post_flush;
-  logic      [                 1:0]            post_idle;
-  logic                                        rd_stop;
-  logic                                        rd_flush;
-  logic                                        wr_stop;
-  logic                                        wr_flush;
+  logic                                       job_start_ready;
+  logic                                       job_done_valid;
+  status_e                                    job_done_status;
+  logic      [CountWidth-1:0]                 job_done_cycles;
+  logic      [CountWidth-1:0]                 job_done_updates;
+  logic      [NumEngines-1:0]                 engine_cmd_valid;
+  tile_cmd_t [NumEngines-1:0]                 engine_cmd;
+  job_desc_t [NumEngines-1:0]                 engine_desc;
+  logic      [NumEngines-1:0]                 engine_flush;
+  logic      [NumEngines-1:0]                 engine_idle;
+  logic      [NumEngines-1:0][CountWidth-1:0] engine_updates;
+  logic      [           1:0]                 post_start_valid;
+  job_desc_t [           1:0]                 post_desc;
+  addr_t     [           1:0]                 post_raw_base;
+  logic      [           1:0]                 post_flush;
+  logic      [           1:0]                 post_idle;
+  logic                                       rd_stop;
+  logic                                       rd_flush;
+  logic                                       wr_stop;
+  logic                                       wr_flush;
 
   assign engine_updates = '0;
 
@@ -125,10 +125,10 @@ module dgv_sched_formal
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  logic  first_cycle = 1'b1;
-  logic  running;
-  logic  start_waiting;
-  logic  abort_q;
+  logic first_cycle = 1'b1;
+  logic running;
+  logic start_waiting;
+  logic abort_q;
 
   always_ff @(posedge clk) begin
     first_cycle   <= 1'b0;
