@@ -209,7 +209,38 @@ exclude the interesting behaviour. A bounded proof covers every behaviour of the
 reset. The times are wall-clock and processor seconds of make formal FORMAL_JOBS=3 on an eight-core machine
 that other jobs kept at a load of 30 to 45, so the processor time is the figure to plan with.
 
-RESULTS_TABLE
+==================  =============  ===============================================  ======================  =====  ======  =======  ======
+run                 unit           sizes                                            mode                    depth  result  wall, s  cpu, s
+==================  =============  ===============================================  ======================  =====  ======  =======  ======
+regs_queue          dgv_regs       4-entry queue, 4 records                         bounded                 30     pass    1359     292
+regs_records        dgv_regs       4-entry queue, 4 records                         bounded                 30     pass    846      142
+regs_shadow         dgv_regs       4-entry queue, 4 records                         bounded                 30     pass    198      33
+regs_port           dgv_regs       4-entry queue, 4 records                         bounded                 30     pass    580      95
+regs_cover          dgv_regs       4-entry queue, 4 records                         cover                   30     pass    1629     397
+sched_tiles         dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  bounded                 48     pass    2347     556
+sched_length        dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  bounded                 64     pass    389      106
+sched_faults        dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  bounded                 32     pass    614      115
+sched_cover         dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  cover                   70     pass    444      96
+dma_read_proof      dgv_rdma       2 read and 2 write clients                       bounded                 16     pass    964      222
+dma_hazard_proof    dgv_rdma/wdma  2 read and 2 write clients                       bounded                 12     pass    256      59
+dma_hazard_cover    dgv_rdma/wdma  2 read and 2 write clients                       cover                   14     pass    95       21
+dma_write_proof     dgv_wdma       2 read and 2 write clients                       bounded                 12     pass    203      52
+dma_write_response  dgv_wdma       2 read and 2 write clients                       bounded                 16     pass    141      38
+dma_read_cover      dgv_rdma       2 read and 2 write clients                       cover                   16     pass    14       4
+dma_write_cover     dgv_wdma       2 read and 2 write clients                       cover                   12     pass    30       10
+arb_rr_proof        dgv_arb_rr     5 requesters                                     unbounded, PDR          -      pass    4        0
+arb_rr_cover        dgv_arb_rr     5 requesters                                     cover                   12     pass    2        0
+fifo_proof          dgv_fifo       4 words of 4 bits                                unbounded, k-induction  12     pass    3        0
+fifo_cover          dgv_fifo       4 words of 4 bits                                cover                   12     pass    1        0
+==================  =============  ===============================================  ======================  =====  ======  =======  ======
+
+make formal FORMAL_JOBS=3 passed all 20 runs in 56 min 18 s of wall-clock time and 2,253 s of processor time
+on that machine. The longest run, sched_tiles, took 556 s of processor time. Because every run is
+single-threaded, make formal on an idle eight-core machine is expected to take about 10 minutes (the longest run
+with the others beside it) and on two cores about 19 minutes (half the processor time). Neither was measured.
+The FIFO and arbiter proofs cover every reachable state. PDR did not close on the hazard and scheduler proofs
+within 15 minutes, and k-induction of the register proof failed its induction step at depth 6, so these proofs
+are bounded.
 
 7.2 Properties
 --------------
