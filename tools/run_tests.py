@@ -16,12 +16,23 @@ from pathlib import Path
 
 SIMULATORS = ("verilator", "poppy")
 
-# Verilator build and run options
+# Verilator options. The runner calls make itself, so that every build and
+# test shares one pool of job slots. Functions are split so that no C++
+# function holds a whole engine, and files are not grouped, because the
+# compiler's time grows faster than the size of a file.
 VERILATOR_BUILD = [
-    "verilator", "--binary", "--timing", "--assert", "-Wall",
-    "-O2", "-CFLAGS", "-O2",
+    "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wall", "-O2",
     "--x-assign", "unique", "--x-initial", "unique",
+    "--output-split", "20000", "--output-split-cfuncs", "5000", "--output-groups", "0",
 ]
+
+# C++ optimization of the generated code per testbench, chosen from build
+# plus run time; constructors and initial blocks run once and stay at -O0
+COMPILE_OPT = {
+    "tb_top":    "-O1",
+    "tb_engine": "-O1",
+}
+COMPILE_OPT_DEFAULT = "-O2"
 # Line coverage also records if, else, case and ?: branches; user coverage
 # counts the cover properties
 VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user"]
@@ -157,6 +168,56 @@ def flatten_quiet(root, filelist):
 
 
 # -----------------------------------------------------------------------------
+# Job slots
+# -----------------------------------------------------------------------------
+
+class Slots:
+    """Job slots shared by the builds, their make children and the test runs.
+
+    The slots are bytes in a named pipe that make reads as its job server, so
+    the compile jobs of every build and the test runs together never exceed
+    --jobs. Each build or test holds one slot while it runs, which is also the
+    slot that make counts as its own.
+    """
+
+    def __init__(self, folder, count):
+        folder.mkdir(parents=True, exist_ok=True)
+        self.path = folder / f"jobserver.{os.getpid()}"
+        if self.path.exists():
+            self.path.unlink()
+        os.mkfifo(self.path)
+        self.fd = os.open(self.path, os.O_RDWR)
+        self.count = count
+        os.write(self.fd, b"+" * count)
+
+    def acquire(self):
+        return os.read(self.fd, 1)
+
+    def release(self, token):
+        os.write(self.fd, token)
+
+    def environment(self):
+        environment = dict(os.environ)
+        environment["MAKEFLAGS"] = f" -j{self.count} --jobserver-auth=fifo:{self.path}"
+        environment.pop("MAKELEVEL", None)
+        environment.pop("MFLAGS", None)
+        return environment
+
+    def close(self):
+        os.close(self.fd)
+        self.path.unlink(missing_ok=True)
+
+
+def run_counted(command, cwd, log, environment):
+    """Exit code and CPU seconds (user and system) of a command and its children."""
+    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                               env=environment)
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
+# -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
 
@@ -169,29 +230,35 @@ class Build:
         self.coverage = coverage
         self.ok = False
         self.seconds = 0.0
+        self.cpu_seconds = 0.0
         self.log = folder / "build.log"
 
     def c_includes(self):
         return sorted({str(Path(c).parent) for c in self.csources})
 
-    def command(self, threads):
+    def opt(self):
+        return COMPILE_OPT.get(self.top, COMPILE_OPT_DEFAULT)
+
+    def commands(self, threads):
         waivers = ["rtl/lint_waivers.vlt"] if (self.root / "rtl/lint_waivers.vlt").exists() else []
         if self.sim == "verilator":
+            obj = self.folder / "obj"
             command = VERILATOR_BUILD + (VERILATOR_COVERAGE if self.coverage else [])
             for include in self.c_includes():
                 command += ["-CFLAGS", f"-I{self.root.resolve() / include}"]
             sources = [str(self.c_object(c)) if c.endswith(".c") else c for c in self.csources]
             command += waivers + ["-f", self.filelist, *sources,
                                   "--top-module", self.top,
-                                  "-Mdir", str(self.folder / "obj"), "-o", "../sim",
-                                  "-j", str(threads)]
-            return command
+                                  "-Mdir", str(obj), "-o", "../sim"]
+            make = ["make", "-C", str(obj), "-f", f"V{self.top}.mk",
+                    f"OPT_FAST={self.opt()}", "OPT_SLOW=-O0", "OPT_GLOBAL=-O2"]
+            return [command, make]
         command = ["poppy", "sim", "--lint-only", "--cache", str(self.folder / "cache"),
                    "--build-threads", str(threads), "-f", self.filelist, *self.csources,
                    "--top", self.top]
         for include in self.c_includes():
             command += ["--c-include", include]
-        return command
+        return [command]
 
     def c_object(self, source):
         return self.folder / "c" / (Path(source).stem + ".o")
@@ -207,25 +274,28 @@ class Build:
                  "-c", source, "-o", str(self.c_object(source))]
                 for source in self.csources if source.endswith(".c")]
 
-    def run(self, threads):
+    def run(self, threads, slots):
         self.folder.mkdir(parents=True, exist_ok=True)
         (self.folder / "c").mkdir(exist_ok=True)
         start = time.time()
+        token = slots.acquire()
         try:
             flatten(self.root, self.filelist)
-            commands = self.c_commands() + [self.command(threads)]
+            commands = self.c_commands() + self.commands(threads)
             with open(self.log, "w") as log:
                 for command in commands:
                     log.write(" ".join(command) + "\n")
                     log.flush()
-                    result = subprocess.run(command, cwd=self.root, stdout=log,
-                                            stderr=subprocess.STDOUT)
-                    if result.returncode != 0:
+                    code, cpu = run_counted(command, self.root, log, slots.environment())
+                    self.cpu_seconds += cpu
+                    if code != 0:
                         break
-            self.ok = result.returncode == 0
+            self.ok = code == 0
         except (FileNotFoundError, OSError) as error:
             self.log.write_text(f"{error}\n")
             self.ok = False
+        finally:
+            slots.release(token)
         self.seconds = time.time() - start
         return self
 
@@ -255,13 +325,22 @@ def test_command(test, build):
     return command + test.plusargs
 
 
-def run_test(test, timeout):
+def run_test(test, timeout, slots):
     build = test.build
     test.log = str(build.folder / f"{test.name}.log")
     if not build.ok:
         test.status = "NOBUILD"
         return test
     command = test_command(test, build)
+    token = slots.acquire()
+    try:
+        run_process(test, command, build, timeout)
+    finally:
+        slots.release(token)
+    return test
+
+
+def run_process(test, command, build, timeout):
     start = time.time()
     with open(test.log, "w") as log:
         log.write(" ".join(command) + "\n")
@@ -283,7 +362,6 @@ def run_test(test, timeout):
         test.status = "FAIL"
     else:
         test.status = "PASS"
-    return test
 
 
 def main():
@@ -307,24 +385,29 @@ def main():
         test.build = builds[test.key()]
 
     # The largest builds start first, and each build's tests are queued as soon
-    # as it is done, so small testbenches run while the top level compiles. The
-    # largest build gets every thread, because it finishes last.
+    # as it is done, so small testbenches run while the top level compiles.
+    # Verilator builds share the job slots through make; the team simulator's
+    # builds divide the threads among themselves.
     threads = max(1, args.jobs // len(builds))
     order = sorted(builds.values(), key=lambda b: len(flatten_quiet(root, b.filelist)),
                    reverse=True)
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        runs = []
-        for build in concurrent.futures.as_completed(
-                [pool.submit(lambda b, n: b.run(n), b, args.jobs if i == 0 else threads)
-                 for i, b in enumerate(order)]):
-            build = build.result()
-            state = "built" if build.ok else "BUILD FAILED"
-            print(f"{state:12} {build.top:28} {build.seconds:6.1f} s  {os.path.relpath(build.log)}",
-                  flush=True)
-            runs += [pool.submit(run_test, t, args.timeout) for t in tests if t.build is build]
-        for run in concurrent.futures.as_completed(runs):
-            test = run.result()
-            print(f"{test.status:12} {test.name:28} {test.seconds:6.1f} s", flush=True)
+    slots = Slots(build_root, args.jobs)
+    try:
+        with concurrent.futures.ThreadPoolExecutor(args.jobs + len(builds)) as pool:
+            runs = []
+            for build in concurrent.futures.as_completed(
+                    [pool.submit(lambda b: b.run(threads, slots), b) for b in order]):
+                build = build.result()
+                state = "built" if build.ok else "BUILD FAILED"
+                print(f"{state:12} {build.top:28} {build.seconds:6.1f} s  "
+                      f"{build.cpu_seconds:7.1f} s CPU  {os.path.relpath(build.log)}", flush=True)
+                runs += [pool.submit(run_test, t, args.timeout, slots)
+                         for t in tests if t.build is build]
+            for run in concurrent.futures.as_completed(runs):
+                test = run.result()
+                print(f"{test.status:12} {test.name:28} {test.seconds:6.1f} s", flush=True)
+    finally:
+        slots.close()
 
     # Summary; a known failure that passes is shown as XPASS so its entry can go
     failures = 0
