@@ -27,9 +27,10 @@ VERILATOR_BUILD = [
 ]
 
 # C++ optimization of the generated code per testbench, chosen from build
-# plus run time; constructors and initial blocks run once and stay at -O0
+# plus run time; constructors and initial blocks run once and stay at -O0.
+# The engine tests are short, so the engine testbench saves more in its
+# build at -O1 than its tests lose.
 COMPILE_OPT = {
-    "tb_top":    "-O1",
     "tb_engine": "-O1",
 }
 COMPILE_OPT_DEFAULT = "-O2"
