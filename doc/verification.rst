@@ -282,3 +282,98 @@ simulators evaluate the disable condition at different times.
 The queue-based checks of dgv_wdma_checker (a_data_last, a_done_order and a_wlast) and the longest-check report
 of dgv_regs_checker use queues or a final block, which the prover cannot read. They run in simulation only, and
 the tracked-item properties a_token_done, a_done_expected and a_w_token_last stand in for them in the proofs.
+
+8 Build and CI time
+===================
+
+Most of the time of a test run goes into the Verilator builds of the top-level and engine testbenches. Each
+engine holds 64 PE lanes and the store's row RAMs, and Verilator writes the code of every instance out
+separately, so an engine becomes about 31 MB of C++. tools/run_tests.py verilates each testbench once for all
+the tests that use it, in the plain build and in the coverage build alike. It then calls make on the
+generated makefile itself, so that the compile jobs of every build and the test runs share the job slots
+given by JOBS through make's job server. The build settings are listed below.
+
+========================================  =====================================  ===================================
+setting                                   value                                  reason
+========================================  =====================================  ===================================
+--output-split, --output-split-cfuncs     20000 and 5000 statements              no C++ function holds a whole
+                                                                                 engine
+--output-groups                           0                                      each file is a job of its own,
+                                                                                 so every slot has work
+OPT_FAST (generated code)                 -O1 for tb_engine, -O2 for the other   measured build plus run time
+                                          testbenches
+OPT_SLOW (constructors, initial values)   -O0                                    runs once
+OPT_GLOBAL (simulator run-time library)   -O2                                    small, runs all the time
+========================================  =====================================  ===================================
+
+The optimization level was chosen per testbench from the figures below, which are CPU seconds of one process.
+-O1 compiles the generated code in about 0.6 times the CPU time of -O2, and the tests run 1.5 to 1.7 times
+longer. The engine tests are short, so over the engine suite the two levels come out about even and the
+shorter build is kept. The top-level tests take about ten times the CPU time of their build, so that
+testbench stays at -O2. Splitting the functions did not slow the tests down.
+
+==================  ======================  ==============  ==============  ==============
+test                testbench               before, -O2     after, -O2      after, -O1
+==================  ======================  ==============  ==============  ==============
+engine_t8_l64       tb_engine               13.2                            20.4
+engine_tile_long    tb_engine               30.9                            47.3
+top_block_t4_l128   tb_top                  13.8            13.8            23.3
+==================  ======================  ==============  ==============  ==============
+
+Hierarchical verilation of the PE was tried and is not used. Verilator 5.052 does not substitute a
+hierarchical block that has a parameter port, and dgv_pe has one (BypassBeats). In a trial copy with the
+port made local the block was substituted, but the library wrapper makes every PE output depend on every
+PE input. That closes a false combinational loop through the PE interface (UNOPTFLAT) in the PE testbench.
+
+8.1 Build times
+---------------
+
+The build times before and after the change are listed below. They were measured on 2026-12-20 on the shared
+eight-core machine while the other work of the project ran on it, so the CPU time (user and system) is the
+figure to compare, and the load average is given beside the wall time. The build of the runner is its
+build step run alone with the options of the time. After the change the figures are the build line that the
+runner prints. The -O2 build of tb_top was measured after the suite run below, which used -O1.
+
+==========  ==================  ==============================  =====  =======  ======  ============
+testbench   build               measured by                     slots  wall, s  CPU, s  load average
+==========  ==================  ==============================  =====  =======  ======  ============
+tb_top      before, -O2         build of the runner             2      1682     1364    28
+tb_engine   before, -O2         build of the runner             2      2068     615     25 to 34
+tb_engine   after, -O1          make test SUITE=engine JOBS=3   3      329      248     23 to 26
+tb_top      after, -O1 (trial)  make test SUITE=top JOBS=3      3      473      281     23 to 26
+tb_top      after, -O2          build of the runner             2      750      474     21 to 26
+==========  ==================  ==============================  =====  =======  ======  ============
+
+The suite runs after the change are listed below, on 2026-12-20 on the same loaded machine. Every test passed
+except engine_random_3, a known failure.
+
+===============================  ========  =====  =======  ======  ============  ==================================
+run                              tb_top    slots  wall     CPU, s  load average  slowest tests, s
+===============================  ========  =====  =======  ======  ============  ==================================
+make test SUITE=engine JOBS=3              3      7:36     480     23 to 26      engine_tile_long 60,
+                                                                                 engine_random_1 40
+make test SUITE=top JOBS=3       -O1       3      31:42    3135    13 to 25      top_random_post 379,
+                                                                                 top_random_block 326,
+                                                                                 top_hier_k2_three_levels 281
+===============================  ========  =====  =======  ======  ============  ==================================
+
+8.2 CI
+------
+
+.ci/run installs what it needs and runs the steps below. The proofs, lint and synthesis lint run beside the
+tests, because each takes one core and the tests take every core. Each step's log and time are printed at
+the end, and CI fails if any step fails.
+
+=============  ===================================  ===================================================
+step           command                              runs
+=============  ===================================  ===================================================
+lint           make lint                            beside the tests, then elab
+elab           make elab                            beside the tests
+formal         make formal                          beside the tests, from the start
+test           make test JOBS=<cores>               first in the foreground
+test-team-sim  make test-team-sim JOBS=<cores>      after test
+coverage       make coverage JOBS=<cores>           after test-team-sim
+mutants        make mutants-ci                      after coverage
+=============  ===================================  ===================================================
+
+A whole run of .ci/run has not been timed since these changes, on eight cores or on two.
