@@ -21,7 +21,7 @@ MUTANT       ?= all
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 MEM_MODELS   := $(shell grep -v '^\s*\#' rtl/mem_models.f)
-RTL_SOURCES   = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
+RTL_SOURCES   = $(shell find rtl syn dv -name '*.sv' -o -name '*.svh' | sort)
 RUNNER_ARGS   = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
                 $(if $(SUITE),--suite $(SUITE)) $(if $(TEST),--test $(TEST)) \
                 $(if $(BUILD_DIR),--build-root $(BUILD_DIR)) $(if $(SELECT),--select $(SELECT))

@@ -51,7 +51,8 @@ indent=$(sed -e 's/[^[:space:]].*//' <<< "$current")
 NEW="$indent$new" perl -i -pe 'if ($. == '"$number"') { $_ = "$ENV{NEW}\n" }' "$work/gate/$file"
 cmp -s "$file" "$work/gate/$file" && fail "row $id leaves $file unchanged"
 
-# Every RTL file but the bound checkers, and the macro models as libraries
+# Every RTL file but the bound checkers, the unit wrappers, and the macro
+# models as libraries
 write_list() {
   local tree=$1 source
   for source in rtl/*.sv; do
@@ -59,6 +60,9 @@ write_list() {
       *_checker.sv) ;;
       *) echo "$tree/$source" ;;
     esac
+  done
+  for source in syn/*.sv; do
+    echo "$root/$source"
   done
   grep -v -e '^\s*#' -e '^\s*$' rtl/mem_models.f | sed "s|^|-v $tree/|"
 }

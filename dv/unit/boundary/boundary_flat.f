@@ -1,2 +1,2 @@
 -f dv/unit/boundary/boundary_rtl.f
-rtl/dgv_boundary_flat.sv
+syn/dgv_boundary_flat.sv

@@ -15,5 +15,5 @@ rtl/dgv_cost_census.sv
 rtl/dgv_cost_blend.sv
 rtl/dgv_cost.sv
 rtl/dgv_pyramid.sv
-rtl/dgv_cost_flat.sv
-rtl/dgv_pyramid_flat.sv
+syn/dgv_cost_flat.sv
+syn/dgv_pyramid_flat.sv

@@ -3,4 +3,4 @@ rtl/dgv_tile_if.sv
 rtl/dgv_cost_if.sv
 rtl/dgv_ram_1r1w.sv
 rtl/dgv_pyramid.sv
-rtl/dgv_pyramid_flat.sv
+syn/dgv_pyramid_flat.sv

@@ -1,2 +1,2 @@
 -f dv/unit/nodeplane/nodeplane_rtl.f
-rtl/dgv_nodeplane_flat.sv
+syn/dgv_nodeplane_flat.sv

@@ -1,2 +1,2 @@
 -f dv/unit/pe/pe_rtl.f
-rtl/dgv_msg_array_flat.sv
+syn/dgv_msg_array_flat.sv

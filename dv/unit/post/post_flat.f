@@ -1,3 +1,3 @@
 -f dv/unit/post/post_rtl.f
-rtl/dgv_postfilter_flat.sv
-rtl/dgv_upsample_flat.sv
+syn/dgv_postfilter_flat.sv
+syn/dgv_upsample_flat.sv

@@ -1,2 +1,2 @@
 -f dv/unit/rdma/dma_rtl.f
-rtl/dgv_dma_flat.sv
+syn/dgv_dma_flat.sv

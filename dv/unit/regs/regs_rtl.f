@@ -6,4 +6,4 @@ rtl/dgv_fifo.sv
 rtl/dgv_div_iter.sv
 rtl/dgv_regs_check.sv
 rtl/dgv_regs.sv
-rtl/dgv_regs_flat.sv
+syn/dgv_regs_flat.sv

@@ -6,4 +6,4 @@ rtl/dgv_post_if.sv
 rtl/dgv_sched_grid.sv
 rtl/dgv_select_layout.sv
 rtl/dgv_sched.sv
-rtl/dgv_sched_flat.sv
+syn/dgv_sched_flat.sv

@@ -1,2 +1,2 @@
 -f dv/unit/select/select_rtl.f
-rtl/dgv_select_flat.sv
+syn/dgv_select_flat.sv
