@@ -43,3 +43,16 @@ export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
+
+# The scheduler's flat ports need more edge than its logic gives, so its pins
+# take every track and its core is sparser
+ifeq ($(DESIGN_NAME),dgv_sched_flat)
+export CORE_UTILIZATION  = 20
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+endif
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+
+export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/signoff.tcl
