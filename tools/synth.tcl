@@ -22,6 +22,11 @@ foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
 }
 set_design_rules -same_polarity
 
+# Large repeated units are built once, which keeps the whole design in memory
+if {[info exists env(SYNTH_KEEP)] && $env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -ports {*}$env(SYNTH_KEEP)
+}
+
 set read_args [list -top $top]
 foreach param $params {
   lappend read_args -parameter [string range $param 2 end]

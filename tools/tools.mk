@@ -45,12 +45,24 @@ elab:
 # Synthesis
 # -----------------------------------------------------------------------------
 
+SYNTH_THREADS ?= 3
+
+# The whole design does not fit in memory flat, so each engine is built once
+SYNTH_KEEP_dgv_top := dgv_engine
+
 synth:
-	tools/synth.sh $(TOP) $(FILELIST) build/synth/$(TOP) $(SYNTH_PARAMS)
+	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_KEEP="$(SYNTH_KEEP_$(TOP))" \
+	  tools/synth.sh $(TOP) $(FILELIST) build/synth/$(TOP) $(SYNTH_PARAMS)
 
 # -----------------------------------------------------------------------------
 # Place and route
 # -----------------------------------------------------------------------------
+
+# Units of syn/pnr_units.txt, or UNIT alone
+PNR_UNIT_FILE := syn/pnr_units.txt
+UNIT          ?=
+NUM_CORES     ?= 2
+PNR_UNITS      = $(shell awk '!/^\s*(\#|$$)/ && ("$(UNIT)" == "" || $$1 == "$(UNIT)") { print $$1 ":" $$2 }' $(PNR_UNIT_FILE))
 
 PNR_DIR     := build/pnr/$(TOP)
 PNR_RESULTS := $(CURDIR)/$(PNR_DIR)/results/asap7/$(TOP)/base
@@ -62,7 +74,26 @@ PNR_CURRENT = $(shell test -f $(PNR_RESULTS)/1_2_yosys.v \
   && ! test syn/dgv_top.sdc -nt $(PNR_RESULTS)/1_2_yosys.sdc && echo yes)
 PNR_KEEP = $(if $(PNR_CURRENT),-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc)
 
+.PHONY: pnr pnr-unit pnr-table equiv gate-sim gate-reset
+
+# Synthesis and layout of each unit, then the table of results
 pnr:
+	@test -n "$(PNR_UNITS)" || { echo "pnr: FAILED, no unit $(UNIT) in $(PNR_UNIT_FILE)"; exit 1; }
+	@mkdir -p build/pnr; status=0; \
+	for unit in $(PNR_UNITS); do \
+	  top=$${unit%%:*}; filelist=$${unit#*:}; log=build/pnr/$$top.log; \
+	  echo "pnr: $$top ($$log)"; \
+	  { $(MAKE) --no-print-directory synth TOP=$$top FILELIST=$$filelist \
+	    && $(MAKE) --no-print-directory pnr-unit TOP=$$top FILELIST=$$filelist; } > $$log 2>&1 \
+	    || { echo "pnr: FAILED $$top"; tail -5 $$log; status=1; }; \
+	done; \
+	$(MAKE) --no-print-directory pnr-table || status=1; \
+	exit $$status
+
+pnr-table:
+	$(PYTHON) syn/pnr_table.py $(foreach unit,$(PNR_UNITS),$(firstword $(subst :, ,$(unit))))
+
+pnr-unit:
 	@test -x $(ROUTER_EXE) || { echo "pnr: FAILED, $(ROUTER_EXE) not found"; exit 1; }
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: FAILED, no flow in $(FLOW_HOME)"; exit 1; }
 	@test -f build/synth/$(TOP)/$(TOP).v || { echo "pnr: FAILED, run make synth TOP=$(TOP) first"; exit 1; }
@@ -71,5 +102,47 @@ pnr:
 	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile $(PNR_KEEP) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR) PROJECT_ROOT=$(CURDIR) DESIGN_NAME=$(TOP) \
 	  DESIGN_FILELIST=$(CURDIR)/$(FILELIST) \
-	  OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(JOBS) FLOW_HOME=$(FLOW_HOME) \
+	  OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(NUM_CORES) FLOW_HOME=$(FLOW_HOME) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/build/synth/$(TOP)/$(TOP).v
+
+# -----------------------------------------------------------------------------
+# Equivalence
+# -----------------------------------------------------------------------------
+
+# Each routed netlist against its RTL; a unit without a layout fails
+equiv:
+	@test -n "$(PNR_UNITS)" || { echo "equiv: FAILED, no unit $(UNIT) in $(PNR_UNIT_FILE)"; exit 1; }
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  top=$${unit%%:*}; filelist=$${unit#*:}; \
+	  tools/equiv.sh $$top $$filelist build/pnr/$$top/results/asap7/$$top/base/6_final.v || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "equiv: FAILED"; exit 1; fi; echo "equiv: passed"
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation
+# -----------------------------------------------------------------------------
+
+GATE_NETLIST := build/synth/dgv_top/dgv_top.v
+GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_TEST    ?= top_block_64x32
+GATE_SEED    ?= 31
+GATE_ARGS    ?= +TEST=job +JOBS=1
+
+gate-sim gate-reset: gate-check
+
+.PHONY: gate-check
+gate-check:
+	@test -f $(GATE_NETLIST) || { echo "gate: FAILED, run make synth TOP=dgv_top first"; exit 1; }
+	@mkdir -p build/gate
+
+# One block-based job on the synthesized netlist, cells without timing
+gate-sim:
+	tools/gate_sim.sh $(GATE_NETLIST) build/gate/sim tb_top $(GATE_SEED) "$(GATE_ARGS)" \
+	  $(GATE_CELLS)
+
+# From unknown values through reset, every control output must be known
+gate-reset:
+	tools/gate_sim.sh $(GATE_NETLIST) build/gate/reset tb_gate_reset $(GATE_SEED) "" \
+	  $(GATE_CELLS)
