@@ -34,5 +34,6 @@ gatesyn tools/synth.tcl > "$out_dir/synth.log" 2>&1 || {
 grep -E '\sfake(ram7|regfile)_' "$out_dir/cells.txt" > "$out_dir/macros.txt" || true
 echo "synth: $top in $(( $(date +%s) - start )) s, reports in $out_dir"
 cat "$out_dir/results.txt"
+grep -h 'FLOW-04[0-6]' "$out_dir/synth.log" || true
 echo "macros:"
 cat "$out_dir/macros.txt"

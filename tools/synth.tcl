@@ -52,6 +52,7 @@ if {[llength [get_ports -quiet rst_n]] > 0} {
 synthesize -stages $out_dir/stages
 write_netlist $out_dir/$top.v
 report_results > $out_dir/results.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 10 > $out_dir/worst_paths.txt
 report_checks -path_count 200 -format end > $out_dir/endpoints.txt
 report_cell_usage -flat > $out_dir/cells.txt
