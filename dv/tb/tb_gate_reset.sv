@@ -176,6 +176,7 @@ module tb_gate_reset;
   // edge in reset on
   initial begin
     rst_n = 1'b0;
+    #1ps $display("control outputs at the start %b", control);
     repeat (2) @(posedge clk);
     repeat (ResetCycles) begin
       @(negedge clk);
