@@ -23,7 +23,9 @@ RAM_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# Every pin of a register-file macro lies on M4 along one edge, and a 2 um halo
+# left channels too narrow to reach them between facing macros
+export MACRO_PLACE_HALO = 6 6
 export GDS_ALLOW_EMPTY  = fake.*
 
 # -----------------------------------------------------------------------------
@@ -43,3 +45,16 @@ export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
+
+# The scheduler's flat ports need more edge than its logic gives, so its pins
+# take every track and its core is sparser
+ifeq ($(DESIGN_NAME),dgv_sched_flat)
+export CORE_UTILIZATION  = 20
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+endif
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+
+export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/signoff.tcl

@@ -22,6 +22,11 @@ foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
 }
 set_design_rules -same_polarity
 
+# Large repeated units are built once, which keeps the whole design in memory
+if {[info exists env(SYNTH_KEEP)] && $env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -ports {*}$env(SYNTH_KEEP)
+}
+
 set read_args [list -top $top]
 foreach param $params {
   lappend read_args -parameter [string range $param 2 end]
@@ -47,6 +52,7 @@ if {[llength [get_ports -quiet rst_n]] > 0} {
 synthesize -stages $out_dir/stages
 write_netlist $out_dir/$top.v
 report_results > $out_dir/results.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 10 > $out_dir/worst_paths.txt
 report_checks -path_count 200 -format end > $out_dir/endpoints.txt
 report_cell_usage -flat > $out_dir/cells.txt
