@@ -39,7 +39,7 @@ dma.f
 ../../rtl/dgv_arb_rr.sv
 ../../rtl/dgv_rdma.sv
 ../../rtl/dgv_wdma.sv
-../../rtl/dgv_dma_flat.sv
+../../syn/dgv_dma_flat.sv
 ../../rtl/dgv_fifo_checker.sv
 ../../rtl/dgv_arb_rr_checker.sv
 ../../rtl/dgv_rdma_checker.sv

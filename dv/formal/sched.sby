@@ -48,6 +48,6 @@ sched.f
 ../../rtl/dgv_sched_grid.sv
 ../../rtl/dgv_select_layout.sv
 ../../rtl/dgv_sched.sv
-../../rtl/dgv_sched_flat.sv
+../../syn/dgv_sched_flat.sv
 ../../rtl/dgv_sched_props.sv
 dgv_sched_formal.sv
