@@ -23,8 +23,9 @@ VERILATOR_BUILD = [
     "--x-assign", "unique", "--x-initial", "unique",
 ]
 # Line coverage also records if, else, case and ?: branches; user coverage
-# counts the cover properties
-VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user"]
+# counts the cover properties. Coverage builds compile without optimization,
+# which builds the top level and engine testbenches about four times faster.
+VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user", "-CFLAGS", "-O0"]
 
 
 def parse_args():
