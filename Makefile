@@ -80,17 +80,21 @@ test:
 	$(PYTHON) tools/run_tests.py --sim $(SIM) $(RUNNER_ARGS)
 
 # Tests that fail still leave their data, so the report is written either way
-COVERAGE_DIR = $(if $(BUILD_DIR),$(BUILD_DIR),build)/coverage
+COVERAGE_DIR    = $(if $(BUILD_DIR),$(BUILD_DIR),build)/coverage
+COVERAGE_SELECT ?= dv/coverage/units.select dv/coverage/top.select
 
 coverage:
 	rm -rf $(COVERAGE_DIR)
+	mkdir -p $(COVERAGE_DIR)
+	cat $(COVERAGE_SELECT) > $(COVERAGE_DIR)/tests.select
 	status=0; \
 	$(PYTHON) tools/run_tests.py --coverage $(RUNNER_ARGS) \
+	  $(if $(SELECT),,--select $(COVERAGE_DIR)/tests.select) \
 	  --summary $(COVERAGE_DIR)/test_summary.txt || status=1; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*/*.dat; \
 	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat; \
 	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --minimum $(COVERAGE_MIN) \
-	  --exclusions dv/coverage/exclusions.txt --missed $(COVERAGE_DIR)/missed.txt \
+	  --summary $(COVERAGE_DIR)/test_summary.txt --missed $(COVERAGE_DIR)/missed.txt \
 	  | tee $(COVERAGE_DIR)/report.txt || status=1; \
 	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi
 

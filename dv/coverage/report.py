@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import fnmatch
 import re
 import sys
 from collections import defaultdict
@@ -17,10 +18,12 @@ def parse_args():
     parser = argparse.ArgumentParser()
     parser.add_argument("data", nargs="+", help="coverage .dat files")
     parser.add_argument("--root", default=".")
+    parser.add_argument("--filelist", default="rtl/dgv_top.f", help="file list of the shipped design")
+    parser.add_argument("--units", default="dv/coverage/units.txt")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--summary", default="", help="test summary whose tests must each leave data")
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--missed", default="", help="file for the list of missed points")
-    parser.add_argument("--files", default="", help="regular expression of the files to report")
     return parser.parse_args()
 
 
@@ -54,14 +57,20 @@ def parse_span(text):
     return lines
 
 
-def read_data(paths):
+def read_data(paths, errors):
     """Points summed over tests and over instances of the same source line."""
     points = {}
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     for path in paths:
-        for text in Path(path).read_text(errors="replace").splitlines():
+        if not Path(path).exists():
+            errors.append(f"{path}: coverage data missing")
+            continue
+        for number, text in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
+            if not text.strip() or text.startswith("#"):
+                continue
             match = pattern.match(text)
             if not match:
+                errors.append(f"{path}:{number}: line not understood")
                 continue
             fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
             file = re.sub(r"^.*/(?=(rtl|dv)/)", "", fields.get("f", ""))
@@ -69,15 +78,84 @@ def read_data(paths):
             comment = fields.get("o", "")
             line = int(fields.get("l", "0"))
             column = fields.get("n", "")
-            if kind == "user":
-                comment = fields.get("h", comment).rsplit(".", 1)[-1]
-                for code, text in (("__BRA__", "["), ("__KET__", "]"), ("__DOT__", ".")):
-                    comment = comment.replace(code, text)
             key = (file, line, column, kind, comment)
             if key not in points:
                 points[key] = Point(file, line, column, kind, comment, parse_span(fields.get("S", "")))
             points[key].count += int(match.group(2))
     return list(points.values())
+
+
+def check_tests(summary, errors, notes):
+    """Every test that passed must have left its data beside its log."""
+    path = Path(summary)
+    if not path.exists():
+        errors.append(f"{summary}: test summary missing")
+        return
+    tests = 0
+    for text in path.read_text().splitlines()[1:]:
+        fields = text.split()
+        if len(fields) < 7 or not fields[-1].endswith(".log"):
+            continue
+        tests += 1
+        data = Path(fields[-1]).with_suffix(".dat")
+        if data.exists():
+            continue
+        # A simulation that stops on an error writes no data
+        if fields[4] == "KNOWN-FAIL":
+            notes.append(f"{fields[1]}: known failure, no coverage data")
+        else:
+            errors.append(f"{fields[1]}: {fields[4]} with no coverage data ({data})")
+    if tests == 0:
+        errors.append(f"{summary}: no tests")
+
+
+# -----------------------------------------------------------------------------
+# Design files and units
+# -----------------------------------------------------------------------------
+
+def flatten(root, filelist, seen=None):
+    seen = seen if seen is not None else set()
+    path = root / filelist
+    if path in seen or not path.exists():
+        return []
+    seen.add(path)
+    files = []
+    for line in path.read_text().splitlines():
+        line = line.split("//", 1)[0].split("#", 1)[0].strip()
+        if line.startswith(("-f ", "-F ")):
+            files += flatten(root, line[3:].strip(), seen)
+        elif line and not line.startswith(("-", "+")):
+            files.append(line)
+    return files
+
+
+def read_units(root, path, files, errors):
+    """Unit of each file; the first unit with a matching pattern takes it."""
+    full = root / path
+    if not full.exists():
+        errors.append(f"{path}: unit list missing")
+        return {}, []
+    rules = []
+    for text in full.read_text().splitlines():
+        fields = text.split("#", 1)[0].split()
+        if fields:
+            rules.append((fields[0], fields[1:]))
+    unit_of = {}
+    for file in files:
+        name = Path(file).name
+        unit = next((u for u, patterns in rules if any(fnmatch.fnmatch(name, p) for p in patterns)),
+                    None)
+        if unit is None:
+            errors.append(f"{file}: in no unit of {path}")
+        else:
+            unit_of[file] = unit
+    return unit_of, [u for u, _ in rules]
+
+
+def has_logic(path):
+    """Only procedural code has points, so an interface of signals and assigns has none."""
+    text = re.sub(r"//.*", "", path.read_text())
+    return re.search(r"\b(always\w*|function|task|initial)\b", text) is not None
 
 
 # -----------------------------------------------------------------------------
@@ -107,13 +185,13 @@ class Exclusion:
         return point.is_branch() and point.comment == self.kind
 
 
-def read_exclusions(root, path):
+def read_exclusions(root, path, errors):
     """Lines of "file | point | source text | reason"; the text picks the line."""
     exclusions = []
-    errors = []
     full = root / path
     if not full.exists():
-        return exclusions, errors
+        errors.append(f"{path}: exclusion list missing")
+        return exclusions
     for number, text in enumerate(full.read_text().splitlines(), 1):
         if not text.strip() or text.lstrip().startswith("#"):
             continue
@@ -127,9 +205,11 @@ def read_exclusions(root, path):
             errors.append(f"{where}: point must be one of {', '.join(POINT_KINDS)}")
         elif not reason:
             errors.append(f"{where}: an exclusion needs a reason")
+        elif not (root / parts[0]).exists():
+            errors.append(f"{where}: no file {parts[0]}")
         else:
             exclusions.append(Exclusion(where, parts[0], parts[1], source, reason))
-    return exclusions, errors
+    return exclusions
 
 
 def source_lines_of(root, exclusion):
@@ -162,97 +242,189 @@ def source_lines_of(root, exclusion):
 
 
 # -----------------------------------------------------------------------------
-# Report
+# Figures
 # -----------------------------------------------------------------------------
 
-def summarize(points):
-    """Lines and branches of one file; a line is hit when a point over it is."""
-    line_hits = {}
-    for point in points:
-        if point.kind == "user":
-            continue
-        for line in point.lines():
-            line_hits[line] = line_hits.get(line, False) or point.count > 0
-    branches = [point for point in points if point.is_branch()]
-    return line_hits, branches
+class Figures:
+    def __init__(self):
+        self.lines = self.lines_hit = self.branches = self.branches_hit = 0
+        self.excluded_lines = self.excluded_branches = 0
+
+    def add(self, other):
+        for name in vars(self):
+            setattr(self, name, getattr(self, name) + getattr(other, name))
+
+    def line_share(self):
+        return share(self.lines_hit, self.lines)
+
+    def branch_share(self):
+        return share(self.branches_hit, self.branches)
+
+    def below(self, minimum):
+        return self.line_share() < minimum or self.branch_share() < minimum
+
+    def row(self, name, width):
+        return (f"{name:{width}} {self.lines:6} {self.lines_hit:6} {self.line_share():6.1f}% "
+                f"{self.branches:8} {self.branches_hit:6} {self.branch_share():6.1f}% "
+                f"{self.excluded_lines:6} {self.excluded_branches:6}")
 
 
 def share(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def line_hits(points):
+    """A line is hit when a line or branch point over it is."""
+    hits = {}
+    for point in points:
+        if point.kind == "user":
+            continue
+        for line in point.lines():
+            hits[line] = hits.get(line, False) or point.count > 0
+    return hits
+
+
+def header(name, width):
+    return (f"{name:{width}} {'lines':>6} {'hit':>6} {'line %':>7} {'branches':>8} {'hit':>6} "
+            f"{'br. %':>7} {'ex. l':>6} {'ex. b':>6}")
+
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+
 def main():
     args = parse_args()
     root = Path(args.root).resolve()
-    points = read_data(args.data)
-    exclusions, errors = read_exclusions(root, args.exclusions)
-    chosen = re.compile(args.files) if args.files else None
+    errors = []
+    notes = []
 
-    # The models of the macros are left out because they are not shipped
-    def reported(file):
-        return (file.startswith("rtl/") and not file.startswith("rtl/mem/")
-                and (chosen is None or chosen.search(file)))
+    points = read_data(args.data, errors)
+    if args.summary:
+        check_tests(args.summary, errors, notes)
+    shipped = [f for f in flatten(root, args.filelist) if f.startswith("rtl/")]
+    if not shipped:
+        errors.append(f"{args.filelist}: no RTL files")
+    unit_of, units = read_units(root, args.units, shipped, errors)
+    exclusions = read_exclusions(root, args.exclusions, errors)
 
-    points = [point for point in points if reported(point.file)]
-    measured = {point.file for point in points}
+    # Lines and branches of the shipped files, cover properties of any RTL file
+    code = [p for p in points if p.kind != "user" and p.file in unit_of]
+    covers = [p for p in points if p.kind == "user" and p.file.startswith("rtl/")]
+    measured = {p.file for p in code} | {p.file for p in covers}
 
-    # Exclusions of files that were measured must still match a point
     kept = []
-    excluded = defaultdict(int)
+    removed = []
+    waived = set()
     matched_lines = {id(e): source_lines_of(root, e) for e in exclusions}
-    for point in points:
+    for point in code + covers:
         rule = next((e for e in exclusions if e.matches(point, matched_lines[id(e)])), None)
         if rule is None:
             kept.append(point)
+            continue
+        rule.used += 1
+        if point.kind == "user":
+            waived.add(id(point))
+            kept.append(point)
         else:
-            rule.used += 1
-            excluded[point.file] += 1
-            if point.count > 0 and point.kind != "user":
-                errors.append(f"{rule.where}: excludes {point.file}:{point.line} ({point.comment}),"
-                              f" which was hit {point.count} times")
+            removed.append(point)
+        if point.count > 0:
+            errors.append(f"{rule.where}: excludes {point.file}:{point.line} ({point.comment}),"
+                          f" which was hit {point.count} times")
     for rule in exclusions:
-        if rule.file in measured and rule.used == 0:
-            errors.append(f"{rule.where}: matches no coverage point of {rule.file}")
+        if rule.used == 0:
+            state = "a measured file" if rule.file in measured else "a file that no test measured"
+            errors.append(f"{rule.where}: matches no coverage point of {rule.file}, {state}")
 
     by_file = defaultdict(list)
+    removed_by_file = defaultdict(list)
     for point in kept:
         by_file[point.file].append(point)
+    for point in removed:
+        removed_by_file[point.file].append(point)
 
-    header = f"{'file':44} {'lines':>6} {'hit':>6} {'line %':>7} {'branches':>9} {'hit':>6} " \
-             f"{'branch %':>8} {'excluded':>8}"
-    print(header)
-    low = 0
+    # Per file
+    file_figures = {}
     missed = []
-    total_lines = total_lines_hit = total_branches = total_branches_hit = 0
-    for file in sorted(measured):
-        line_hits, branches = summarize(by_file[file])
-        lines_hit = sum(line_hits.values())
-        branches_hit = sum(1 for b in branches if b.count > 0)
-        line_share = share(lines_hit, len(line_hits))
-        branch_share = share(branches_hit, len(branches))
-        below = line_share < args.minimum or branch_share < args.minimum
-        low += below
-        print(f"{file:44} {len(line_hits):6} {lines_hit:6} {line_share:6.1f}% {len(branches):9} "
-              f"{branches_hit:6} {branch_share:7.1f}% {excluded[file]:8}{'  BELOW' if below else ''}")
-        total_lines += len(line_hits)
-        total_lines_hit += lines_hit
-        total_branches += len(branches)
-        total_branches_hit += branches_hit
-        missed += [(file, line, "line", "") for line, hit in line_hits.items() if not hit]
+    unmeasured = []
+    no_code = []
+    for file in shipped:
+        if file not in unit_of:
+            continue
+        points_here = [p for p in by_file[file] if p.kind != "user"]
+        if not points_here and not removed_by_file[file]:
+            if (root / file).exists() and has_logic(root / file):
+                unmeasured.append(file)
+            else:
+                no_code.append(Path(file).name)
+            continue
+        figures = Figures()
+        hits = line_hits(points_here)
+        all_lines = set(line_hits(points_here + removed_by_file[file]))
+        branches = [p for p in points_here if p.is_branch()]
+        figures.lines = len(hits)
+        figures.lines_hit = sum(hits.values())
+        figures.branches = len(branches)
+        figures.branches_hit = sum(1 for b in branches if b.count > 0)
+        figures.excluded_lines = len(all_lines - set(hits))
+        figures.excluded_branches = sum(1 for p in removed_by_file[file] if p.is_branch())
+        file_figures[file] = figures
+        missed += [(file, line, "line", "") for line, hit in hits.items() if not hit]
         missed += [(file, b.line, b.comment, b.column) for b in branches if b.count == 0]
-    print(f"{'all files':44} {total_lines:6} {total_lines_hit:6} "
-          f"{share(total_lines_hit, total_lines):6.1f}% {total_branches:9} {total_branches_hit:6} "
-          f"{share(total_branches_hit, total_branches):7.1f}%")
+
+    # Per unit and overall
+    unit_figures = {unit: Figures() for unit in units}
+    for file, figures in file_figures.items():
+        unit_figures[unit_of[file]].add(figures)
+    total = Figures()
+    for figures in unit_figures.values():
+        total.add(figures)
+
+    width = 12
+    print(f"Lines and branches of {args.filelist} by unit, after exclusions")
+    print(header("unit", width))
+    low_units = []
+    for unit in units:
+        figures = unit_figures[unit]
+        if figures.lines == 0 and figures.branches == 0:
+            continue
+        below = figures.below(args.minimum)
+        if below:
+            low_units.append(unit)
+        print(figures.row(unit, width) + ("  BELOW" if below else ""))
+    total_below = total.below(args.minimum)
+    print(total.row("all units", width) + ("  BELOW" if total_below else ""))
+
+    width = 36
+    print()
+    print("Lines and branches by file")
+    print(header("file", width))
+    for file in shipped:
+        if file in file_figures:
+            figures = file_figures[file]
+            mark = "  below" if figures.below(args.minimum) else ""
+            print(figures.row(file, width) + mark)
+    for file in unmeasured:
+        print(f"{file:{width}} not measured")
+        errors.append(f"{file}: no coverage point, so no test built it")
+    if no_code:
+        print(f"Without procedural code, so without points: {', '.join(no_code)}")
 
     # Cover properties of the checkers and cover modules
     covers = sorted((p for p in kept if p.kind == "user"), key=lambda p: (p.file, p.line))
-    unhit = [p for p in covers if p.count == 0]
-    if covers:
-        print()
-        print(f"{'cover point':44} {'file':36} {'count':>10}")
-        for point in covers:
-            print(f"{point.comment:44} {point.file:36} {point.count:10}{'  MISSED' if not point.count else ''}")
-        print(f"{len(covers) - len(unhit)} of {len(covers)} cover points hit")
+    unhit = [p for p in covers if p.count == 0 and id(p) not in waived]
+    print()
+    print(f"{'cover point':36} {'file':36} {'count':>10}")
+    for point in covers:
+        if id(point) in waived:
+            mark = "  waived"
+        else:
+            mark = "" if point.count else "  MISSED"
+        print(f"{point.comment:36} {point.file:36} {point.count:10}{mark}")
+    print(f"{len(covers) - len(unhit) - len(waived)} of {len(covers)} cover points hit, "
+          f"{len(waived)} waived")
+    if not covers:
+        errors.append("no cover point was measured")
     missed += [(p.file, p.line, "cover " + p.comment, "") for p in unhit]
 
     if args.missed:
@@ -265,18 +437,19 @@ def main():
                 text = sources[file][line - 1].strip() if 0 < line <= len(sources[file]) else ""
                 out.write(f"{file}:{line}  {what}{'@' + column if column else ''}  {text}\n")
 
+    print()
+    for note in notes:
+        print(f"coverage: {note}")
     for error in errors:
         print(f"coverage: {error}")
-    if not measured:
-        print("coverage: FAILED, no RTL file was measured")
-        return 1
     if errors:
-        print(f"coverage: FAILED, {len(errors)} errors in {args.exclusions}")
+        print(f"coverage: FAILED, {len(errors)} errors")
         return 1
-    if low or unhit:
-        print(f"coverage: FAILED, {low} files below {args.minimum:g}%, {len(unhit)} cover points missed")
+    if low_units or total_below or unhit:
+        below = ", ".join(low_units + (["all units"] if total_below else [])) or "none"
+        print(f"coverage: FAILED, below {args.minimum:g}%: {below}; {len(unhit)} cover points missed")
         return 1
-    print(f"coverage: passed, every file at {args.minimum:g}% or more and every cover point hit")
+    print(f"coverage: passed, every unit at {args.minimum:g}% or more and every cover point hit")
     return 0
 
 
