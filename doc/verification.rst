@@ -170,16 +170,214 @@ rtl/lint_builds.txt, with every waiver and its reason in rtl/lint_waivers.vlt. m
 tool's design checks, which refuse latches, combinational loops and undriven or multiply driven nets. These
 three run in CI through .ci/run.
 
-make coverage builds every testbench with line and cover-property coverage and reports lines and branches
-per RTL file from the raw coverage data (dv/coverage/report.py). It fails below 90 % in any file, on any
-missed cover point, and on an exclusion in dv/coverage/exclusions.txt that has no reason, matches nothing or
-was hit. The test plan's cover points are cover properties in dgv_<unit>_cover.sv, bound like the checkers
-and listed in rtl/dgv_checkers.f. dv/coverage/units.select and dv/coverage/top_block.select name the tests of
-the unit suites and of the block-based top level.
+The formal proofs join CI once their run time allows.
 
-Coverage and the formal proofs join CI once their run time allows. Mutation testing uses one-line faults drawn
-once across the units from the RTL by dv/mutants/draw.sh, kept in dv/mutants/mutants.tsv and applied to copies
-of the RTL. A unit's rows join CI (dv/mutants/ci_units.list) in the landing where its own tests first pass. A
+6.1 Coverage
+------------
+
+make coverage builds the unit and top-level testbenches with Verilator line, branch and user coverage, runs the
+tests named in dv/coverage/units.select and dv/coverage/top.select, merges the data of every test and reports
+it with dv/coverage/report.py. Lines and branches are counted in every file of rtl/dgv_top.f. The lines of
+the bound checkers and cover modules are not counted, but their cover properties are reported. The memory
+models behind the RAM wrappers are not counted, because they are not shipped. A branch is an if, else, case item or ?:
+arm, and a line is hit when any point on it is hit.
+
+Each unit is covered from its own testbench where it has one. The top-level selection adds a tile-based job,
+because the engine's arbitration of the cost channel, the boundary unit and selection on the shared read and
+write ports is reached only at the top level. The unit selection was chosen from the whole unit lists so that
+it reaches every point that they reach, in about a tenth of their run time. Coverage builds are compiled
+without C++ optimization, which makes the top-level and engine builds about four times faster and their tests
+slower.
+
+The report groups the files into the units listed below (dv/coverage/units.txt).
+
+==========  ===================================================================================
+unit        files
+==========  ===================================================================================
+shared      dgv_pkg, packages, interfaces, RAM wrappers, dgv_fifo, dgv_arb_rr, dgv_div_iter
+regs        dgv_regs, dgv_regs_check
+sched       dgv_sched, dgv_sched_grid
+rdma        dgv_rdma
+wdma        dgv_wdma
+cost        dgv_cost, dgv_cost_*
+pyramid     dgv_pyramid
+store       dgv_nodeplane, dgv_np_*
+msg_array   dgv_msg_array, dgv_pe, dgv_recip_rom
+select      dgv_select, dgv_select_*
+boundary    dgv_boundary, dgv_boundary_*
+postfilter  dgv_postfilter, dgv_postfilter_read, dgv_median9, dgv_post_fifo, dgv_post_rob,
+            dgv_post_writer
+upsample    dgv_upsample, dgv_upsample_*, dgv_div_pipe
+top         dgv_top, dgv_engine
+==========  ===================================================================================
+
+make coverage fails in any of these cases:
+
+- a unit, or the design as a whole, is below 90 % of its lines or of its branches after exclusions
+- a cover property is never hit and has no exclusion
+- a test fails, or a test that passed leaves no coverage data
+- a line of the coverage data cannot be read
+- a file of rtl/dgv_top.f with procedural code has no coverage point, so no test built it
+- a file of rtl/dgv_top.f is in no unit
+- an exclusion has no reason, matches no point, or excludes a point that was hit
+
+A test in dv/tests/known_fail.list that stops on its error writes no data. The report names it but does not
+fail. The report also lists every file with its own figures and writes the missed lines, branches and cover
+points to build/coverage/missed.txt.
+
+6.1.1 Exclusions
+................
+
+Every exclusion is a line of dv/coverage/exclusions.txt with the file, the kind of point, the source text that
+picks the line, and the reason. Exclusions cover the default items of state cases, which a reset state
+register holding only listed states cannot reach, a wait that the data path rules out, and the if branches of
+functions that end in a return, which Verilator 5.052 does not count although they are taken. A cover
+property that cannot be hit in simulation would be waived the same way, and the report shows it as waived.
+None is waived at present.
+
+6.1.2 Results
+.............
+
+The figures below were measured with the builds and tests of make coverage, run suite by suite on a shared
+eight-core machine under heavy load. make coverage itself was not run in one piece. Excluded lines and
+branches are not part of the totals.
+
+==========  ======  =======  ========  ==========  ========  ==========
+unit        lines   lines    branches  branches    excluded  excluded
+                    hit                hit         lines     branches
+==========  ======  =======  ========  ==========  ========  ==========
+shared      69      95.7 %   36        97.2 %      0         0
+regs        410     98.8 %   172       96.5 %      3         3
+sched       291     100 %    91        100 %       2         2
+rdma        69      100 %    24        100 %       0         0
+wdma        124     100 %    42        100 %       0         0
+cost        732     99.6 %   256       99.6 %      0         0
+pyramid     193     100 %    57        100 %       0         0
+store       1264    99.7 %   454       99.6 %      0         0
+msg_array   259     100 %    154       100 %       0         0
+select      536     100 %    185       100 %       6         3
+boundary    594     99.3 %   257       98.4 %      2         1
+postfilter  390     100 %    183       100 %       3         3
+upsample    346     100 %    162       100 %       1         2
+top         67      100 %    42        100 %       0         0
+all units   5344    99.6 %   2115      99.3 %      17        14
+==========  ======  =======  ========  ==========  ========  ==========
+
+The points still missed are listed below.
+
+=====================================  ===============================================================
+file and lines                         missed
+=====================================  ===============================================================
+dgv_pkg 295 to 298                     the clamps of sat16, a function that returns from its branches
+dgv_cost_walk 302 to 305               the clamps of a function that returns from its branches
+dgv_boundary_layout 115 to 118         tile_height_shift, a function that returns from its case items
+dgv_regs_check 381 to 382              a multiply operand with bits above the product width
+dgv_regs_check 425                     a level no wider than one tile (size_x <= tile_x)
+dgv_regs_check 443 to 445, 468 to 470  the last level slot (NumLevels − 1) of the boundary and seed
+                                       size loops
+dgv_np_seq 285 to 286                  flush_q in StateWait
+dgv_np_hexp 119 to 120                 load while an export side has not drained
+dgv_np_vimp 143 to 144                 take_last with no vertical record open
+=====================================  ===============================================================
+
+Verilator 5.052 may leave the points of a function that returns from its branches at 0 although they run, so
+the first three rows may be a limit of the counting rather than of the tests. They are not excluded, because
+no run shows that they are taken.
+
+Every one of the 73 cover properties is hit. Their counts are listed below.
+
+========================  =======================  =======
+cover point               file                        hits
+========================  =======================  =======
+c_longest_wait            dgv_arb_rr_checker.sv       7561
+c_token_behind_full       dgv_fifo_checker.sv       224753
+c_start_full_res          dgv_postfilter_cover.sv        3
+c_start_half_res          dgv_postfilter_cover.sv        5
+c_threshold_invalid       dgv_postfilter_cover.sv     2803
+c_threshold_mixed         dgv_postfilter_cover.sv     2696
+c_median_invalid_centre   dgv_postfilter_cover.sv     2273
+c_median_invalid_result   dgv_postfilter_cover.sv      457
+c_median_off              dgv_postfilter_cover.sv      674
+c_output_credits_used     dgv_postfilter_cover.sv    32434
+c_upsampler_stalled       dgv_postfilter_cover.sv    32781
+c_request_stalled         dgv_postfilter_cover.sv       81
+c_flush_busy              dgv_postfilter_cover.sv       18
+c_flush_waits_for_writer  dgv_postfilter_cover.sv       16
+c_hold_then_load          dgv_rdma_checker.sv           41
+c_ar_backpressure         dgv_rdma_checker.sv          798
+c_all_clients_request     dgv_rdma_cover.sv          26165
+c_every_slot_busy         dgv_rdma_cover.sv          25441
+c_ar_stalled              dgv_rdma_cover.sv           1204
+c_hazard_hold             dgv_rdma_cover.sv           3979
+c_slave_error             dgv_rdma_cover.sv            560
+c_decode_error            dgv_rdma_cover.sv            498
+c_flush_pending           dgv_rdma_cover.sv              6
+c_idle_after_stop         dgv_rdma_cover.sv             14
+c_reset_in_traffic        dgv_rdma_cover.sv              6
+c_token_started           dgv_regs_checker.sv        19073
+c_records_full            dgv_regs_checker.sv          281
+c_both_engines_busy       dgv_sched_cover.sv         19888
+c_issue_next_iteration    dgv_sched_cover.sv            37
+c_next_level              dgv_sched_cover.sv            10
+c_post_pass               dgv_sched_cover.sv          1997
+c_read_error              dgv_sched_cover.sv             3
+c_write_error             dgv_sched_cover.sv             3
+c_abort                   dgv_sched_cover.sv             5
+c_errors_together         dgv_sched_cover.sv             2
+c_fault_in_post           dgv_sched_cover.sv             4
+c_start_after_failure     dgv_sched_cover.sv             8
+c_best_first              dgv_select_cover.sv       158471
+c_best_last               dgv_select_cover.sv         2913
+c_offset_negative         dgv_select_cover.sv        68110
+c_offset_positive         dgv_select_cover.sv        93517
+c_offset_whole            dgv_select_cover.sv        25737
+c_invalid_node            dgv_select_cover.sv         9685
+c_zero_margin             dgv_select_cover.sv       229804
+c_confidence_saturated    dgv_select_cover.sv        98468
+c_tile_maps               dgv_select_cover.sv           59
+c_tile_raw                dgv_select_cover.sv           60
+c_tile_seed               dgv_select_cover.sv           10
+c_tile_no_output          dgv_select_cover.sv           24
+c_node_waits_for_buffer   dgv_select_cover.sv          159
+c_request_stalled         dgv_select_cover.sv       147568
+c_data_stalled            dgv_select_cover.sv       146892
+c_flush_busy              dgv_select_cover.sv            3
+c_start_half_res          dgv_upsample_cover.sv          5
+c_start_bypass            dgv_upsample_cover.sv          3
+c_zero_weight_sum         dgv_upsample_cover.sv        404
+c_output_credits_used     dgv_upsample_cover.sv       6041
+c_request_stalled         dgv_upsample_cover.sv        719
+c_flush_busy              dgv_upsample_cover.sv        409
+c_flush_waits_for_writer  dgv_upsample_cover.sv        408
+c_token_done              dgv_wdma_checker.sv          716
+c_write_waits             dgv_wdma_checker.sv           12
+c_w_token_last            dgv_wdma_checker.sv          720
+c_all_clients_eligible    dgv_wdma_cover.sv           8150
+c_table_full              dgv_wdma_cover.sv           6185
+c_aw_stalled              dgv_wdma_cover.sv           1570
+c_w_stalled               dgv_wdma_cover.sv           7933
+c_read_interlock          dgv_wdma_cover.sv            119
+c_slave_error             dgv_wdma_cover.sv             23
+c_decode_error            dgv_wdma_cover.sv             20
+c_flush_with_table        dgv_wdma_cover.sv           1117
+c_idle_after_stop         dgv_wdma_cover.sv             12
+c_reset_in_traffic        dgv_wdma_cover.sv             11
+========================  =======================  =======
+
+6.1.3 Run time
+..............
+
+On the shared eight-core machine, at a load of about 30, the coverage builds took 3,260 s in all (top level
+716 s, engine 436 s, node-plane store 342 s, PE 315 s) and the selected tests 460 s, each measured on its
+own. With JOBS=2, make coverage should therefore take about 31 minutes, and the top-level build is its
+longest single step. The whole unit lists take 5,550 s of tests, so the selection saves about 85 minutes
+of test time at JOBS=1.
+
+6.2 Mutation
+------------
+
+Mutation testing uses one-line faults drawn once across the units from the RTL by dv/mutants/draw.sh, kept in
+dv/mutants/mutants.tsv and applied to copies of the RTL. A unit's rows join CI (dv/mutants/ci_units.list) in the landing where its own tests first pass. A
 surviving row that make prove MUTANT=id (dv/mutants/prove.sh, an equivalence proof by eqy) proves equivalent
 is marked equivalent in the table and left out of CI.
 
