@@ -842,6 +842,10 @@ module tb_regs;
     apply('{'{'h108, 0}, '{'h128, 0}});
     submit_scratch_edges(205);
 
+    // Hierarchical at half resolution, whose coarsest level 4 is one tile wide
+    apply('{'{'h108, 2 | (4 << 4) | (1 << 8)}, '{'h124, 64 | (2 << 16)}});
+    submit_scratch_edges(206);
+
     for (int code = 0; code <= int'(ReasonScratch); code++) begin
       if (code != int'(ReasonQueueFull) && code != int'(ReasonAborting) && reason_seen[code] == 0) begin
         fail($sformatf("reason %0d never seen", code));
