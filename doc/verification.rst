@@ -238,16 +238,15 @@ None is waived at present.
 6.1.2 Results
 .............
 
-The figures below were measured with the builds and tests of make coverage, run suite by suite on a shared
-eight-core machine under heavy load. make coverage itself was not run in one piece. Excluded lines and
-branches are not part of the totals.
+The figures below were measured by make coverage JOBS=1 on a shared eight-core machine, which passed.
+Excluded lines and branches are not part of the totals.
 
 ==========  ======  =======  ========  ==========  ========  ==========
 unit        lines   lines    branches  branches    excluded  excluded
                     hit                hit         lines     branches
 ==========  ======  =======  ========  ==========  ========  ==========
 shared      69      95.7 %   36        97.2 %      0         0
-regs        410     98.8 %   172       96.5 %      3         3
+regs        410     99.8 %   171       99.4 %      3         4
 sched       291     100 %    91        100 %       2         2
 rdma        69      100 %    24        100 %       0         0
 wdma        124     100 %    42        100 %       0         0
@@ -260,25 +259,22 @@ boundary    594     99.3 %   257       98.4 %      2         1
 postfilter  390     100 %    183       100 %       3         3
 upsample    346     100 %    162       100 %       1         2
 top         67      100 %    42        100 %       0         0
-all units   5344    99.6 %   2115      99.3 %      17        14
+all units   5344    99.7 %   2114      99.6 %      17        15
 ==========  ======  =======  ========  ==========  ========  ==========
 
 The points still missed are listed below.
 
-=====================================  ===============================================================
-file and lines                         missed
-=====================================  ===============================================================
-dgv_pkg 295 to 298                     the clamps of sat16, a function that returns from its branches
-dgv_cost_walk 302 to 305               the clamps of a function that returns from its branches
-dgv_boundary_layout 115 to 118         tile_height_shift, a function that returns from its case items
-dgv_regs_check 381 to 382              a multiply operand with bits above the product width
-dgv_regs_check 425                     a level no wider than one tile (size_x <= tile_x)
-dgv_regs_check 443 to 445, 468 to 470  the last level slot (NumLevels − 1) of the boundary and seed
-                                       size loops
-dgv_np_seq 285 to 286                  flush_q in StateWait
-dgv_np_hexp 119 to 120                 load while an export side has not drained
-dgv_np_vimp 143 to 144                 take_last with no vertical record open
-=====================================  ===============================================================
+==============================  ======================================================================
+file and lines                  missed
+==============================  ======================================================================
+dgv_pkg 295 to 298              the clamps of sat16, a function that returns from its branches
+dgv_cost_walk 302 to 305        the clamps of a function that returns from its branches
+dgv_boundary_layout 115 to 118  tile_height_shift, a function that returns from its case items
+dgv_regs_check 381 to 382       a multiply operand with bits above the product width
+dgv_np_seq 285 to 286           flush_q in StateWait
+dgv_np_hexp 119 to 120          load while an export side has not drained
+dgv_np_vimp 143 to 144          take_last with no vertical record open
+==============================  ======================================================================
 
 Verilator 5.052 may leave the points of a function that returns from its branches at 0 although they run, so
 the first three rows may be a limit of the counting rather than of the tests. They are not excluded, because
@@ -314,7 +310,7 @@ c_decode_error            dgv_rdma_cover.sv            498
 c_flush_pending           dgv_rdma_cover.sv              6
 c_idle_after_stop         dgv_rdma_cover.sv             14
 c_reset_in_traffic        dgv_rdma_cover.sv              6
-c_token_started           dgv_regs_checker.sv        19073
+c_token_started           dgv_regs_checker.sv        19095
 c_records_full            dgv_regs_checker.sv          281
 c_both_engines_busy       dgv_sched_cover.sv         19888
 c_issue_next_iteration    dgv_sched_cover.sv            37
@@ -367,11 +363,11 @@ c_reset_in_traffic        dgv_wdma_cover.sv             11
 6.1.3 Run time
 ..............
 
-On the shared eight-core machine, at a load of about 30, the coverage builds took 3,260 s in all (top level
-716 s, engine 436 s, node-plane store 342 s, PE 315 s) and the selected tests 460 s, each measured on its
-own. With JOBS=2, make coverage should therefore take about 31 minutes, and the top-level build is its
-longest single step. The whole unit lists take 5,550 s of tests, so the selection saves about 85 minutes
-of test time at JOBS=1.
+make coverage JOBS=1 took 25 min 5 s of wall-clock time and 17 min 12 s of CPU time (990 s user, 42 s
+system) on the shared eight-core machine at a load of about 28. The thirteen builds took 944 s, of which the
+top level took 335 s and the engine 149 s, and the 31 tests took 559 s. With JOBS=2 or more, the top-level
+and engine builds run at the same time, and the top-level build sets the shortest possible run time. The
+whole unit lists would add about 5,000 s of tests, measured with the same builds.
 
 6.2 Mutation
 ------------
