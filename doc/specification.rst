@@ -492,7 +492,7 @@ L = 64 on 256x128 frames, at 200 cycles mean read latency    levels of eight ful
 1280x800 at 30 frames/s at L = 64                            derived from the cycle count and the clock
 at least 95 % of non-occluded valid pixels within one        scene generator and accuracy check of the
 disparity on the synthetic scenes                            model and of the top-level test
-fixed point more than one disparity from double            model comparison of the two modes
+fixed point more than one disparity from double              model comparison of the two modes
 precision in at most 1 % of pixels
 ===========================================================  ===========================================
 
