@@ -332,7 +332,8 @@ The build times before and after the change are listed below. They were measured
 eight-core machine while the other work of the project ran on it, so the CPU time (user and system) is the
 figure to compare, and the load average is given beside the wall time. The build of the runner is its
 build step run alone with the options of the time. After the change the figures are the build line that the
-runner prints. The -O2 build of tb_top was measured after the suite run below, which used -O1.
+runner prints. The top-level suite was run once with the trial -O1 build and once with the -O2 build
+that is kept.
 
 ==========  ==================  ==============================  =====  =======  ======  ============
 testbench   build               measured by                     slots  wall, s  CPU, s  load average
@@ -342,6 +343,7 @@ tb_engine   before, -O2         build of the runner             2      2068     
 tb_engine   after, -O1          make test SUITE=engine JOBS=3   3      329      248     23 to 26
 tb_top      after, -O1 (trial)  make test SUITE=top JOBS=3      3      473      281     23 to 26
 tb_top      after, -O2          build of the runner             2      750      474     21 to 26
+tb_top      after, -O2          make test SUITE=top JOBS=3      3      224      394     11 to 16
 ==========  ==================  ==============================  =====  =======  ======  ============
 
 The suite runs after the change are listed below, on 2026-12-20 on the same loaded machine. Every test passed
@@ -355,6 +357,9 @@ make test SUITE=engine JOBS=3              3      7:36     480     23 to 26     
 make test SUITE=top JOBS=3       -O1       3      31:42    3135    13 to 25      top_random_post 379,
                                                                                  top_random_block 326,
                                                                                  top_hier_k2_three_levels 281
+make test SUITE=top JOBS=3       -O2       3      13:19    1946    4 to 16       top_accuracy_hier 135,
+                                                                                 top_random_post 133,
+                                                                                 top_util_hier 129
 ===============================  ========  =====  =======  ======  ============  ==================================
 
 8.2 CI
