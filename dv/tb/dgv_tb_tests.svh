@@ -72,6 +72,45 @@ class dgv_tb_tests extends dgv_tb_env;
   endtask
 
   // ---------------------------------------------------------------------------
+  // util: one job from the plusargs, with its loss account and targets
+  // ---------------------------------------------------------------------------
+  // +UTIL_MIN and +FPS_MIN are in hundredths; the frame rate assumes a 400 MHz clock
+  task test_util();
+    dgv_tb_job job = new_job();
+    int        util_min = 0;
+    int        fps_min = 0;
+    real       utilization;
+    real       frames;
+    longint    residue;
+    void'($value$plusargs("UTIL_MIN=%d", util_min));
+    void'($value$plusargs("FPS_MIN=%d", fps_min));
+    enable_interrupts();
+    apply_plusargs(job);
+    place_job(job);
+    submit_ok(job);
+    collect(1);
+    if (job.comp_status != int'(StatusOk) || job.comp_cycles == 0) begin
+      fail("the job gave no cycle count to measure");
+      return;
+    end
+
+    utilization = real'(job.comp_updates) * real'(2 * job.disp_range + 4)
+                / (128.0 * real'(job.comp_cycles));
+    frames = 400.0e6 / real'(job.comp_cycles);
+    residue = dgv_tb_loss_pkg::print_account(job.comp_cycles, job.comp_updates, job.disp_range);
+    $display("utilization %0.2f %%, %0d cycles per frame, %0.2f frames/s at 400 MHz",
+             100.0 * utilization, job.comp_cycles, frames);
+    if (residue != 0) fail($sformatf("the loss account leaves a residue of %0d", residue));
+    if (100.0 * 100.0 * utilization < real'(util_min)) begin
+      fail($sformatf("utilization %0.2f %% is below %0.2f %%", 100.0 * utilization,
+                     real'(util_min) / 100.0));
+    end
+    if (100.0 * frames < real'(fps_min)) begin
+      fail($sformatf("%0.2f frames/s is below %0.2f", frames, real'(fps_min) / 100.0));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // random: legal random jobs in queued groups, some sharing a scratch area
   // ---------------------------------------------------------------------------
   task test_random();
@@ -1207,6 +1246,7 @@ class dgv_tb_tests extends dgv_tb_env;
 
     case (test)
       "job":                 test_job();
+      "util":                test_util();
       "random":              test_random();
       "queue":               test_queue();
       "read_error":          test_bus_error(0);

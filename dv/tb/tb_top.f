@@ -5,5 +5,7 @@
 dv/tb/dgv_tb_ctrl_if.sv
 dv/tb/dgv_tb_axil_if.sv
 dv/tb/dgv_tb_axi_if.sv
+dv/tb/dgv_tb_loss_pkg.sv
 dv/tb/dgv_tb_pkg.sv
+dv/tb/dgv_tb_loss.sv
 dv/tb/tb_top.sv
