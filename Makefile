@@ -29,7 +29,7 @@ RUNNER_ARGS   = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 # Team tool commands and the elab, synth and pnr targets
 include tools/tools.mk
 
-.PHONY: help lint test coverage mutants mutants-ci prove format clean
+.PHONY: help lint test framerate coverage mutants mutants-ci prove format clean
 
 help:
 	@echo "make lint                      Verilator and slang lint of every lint build"
@@ -39,6 +39,7 @@ help:
 	@echo "make elab                      synthesis lint of every build in rtl/lint_builds.txt"
 	@echo "make synth [TOP=t FILELIST=f]  synthesis at the slow corner into build/synth/TOP"
 	@echo "make pnr [TOP=t]               place and route of the synthesized netlist"
+	@echo "make framerate                 1280x800 hierarchical job at L = 64, cycles and frames/s (hours)"
 	@echo "make coverage                  line and branch coverage, at least COVERAGE_MIN=$(COVERAGE_MIN)%"
 	@echo "make formal [PROOF=name]       the proofs of dv/formal, each must pass (BUILD_DIR=folder)"
 	@echo "make mutants [MUTANT=id]       run rows of dv/mutants/mutants.tsv"
@@ -78,6 +79,25 @@ lint:
 test:
 	$(if $(SUITE),,$(MAKE) -C dv/model check)
 	$(PYTHON) tools/run_tests.py --sim $(SIM) $(RUNNER_ARGS)
+
+# -----------------------------------------------------------------------------
+# Frame rate
+# -----------------------------------------------------------------------------
+
+# One 1280x800 hierarchical job checked against the model. It runs for hours,
+# so it stays out of the test lists and CI. The build is the top-level
+# testbench's own.
+FRAMERATE_DIR  = $(if $(BUILD_DIR),$(BUILD_DIR),build)
+FRAMERATE_ARGS = +TEST=util +W=1280 +H=800 +L=64 +T=8 +ALGO=2 +N=3 +OUTER=2 \
+                 +TW0=1280 +TW1=640 +TW2=320 +MEM_RD_LAT=200 +FPS_MIN=3000 \
+                 +MAX_CYCLES=400000000
+
+framerate:
+	$(PYTHON) tools/run_tests.py --sim verilator --jobs $(JOBS) --suite top --test top_regs \
+	  $(if $(BUILD_DIR),--build-root $(BUILD_DIR))
+	$(FRAMERATE_DIR)/verilator/tb_top/sim +verilator+rand+reset+2 +verilator+seed+81 \
+	  $(FRAMERATE_ARGS) | tee $(FRAMERATE_DIR)/framerate.log
+	grep -q "TEST PASSED" $(FRAMERATE_DIR)/framerate.log
 
 # Tests that fail still leave their data, so the report is written either way
 COVERAGE_DIR = $(if $(BUILD_DIR),$(BUILD_DIR),build)/coverage
