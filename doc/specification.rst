@@ -377,9 +377,11 @@ level of a tile that exports waits while beats of an earlier tile are unsent.
 
 The boundary unit reads west and east records and north and south records into two rings of 128 beats, and
 issues a read only when its ring has room for every beat. It reads the seed window in 16-byte row chunks into
-a two-slot chunk RAM and gathers each parent column from it, one parent row per cycle. An export burst grows
-while beats stay on one side, and closes at 16 beats, at a 4 KB boundary or at the end of a side. These take
-six macros of 128 words of 128 bits per engine.
+a two-slot chunk RAM and gathers each parent column from it, one parent row per cycle. Exports are staged
+per side in a RAM of 128 words, 32 beats per side, because the store sends north and south records
+alternately. A side's burst grows until it holds 16 beats, reaches a 4 KB boundary or ends the side, so a
+burst is shorter than four beats only at the end of a side or of a page. The boundary suite (make test
+SUITE=boundary) checks this rule on every export burst. These take seven macros of 128 words of 128 bits per engine.
 
 The boundary storage of the store is listed below. It adds about 624 Kbit in 88 macros per engine.
 

@@ -3,10 +3,10 @@
 // Export records gathered into write bursts
 // =============================================================================
 
-// Beats of one side go to consecutive addresses, so a burst grows until it
-// holds 16 beats, reaches a 4 KB boundary, ends the side or meets a beat of
-// another side. The last case closes the burst in a cycle of its own, with
-// the new beat held back, so at most one burst closes per cycle. A burst is
+// Beats of one side go to consecutive addresses, and each side is staged in
+// its own region of a beat RAM, so the north and south records, which the
+// store sends alternately, still form long bursts. A side's burst grows until
+// it holds 16 beats, reaches a 4 KB boundary or ends the side. A burst is
 // requested only once it is closed, when all of its data is held here.
 //
 // The last burst of a tile carries tag bit 0. Write responses return in
@@ -51,8 +51,11 @@ module dgv_boundary_export
     input  logic  [    TagWidth-1:0] done_tag
 );
 
-  localparam int DataDepth = 2 * MaxBurstBeats;
-  localparam int BurstDepth = 4;
+  localparam int SideDepth = 2 * MaxBurstBeats;
+  localparam int SlotWidth = $clog2(SideDepth);
+  localparam int BurstDepth = 8;
+  localparam int OutDepth = 4;
+  localparam int OutWidth = $clog2(OutDepth + 1);
   localparam int OrderDepth = 4;
   localparam int PageBits = 12;
   localparam int BeatBits = 4;
@@ -62,6 +65,12 @@ module dgv_boundary_export
     logic [4:0] beats;
     logic       tile_end;
   } burst_t;
+
+  typedef struct packed {
+    edge_e                side;
+    logic [SlotWidth-1:0] slot;
+    logic [4:0]           beats;
+  } stage_t;
 
   // ---------------------------------------------------------------------------
   // Tile
@@ -113,104 +122,87 @@ module dgv_boundary_export
   // ---------------------------------------------------------------------------
   // Burst assembly
   // ---------------------------------------------------------------------------
-  logic open_q;
-  edge_e open_side_q;
-  addr_t open_addr_q;
-  logic [4:0] open_beats_q;
-  logic side_switch;
-  logic data_full;
-  logic data_empty;
-  logic burst_full;
-  logic burst_empty;
-  logic burst_push;
-  burst_t burst_in;
-  burst_t burst_head;
-  addr_t beat_addr;
-  logic [4:0] beats_after;
-  logic close_after;
+  logic   [    NumEdges-1:0]                open_q;
+  addr_t  [    NumEdges-1:0]                open_addr_q;
+  logic   [    NumEdges-1:0][          4:0] open_beats_q;
+  logic   [    NumEdges-1:0][SlotWidth-1:0] open_slot_q;
+  logic   [    NumEdges-1:0][SlotWidth-1:0] write_slot_q;
+  logic   [    NumEdges-1:0][  SlotWidth:0] used_q;
+  logic                                     side_full;
+  logic                                     request_full;
+  logic                                     request_empty;
+  logic                                     read_full;
+  logic                                     read_empty;
+  logic                                     burst_push;
+  burst_t                                   burst_in;
+  burst_t                                   burst_head;
+  stage_t                                   stage_in;
+  stage_t                                   stage_head;
+  addr_t                                    beat_addr;
+  logic   [             4:0]                beats_after;
+  logic                                     close_after;
+  edge_e                                    read_side_q;
+  logic   [   SlotWidth-1:0]                read_slot_q;
+  logic   [             4:0]                read_left_q;
+  logic                                     read_load;
+  logic                                     stage_read;
+  logic                                     stage_valid_q;
+  logic   [AxiDataWidth-1:0]                stage_data;
+  logic   [    OutWidth-1:0]                out_held_q;
+  logic                                     out_empty;
+  logic                                     out_full;
+  logic                                     out_pop;
 
-  assign side_switch = open_q && exp_valid && (exp_side != open_side_q);
-  assign exp_ready = active_q && !data_full && !burst_full && !side_switch;
+  assign side_full = used_q[exp_side] == (SlotWidth + 1)'(SideDepth);
+  assign exp_ready = active_q && !side_full && !request_full && !read_full;
   assign beat_addr = pointer_q[exp_side];
-  assign beats_after = open_q ? open_beats_q + 1'b1 : 5'd1;
+  assign beats_after = open_q[exp_side] ? open_beats_q[exp_side] + 1'b1 : 5'd1;
   assign close_after = exp_last || (beats_after == 5'(MaxBurstBeats))
                     || (beat_addr[PageBits-1:BeatBits] == '1);
 
+  assign burst_push = take && close_after;
+
   always_comb begin
-    burst_push = 1'b0;
-    burst_in   = '{addr: open_addr_q, beats: open_beats_q, tile_end: 1'b0};
-    if (side_switch && active_q && !burst_full) begin
-      burst_push = 1'b1;
-    end else if (take && close_after) begin
-      burst_push        = 1'b1;
-      burst_in.addr     = open_q ? open_addr_q : beat_addr;
-      burst_in.beats    = beats_after;
-      burst_in.tile_end = tile_end;
-    end
+    burst_in.addr     = open_q[exp_side] ? open_addr_q[exp_side] : beat_addr;
+    burst_in.beats    = beats_after;
+    burst_in.tile_end = tile_end;
+    stage_in.side     = exp_side;
+    stage_in.slot     = open_q[exp_side] ? open_slot_q[exp_side] : write_slot_q[exp_side];
+    stage_in.beats    = beats_after;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      open_q <= 1'b0;
-    end else if (side_switch && active_q && !burst_full) begin
-      open_q <= 1'b0;
+      open_q       <= '0;
+      write_slot_q <= '0;
     end else if (take) begin
-      open_q <= !close_after;
+      open_q[exp_side]       <= !close_after;
+      write_slot_q[exp_side] <= write_slot_q[exp_side] + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (take) begin
-      open_beats_q <= beats_after;
-      if (!open_q) begin
-        open_side_q <= exp_side;
-        open_addr_q <= beat_addr;
+      open_beats_q[exp_side] <= beats_after;
+      if (!open_q[exp_side]) begin
+        open_addr_q[exp_side] <= beat_addr;
+        open_slot_q[exp_side] <= write_slot_q[exp_side];
       end
     end
   end
 
-  dgv_fifo #(
+  dgv_ram_1r1w #(
       .Width(AxiDataWidth),
-      .Depth(DataDepth)
-  ) u_data (
-      .clk      (clk),
-      .rst_n    (rst_n && !flush),
-      .push     (take),
-      .push_data(exp_data),
-      .pop      (data_valid && data_ready),
-      .pop_data (data),
-      .empty    (data_empty),
-      .full     (data_full)
+      .Depth(NumEdges * SideDepth)
+  ) u_stage (
+      .clk       (clk),
+      .write_en  (take),
+      .write_addr({2'(exp_side), write_slot_q[exp_side]}),
+      .write_data(exp_data),
+      .read_en   (stage_read),
+      .read_addr ({2'(read_side_q), read_slot_q}),
+      .read_data (stage_data)
   );
-
-  // ---------------------------------------------------------------------------
-  // Requests and data
-  // ---------------------------------------------------------------------------
-  logic       sending_q;
-  logic [4:0] left_q;
-  logic       burst_pop;
-
-  assign req_valid  = !burst_empty && !sending_q && !flush;
-  assign req_addr   = burst_head.addr;
-  assign req_beats  = burst_head.beats;
-  assign req_tag    = TagWidth'(burst_head.tile_end);
-
-  assign data_valid = sending_q && !data_empty && !flush;
-  assign data_last  = (left_q == 5'd1);
-  assign strb       = '1;
-  assign burst_pop  = data_valid && data_ready && data_last;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      sending_q <= 1'b0;
-    end else if (req_valid && req_ready) begin
-      sending_q <= 1'b1;
-      left_q    <= burst_head.beats;
-    end else if (data_valid && data_ready) begin
-      left_q <= left_q - 1'b1;
-      if (data_last) sending_q <= 1'b0;
-    end
-  end
 
   dgv_fifo #(
       .Width($bits(burst_t)),
@@ -220,11 +212,100 @@ module dgv_boundary_export
       .rst_n    (rst_n && !flush),
       .push     (burst_push),
       .push_data(burst_in),
-      .pop      (burst_pop),
+      .pop      (req_valid && req_ready),
       .pop_data (burst_head),
-      .empty    (burst_empty),
-      .full     (burst_full)
+      .empty    (request_empty),
+      .full     (request_full)
   );
+
+  dgv_fifo #(
+      .Width($bits(stage_t)),
+      .Depth(BurstDepth)
+  ) u_stage_bursts (
+      .clk      (clk),
+      .rst_n    (rst_n && !flush),
+      .push     (burst_push),
+      .push_data(stage_in),
+      .pop      (read_load),
+      .pop_data (stage_head),
+      .empty    (read_empty),
+      .full     (read_full)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Staged beats to the data channel
+  // ---------------------------------------------------------------------------
+  // Closed bursts are read out in close order into a short queue. A beat is
+  // read only when the queue has room for it and for every read in flight.
+  assign read_load  = !read_empty && (read_left_q == '0);
+  assign stage_read = (read_left_q != '0) && (out_held_q < OutWidth'(OutDepth));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      read_left_q   <= '0;
+      stage_valid_q <= 1'b0;
+      out_held_q    <= '0;
+      used_q        <= '0;
+    end else begin
+      stage_valid_q <= stage_read;
+      out_held_q    <= out_held_q + OutWidth'(stage_read) - OutWidth'(out_pop);
+      if (read_load) begin
+        read_left_q <= stage_head.beats;
+        read_side_q <= stage_head.side;
+        read_slot_q <= stage_head.slot;
+      end else if (stage_read) begin
+        read_left_q <= read_left_q - 1'b1;
+        read_slot_q <= read_slot_q + 1'b1;
+      end
+      for (int side = 0; side < NumEdges; side++) begin
+        used_q[side] <= used_q[side]
+            + (SlotWidth + 1)'(take && (exp_side == edge_e'(side)))
+            - (SlotWidth + 1)'(stage_read && (read_side_q == edge_e'(side)));
+      end
+    end
+  end
+
+  dgv_fifo #(
+      .Width(AxiDataWidth),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n && !flush),
+      .push     (stage_valid_q),
+      .push_data(stage_data),
+      .pop      (out_pop),
+      .pop_data (data),
+      .empty    (out_empty),
+      .full     (out_full)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Requests and data
+  // ---------------------------------------------------------------------------
+  logic       sending_q;
+  logic [4:0] left_q;
+
+  assign req_valid  = !request_empty && !sending_q && !flush;
+  assign req_addr   = burst_head.addr;
+  assign req_beats  = burst_head.beats;
+  assign req_tag    = TagWidth'(burst_head.tile_end);
+
+  assign data_valid = sending_q && !out_empty && !flush;
+  assign data_last  = (left_q == 5'd1);
+  assign strb       = '1;
+  assign out_pop    = data_valid && data_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      sending_q <= 1'b0;
+    end else if (req_valid && req_ready) begin
+      sending_q <= 1'b1;
+      left_q    <= burst_head.beats;
+    end else if (out_pop) begin
+      left_q <= left_q - 1'b1;
+      if (data_last) sending_q <= 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Tile completion
@@ -260,9 +341,11 @@ module dgv_boundary_export
       .full     (order_full)
   );
 
-  assign idle = !active_q && !open_q && order_empty && burst_empty && data_empty && !sending_q;
+  assign idle = !active_q && (open_q == '0) && order_empty && request_empty && read_empty
+              && (read_left_q == '0) && (out_held_q == '0) && !sending_q;
 
+  // The held count keeps the queue from filling
   logic unused_tag;
-  assign unused_tag = ^done_tag[TagWidth-1:1];
+  assign unused_tag = ^{done_tag[TagWidth-1:1], out_full};
 
 endmodule

@@ -281,6 +281,7 @@ module tb_boundary;
   typedef struct {
     logic [AxiDataWidth-1:0] data;
     int                      tile;
+    bit                      side_end;
   } write_expect_t;
 
   tile_cmd_t     commands         [$];
@@ -450,7 +451,7 @@ module tb_boundary;
           beat_out.data = {$urandom(), $urandom(), $urandom(), $urandom()};
           beat_out.last = (records_left[side] == 1) && (beat == record_units - 1);
           addr          = side_base[side] + (longint'(pos) * record_units + beat) * 16;
-          write_expect[addr].push_back('{beat_out.data, tile_index});
+          write_expect[addr].push_back('{beat_out.data, tile_index, beat_out.last});
           tile_writes_left[tile_index]++;
           planned[3]++;
           plan.push_back(beat_out);
@@ -596,11 +597,14 @@ module tb_boundary;
     logic [TagWidth-1:0] tag;
     longint              ready_at;
     int                  tile;
+    bit                  side_end;
   } write_t;
 
   write_t writes        [$];
   write_t answers       [$];
   int     writes_issued;
+  int     write_beats;
+  int     short_bursts;
 
   initial begin
     wr.req_ready  = 1'b0;
@@ -625,6 +629,7 @@ module tb_boundary;
         request.received = 0;
         request.tag      = wr.req_tag;
         request.tile     = -1;
+        request.side_end = 0;
         last_byte        = request.addr + 16 * request.beats - 1;
         if (request.beats < 1 || request.beats > MaxBurstBeats || request.addr % 16 != 0
             || request.addr / PageBytes != last_byte / PageBytes) begin
@@ -649,6 +654,7 @@ module tb_boundary;
               fail($sformatf("write of %h: %h, expected %h", addr, wr.data, expected.data));
             end
             if (writes[0].tile < 0) writes[0].tile = expected.tile;
+            writes[0].side_end = expected.side_end;
             if (writes[0].tile != expected.tile) fail("one burst holds the exports of two tiles");
           end
           writes[0].received++;
@@ -658,6 +664,15 @@ module tb_boundary;
           if (writes[0].received == writes[0].beats) begin
             write_t done;
             done          = writes.pop_front();
+
+            // Only the end of a side or of a 4 KB page may cut a burst below four beats
+            write_beats += done.beats;
+            if (done.beats < 4 && !done.side_end && (done.addr + 16 * done.beats) % PageBytes != 0)
+            begin
+              short_bursts++;
+              fail($sformatf("export burst at %h of %0d beats ends neither its side nor a page",
+                             done.addr, done.beats));
+            end
             done.ready_at = cycle + longint'($urandom_range(1, latency));
             if (answers.size() != 0 && answers[$].ready_at > done.ready_at) begin
               done.ready_at = answers[$].ready_at;
@@ -917,6 +932,10 @@ module tb_boundary;
              commands.size(), reads_issued, writes_issued, side_combinations.num(), cycle);
     $display("%0d vertical and %0d horizontal import beats, %0d seed columns, %0d export beats",
              planned[0], planned[1], planned[2], planned[3]);
+    if (writes_issued > 0) begin
+      $display("export bursts: %0d, %0.2f beats on average, %0d short", writes_issued,
+               real'(write_beats) / real'(writes_issued), short_bursts);
+    end
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;
