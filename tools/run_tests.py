@@ -39,6 +39,7 @@ def parse_args():
     parser.add_argument("--summary", default="")
     parser.add_argument("--build-root", default="")
     parser.add_argument("--select", default="")
+    parser.add_argument("--list", default="")
     return parser.parse_args()
 
 
@@ -78,9 +79,13 @@ def read_list(path):
     return lines
 
 
-def load_tests(root, suite, test_name, select=""):
+def load_tests(root, suite, test_name, select="", list_file=""):
     tests_dir = root / "dv" / "tests"
-    if suite:
+    if list_file:
+        lists = [root / list_file]
+        if not lists[0].exists():
+            sys.exit(f"no test list {lists[0]}")
+    elif suite:
         lists = [tests_dir / f"{suite}.list"]
         if not lists[0].exists():
             sys.exit(f"no test list {lists[0]}")
@@ -289,7 +294,7 @@ def run_test(test, timeout):
 def main():
     args = parse_args()
     root = Path(args.root).resolve()
-    tests, known = load_tests(root, args.suite, args.test, args.select)
+    tests, known = load_tests(root, args.suite, args.test, args.select, args.list)
     build_base = Path(args.build_root).resolve() if args.build_root else root / "build"
     build_root = build_base / ("coverage" if args.coverage else args.sim)
 
