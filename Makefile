@@ -39,7 +39,7 @@ help:
 	@echo "make elab                      synthesis lint of every build in rtl/lint_builds.txt"
 	@echo "make synth [TOP=t FILELIST=f]  synthesis at the slow corner into build/synth/TOP"
 	@echo "make pnr [TOP=t]               place and route of the synthesized netlist"
-	@echo "make framerate                 1280x800 hierarchical job at L = 64, cycles and frames/s (hours)"
+	@echo "make framerate [SIM=s]         1280x800 hierarchical job at L = 64, cycles and frames/s (hours)"
 	@echo "make coverage                  line and branch coverage, at least COVERAGE_MIN=$(COVERAGE_MIN)%"
 	@echo "make formal [PROOF=name]       the proofs of dv/formal, each must pass (BUILD_DIR=folder)"
 	@echo "make mutants [MUTANT=id]       run rows of dv/mutants/mutants.tsv"
@@ -85,19 +85,12 @@ test:
 # -----------------------------------------------------------------------------
 
 # One 1280x800 hierarchical job checked against the model. It runs for hours,
-# so it stays out of the test lists and CI. The build is the top-level
-# testbench's own.
-FRAMERATE_DIR  = $(if $(BUILD_DIR),$(BUILD_DIR),build)
-FRAMERATE_ARGS = +TEST=util +W=1280 +H=800 +L=64 +T=8 +ALGO=2 +N=3 +OUTER=2 \
-                 +TW0=1280 +TW1=640 +TW2=320 +MEM_RD_LAT=200 +FPS_MIN=3000 \
-                 +MAX_CYCLES=400000000
+# so its list stays out of dv/tests/*.list and out of CI.
+FRAMERATE_TIMEOUT ?= 43200
 
 framerate:
-	$(PYTHON) tools/run_tests.py --sim verilator --jobs $(JOBS) --suite top --test top_regs \
-	  $(if $(BUILD_DIR),--build-root $(BUILD_DIR))
-	$(FRAMERATE_DIR)/verilator/tb_top/sim +verilator+rand+reset+2 +verilator+seed+81 \
-	  $(FRAMERATE_ARGS) | tee $(FRAMERATE_DIR)/framerate.log
-	grep -q "TEST PASSED" $(FRAMERATE_DIR)/framerate.log
+	$(PYTHON) tools/run_tests.py --sim $(SIM) --jobs $(JOBS) --timeout $(FRAMERATE_TIMEOUT) \
+	  --list dv/tests/long/framerate.list $(if $(BUILD_DIR),--build-root $(BUILD_DIR))
 
 # Tests that fail still leave their data, so the report is written either way
 COVERAGE_DIR = $(if $(BUILD_DIR),$(BUILD_DIR),build)/coverage

@@ -61,6 +61,12 @@ package dgv_tb_loss_pkg;
     endcase
   endfunction
 
+  function automatic string pad(input string text, input int width);
+    string padded = text;
+    while (padded.len() < width) padded = {padded, " "};
+    return padded;
+  endfunction
+
   // Prints the table and returns the residue against the completion record
   function automatic longint print_account(input longint cycles, input longint updates,
                                            input int disp_range);
@@ -70,16 +76,16 @@ package dgv_tb_loss_pkg;
     longint used = 0;
     $display("loss account: %0d element-cycles, %0d lost (%0.2f %%)", total, lost_total,
              100.0 * real'(lost_total) / real'(total));
-    $display("  %-40s %14s %8s", "cause", "element-cycles", "share");
+    $display("  %s %14s %8s", pad("cause", 40), "element-cycles", "share");
     for (int cause = 0; cause < int'(NumLosses); cause++) begin
       longint sum = 0;
       for (int engine = 0; engine < Engines; engine++) sum += lost[engine][cause];
       counted += sum;
-      $display("  %-40s %14d %7.2f %%", loss_name(loss_e'(cause)), sum,
+      $display("  %s %14d %7.2f %%", pad(loss_name(loss_e'(cause)), 40), sum,
                100.0 * real'(sum) / real'(total));
     end
     for (int engine = 0; engine < Engines; engine++) used += useful[engine];
-    $display("  %-40s %14d %7.2f %%", "useful", used, 100.0 * real'(used) / real'(total));
+    $display("  %s %14d %7.2f %%", pad("useful", 40), used, 100.0 * real'(used) / real'(total));
     for (int engine = 0; engine < Engines; engine++) begin
       if (window[engine] != cycles) begin
         $display("  engine %0d counted %0d cycles, the record %0d", engine, window[engine], cycles);
