@@ -174,8 +174,8 @@ In a hierarchical job every level below the coarsest is seeded from the level ab
 its integer winner d* of every node to a seed map. The initial message on edge p → q of the finer level is
 min(s · abs(d − d*(parent(p))), K), with parent(x, y) = (floor(x / 2), floor(y / 2)). It fills the interior
 at every sweep of a seeded level and the imported edges at its first outer iteration. At the coarsest level,
-and in the other algorithms, the initial message is zero. A level starts only after every seed write of the
-level above has its write response.
+and in the other algorithms, the initial message is zero. A tile of a level reads seeds only after every seed
+write of the level above has its write response (section 5).
 
 2.7 Selection
 -------------
@@ -404,11 +404,37 @@ parent columns and rows of the tile and of its outside neighbours, at most NumPe
 5 Scheduling and ordering
 =========================
 
-A tile is ready for outer iteration k when every neighbour that it imports from has finished iteration
-k − 1 and the write DMA has received the write responses of those exports. The scheduler starts ready tiles
-on free engines, lowest iteration first and then in raster order. The result never depends on the order,
-because a tile reads only iteration k − 1 data and its own exports go to the other parity. Levels are
-separated by a barrier.
+The scheduler hands a tile to an engine before the data that it reads are in memory, so that the engine's
+cost channel, pyramid unit and store prepare it while the tile before it drains. It releases the tile once
+those data have their write responses. The boundary unit issues no read and no write of a tile before its
+release. The cost channel, the pyramid unit, the store and selection take the tile when it is issued.
+
+A tile of outer iteration k can be issued when an engine has room and every tile of iteration k − 1 up to
+its last neighbour in raster order has been issued. It is released when all of those tiles have finished,
+and a tile finishes only when every export write of it has its write response. A tile of the lowest
+unfinished iteration is released when it is issued. The tiles of the first outer iteration of a level can
+be issued once every tile of the level above has been issued, and they are released once every tile of the
+level above has finished, which includes the write responses of its seed map. The scheduler issues the
+lowest iteration first and then in raster order, and the tiles of a level after those of the level above.
+Each engine holds at most two tiles, and releases reach it on the tile interface (release), one per tile
+and in command order.
+
+The rule keeps the order of every access to the scratch area.
+
+* An import read of a tile of iteration k returns the export of its neighbour at iteration k − 1, because
+  that neighbour has finished before the release. A seed read returns the seed map of the level above for
+  the same reason.
+* An export write of a tile of iteration k goes to the slot that its neighbour read at iteration k − 1.
+  The neighbour has finished before the release, so the slot is never overwritten before its last reader.
+  The neighbour's read at iteration k + 1 waits in turn for this tile to finish.
+* No read meets a write in flight to the same address, so the read DMA never holds a boundary read. The
+  scheme does not rely on the hold.
+
+The result never depends on the order, because a tile reads only iteration k − 1 data and its own exports go
+to the other parity. The rule cannot deadlock. A tile waits only for tiles issued before it, the tiles of the
+lowest unfinished iteration wait for nothing, and each engine and each part of its boundary unit takes its
+tiles in command order. The oldest tile that waits for its release therefore waits only on tiles ahead of
+it, which make progress.
 
 The read DMA holds any read that overlaps a write still in flight until that write's response arrives, so no
 boundary is read back before the write that produced it has completed. The write DMA shows its table of
@@ -465,6 +491,77 @@ in at most 1 % of pixels
 A cost channel spends ceil(L / 8) cycles on each of the H(l) · 2^l level-0 rows of a step, twice that at
 level 3 and four times at level 4. A step lasts T · (2L + 5) cycles or more, because the zigzag period is
 2L + 5.
+
+7.1 Loss account
+----------------
+
+Every lost element-cycle of a job is charged to one cause by a monitor per engine in the top-level testbench
+(dv/tb/dgv_tb_loss.sv), from the state of the scheduler, the engine's command queues and the store's
+sequencer. A launch is charged for its whole zigzag period, as useful work of its lanes, as idle lanes and
+as the period beyond 2L + 4. Every other cycle of the job that lies outside a zigzag period is charged 64
+element-cycles, to the first cause of the list below that applies. The util tests print the table, and a
+residue between the causes and the completion record other than 0 fails them.
+
+=====================================  ===========================================================
+cause                                  charged when
+=====================================  ===========================================================
+one-column zigzags at tile edges       a zigzag holds fewer lanes than the tile has rows
+edge tiles shorter than H(l)           the tile has fewer rows than H(l)
+tiles of H(l) = 32 rows or less        H(l) is below 64 (levels 2 to 4)
+store waits for imports                the next zigzag waits for west, east, north or south records
+store waits for seeds                  the next zigzag waits for parent seeds
+store waits to capture exports         the next zigzag waits for export room or an earlier tile
+store waits for costs                  the next zigzag's column pairs are not all in the cost store
+store waits for the norm prefetch      the next zigzag's norms are not read yet
+command waits for selection            selection's command queue is full
+command waits for the boundary unit    the boundary unit's command queue is full
+two tiles wait for write responses     the engine holds two finished tiles and a tile is ready
+scheduler's dependency rule            tiles of the level remain but none can be issued
+tile start, drain and issue            the store plans, drains or takes a tile
+level transitions                      the scheduler sets up a level or has issued all of its tiles
+post-pass                              the post units run
+job start                              before the engine's first zigzag at the first level
+job end                                after the last tile of the job has been issued
+=====================================  ===========================================================
+
+The account of top_util_hier (256x128, L = 64, T = 8, three levels, two outer iterations, TW = 256, 64
+and 32, 200 cycles mean read latency) is listed below, in shares of the 128 · cycles element-cycles of the
+job. It was measured by make test SUITE=top TEST=top_util_hier in the team simulator (tools/README.rst),
+with the scheduling rule of section 5 before release was added (a tile issued only when ready). The residue
+was 0.
+
+=====================================  ==============
+cause                                  share (%)
+=====================================  ==============
+zigzag period beyond 2L + 4            0.64
+one-column zigzags at tile edges       0.59
+edge tiles shorter than H(l)           0.00
+tiles of H(l) = 32 rows or less        3.90
+store waits for imports                0.53
+store waits for seeds                  2.72
+store waits to capture exports         0.00
+store waits for costs                  9.62
+store waits for the norm prefetch      0.00
+command waits for selection            0.00
+command waits for the boundary unit    0.00
+two tiles wait for write responses     0.00
+scheduler's dependency rule            0.36
+tile start, drain and issue            0.02
+level transitions                      0.06
+post-pass                              0.00
+job start                              2.07
+job end                                0.08
+total lost                             20.59
+useful (utilization)                   79.41
+=====================================  ==============
+
+Costs and seeds are the largest causes. At levels 1 and 2 a column pair of costs takes 1024 cycles against
+a step of 1064, so the store waits at every tile start while the window fills (fronts 1 to 7 need four
+pairs in 2660 cycles of zigzags), and again until the cost channel has read the first image rows. A tile
+that is issued only when ready starts its cost channel and its seed reads after the tile before has ended.
+Issue ahead of release (section 5) lets both run during the drain of the tile before, when the cost channel
+is otherwise idle. The 32-row tiles of level 2 cost a fixed share, because the cost channel's rate at level
+2 allows no more rows per step.
 
 8 Departures from the reference documents
 =========================================
