@@ -4,8 +4,10 @@
 // =============================================================================
 
 // Four parts work through the tile commands in order, each at its own pace:
-// vertical imports, horizontal imports, seeds and exports. A tile is done when
-// all four have finished it, the exports once their writes have responses.
+// vertical imports, horizontal imports, seeds and exports. A part starts a
+// tile only after the tile's release, because the scheduler issues tiles
+// before the data that they read are written. A tile is done when all four
+// have finished it, the exports once their writes have responses.
 module dgv_boundary
   import dgv_pkg::*;
 (
@@ -220,12 +222,30 @@ module dgv_boundary
       .full     (queue_full[3])
   );
 
-  logic export_room;
+  // Releases come one per command in command order, and may come before the
+  // command reaches this unit, so each part counts the releases it has not
+  // yet used
+  logic                                 export_room;
+  logic [Parts-1:0][PartCountWidth-1:0] released_q;
+  logic [Parts-1:0]                     part_released;
 
-  assign part_start[0] = !queue_empty[0] && !part_busy[0];
-  assign part_start[1] = !queue_empty[1] && !part_busy[1];
-  assign part_start[2] = !queue_empty[2] && !part_busy[2];
-  assign part_start[3] = !queue_empty[3] && !part_busy[3] && export_room;
+  for (genvar part = 0; part < Parts; part++) begin : g_release
+    assign part_released[part] = released_q[part] != '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        released_q[part] <= '0;
+      end else begin
+        released_q[part] <= released_q[part] + PartCountWidth'(tile.proceed)
+                          - PartCountWidth'(part_start[part]);
+      end
+    end
+  end
+
+  assign part_start[0] = !queue_empty[0] && !part_busy[0] && part_released[0];
+  assign part_start[1] = !queue_empty[1] && !part_busy[1] && part_released[1];
+  assign part_start[2] = !queue_empty[2] && !part_busy[2] && part_released[2];
+  assign part_start[3] = !queue_empty[3] && !part_busy[3] && part_released[3] && export_room;
 
   // ---------------------------------------------------------------------------
   // Read sources

@@ -14,6 +14,7 @@ module dgv_boundary_flat
     output logic                                        cmd_ready,
     input  tile_cmd_t                                   cmd,
     input  job_desc_t                                   desc,
+    input  logic                                        proceed,
     output logic                                        done,
     output logic      [  CountWidth-1:0]                updates,
     input  logic                                        flush,
@@ -73,6 +74,7 @@ module dgv_boundary_flat
   assign cmd_ready       = tile.cmd_ready;
   assign tile.cmd        = cmd;
   assign tile.desc       = desc;
+  assign tile.proceed    = proceed;
   assign done            = tile.done;
   assign updates         = tile.updates;
   assign tile.flush      = flush;

@@ -68,6 +68,7 @@ module dgv_engine
     assign unit_tile[unit].cmd_valid = queue_nonempty[unit] && !tile.flush;
     assign unit_tile[unit].cmd       = queue_cmd[unit][queue_head[unit]];
     assign unit_tile[unit].desc      = tile.desc;
+    assign unit_tile[unit].proceed   = (unit == UnitBoundary) && tile.proceed;
     assign unit_tile[unit].flush     = tile.flush;
     assign unit_ready[unit]          = unit_tile[unit].cmd_ready;
     assign unit_idle[unit]           = unit_tile[unit].idle;

@@ -4,12 +4,18 @@
 
 // Two walks are open at a time, for the lowest unfinished outer iteration
 // (lo) and the next one (hi), and each sits in the walk of its iteration's
-// parity. Every lo tile is ready because iteration lo - 1 has finished. A hi
-// tile is ready when every lo tile up to its last neighbour in raster order
-// has finished, which the walk position of lo and the tags of the tiles in
-// flight show without a table. Export write responses are taken to be part
-// of the engine's done. A job with a post-pass starts the post-filter and
-// the upsampler once every raw map write has its response.
+// parity. A tile is issued before the data that it reads are written, and
+// released to its engine's boundary unit once they are. Every lo tile is
+// released at issue because iteration lo - 1 has finished. A hi tile is
+// issued once the lo walk has passed its last neighbour in raster order, and
+// released once no lo tile up to that neighbour is in flight, which the tags
+// of the tiles in flight show without a table. Export write responses are
+// taken to be part of the engine's done. Once every tile of a level has been
+// issued the next level starts, and the tiles still in flight are marked
+// prior. No tile is released while a prior tile is in flight, because a
+// level reads the seeds of the level above. A job with a post-pass starts
+// the post-filter and the upsampler once every raw map write has its
+// response.
 module dgv_sched
   import dgv_pkg::*;
 (
@@ -40,9 +46,13 @@ module dgv_sched
   } state_e;
 
   typedef struct packed {
+    logic                  prior;
+    logic                  released;
     logic [OuterWidth-1:0] iter;
     logic [YWidth-1:0]     row;
     logic [XWidth-1:0]     col;
+    logic [YWidth-1:0]     dep_row;
+    logic [XWidth-1:0]     dep_col;
   } tag_t;
 
   state_e                  state;
@@ -234,19 +244,26 @@ module dgv_sched
   logic      [NumEngines-1:0]                    issue_engine;
   tag_t                                          issue_tag;
   logic                                          flush;
+  logic      [NumEngines-1:0]                    release_q;
 
   for (genvar index = 0; index < NumEngines; index++) begin : g_engine
     assign engine[index].cmd_valid = cmd_full[index] && !flush;
     assign engine[index].cmd       = cmd_reg[index];
     assign engine[index].desc      = job.desc;
     assign engine[index].flush     = flush;
+    assign engine[index].proceed   = release_q[index];
     assign cmd_accept[index]       = engine[index].cmd_valid && engine[index].cmd_ready;
     assign engine_done[index]      = engine[index].done;
     assign engine_idle[index]      = engine[index].idle;
     assign engine_updates[index]   = engine[index].updates;
   end
 
-  // Tags leave in command order, one per done
+  // Tags leave in command order, one per done. A release marks its tag, and
+  // a level transition marks every tag in flight as prior.
+  logic [NumEngines-1:0]                    release_now;
+  logic [NumEngines-1:0][TagCountWidth-1:0] release_slot;
+  logic                                     level_turn;
+
   always_ff @(posedge clk) begin
     if (!rst_n || (state == StateDone)) begin
       for (int index = 0; index < NumEngines; index++) begin
@@ -263,6 +280,15 @@ module dgv_sched
             tag[index][slot] <= issue_tag;
           end else if (pop && (slot < EngineDepth - 1)) begin
             tag[index][slot] <= tag[index][slot+1];
+            if (release_now[index] && (release_slot[index] == TagCountWidth'(slot + 1))) begin
+              tag[index][slot].released <= 1'b1;
+            end
+            if (level_turn) tag[index][slot].prior <= 1'b1;
+          end else begin
+            if (release_now[index] && (release_slot[index] == TagCountWidth'(slot))) begin
+              tag[index][slot].released <= 1'b1;
+            end
+            if (level_turn) tag[index][slot].prior <= 1'b1;
           end
         end
         tag_count[index] <= base + TagCountWidth'(issue_engine[index]);
@@ -286,24 +312,81 @@ module dgv_sched
   logic hi_ready;
   logic stop_issue;
 
+  logic prior_busy;
+
   always_comb begin
     lo_busy = 1'b0;
+    prior_busy = 1'b0;
     hi_blocked = walking[lo_walk] && !raster_before(tile_dep_row[hi_walk], tile_dep_col[hi_walk],
                                                     walk_row[lo_walk], walk_col[lo_walk]);
     for (int index = 0; index < NumEngines; index++) begin
       for (int slot = 0; slot < EngineDepth; slot++) begin
-        if ((TagCountWidth'(slot) < tag_count[index]) && (tag[index][slot].iter == lo_iter)) begin
-          lo_busy = 1'b1;
-          if (!raster_before(
-                  tile_dep_row[hi_walk],
-                  tile_dep_col[hi_walk],
-                  tag[index][slot].row,
-                  tag[index][slot].col
-              )) begin
-            hi_blocked = 1'b1;
+        if (TagCountWidth'(slot) < tag_count[index]) begin
+          if (tag[index][slot].prior) begin
+            prior_busy = 1'b1;
+          end else if (tag[index][slot].iter == lo_iter) begin
+            lo_busy = 1'b1;
           end
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Release
+  // ---------------------------------------------------------------------------
+  // Each engine's oldest unreleased tile is checked against every lo tile in
+  // flight. A hi tile's last neighbour is at or before the lo walk, so lo
+  // tiles issued later never hold it back.
+
+  always_comb begin
+    for (int index = 0; index < NumEngines; index++) begin
+      logic                  found;
+      logic                  clear;
+      logic                  candidate_prior;
+      logic [OuterWidth-1:0] candidate_iter;
+      logic [    YWidth-1:0] candidate_row;
+      logic [    XWidth-1:0] candidate_col;
+      found               = 1'b0;
+      candidate_prior     = 1'b0;
+      candidate_iter      = '0;
+      candidate_row       = '0;
+      candidate_col       = '0;
+      release_slot[index] = '0;
+      for (int slot = EngineDepth - 1; slot >= 0; slot--) begin
+        if ((TagCountWidth'(slot) < tag_count[index]) && !tag[index][slot].released) begin
+          found               = 1'b1;
+          candidate_prior     = tag[index][slot].prior;
+          candidate_iter      = tag[index][slot].iter;
+          candidate_row       = tag[index][slot].dep_row;
+          candidate_col       = tag[index][slot].dep_col;
+          release_slot[index] = TagCountWidth'(slot);
+        end
+      end
+
+      clear = 1'b1;
+      for (int other = 0; other < NumEngines; other++) begin
+        for (int slot = 0; slot < EngineDepth; slot++) begin
+          if ((TagCountWidth'(slot) < tag_count[other]) && !tag[other][slot].prior
+              && (tag[other][slot].iter == lo_iter)
+              && !raster_before(
+                  candidate_row, candidate_col, tag[other][slot].row, tag[other][slot].col
+              )) begin
+            clear = 1'b0;
+          end
+        end
+      end
+
+      release_now[index] = found && !flush && (candidate_prior
+          || (!prior_busy && ((candidate_iter == lo_iter) || clear)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || (state == StateDone)) begin
+      release_q <= '0;
+    end else begin
+      release_q <= release_now;
     end
   end
 
@@ -325,9 +408,13 @@ module dgv_sched
   end
 
   assign lo_finished = (state == StateRun) && !walking[lo_walk] && !lo_busy;
-  assign stop_issue  = (state != StateRun) || rd_ctrl.error || wr_ctrl.error || job.abort;
-  assign lo_ready    = tile_valid[lo_walk];
-  assign hi_ready    = tile_valid[hi_walk] && hi_clear && !issued_last;
+
+  // Every tile of a level's last iteration issued, and no earlier level left
+  assign level_turn  = (state == StateRun) && !walking[lo_walk] && (lo_iter == outer_count)
+                    && (level != LevelWidth'(finest)) && !prior_busy && !stop_issue;
+  assign stop_issue = (state != StateRun) || rd_ctrl.error || wr_ctrl.error || job.abort;
+  assign lo_ready = tile_valid[lo_walk];
+  assign hi_ready = tile_valid[hi_walk] && hi_clear && !issued_last;
 
   // ---------------------------------------------------------------------------
   // Issue
@@ -392,9 +479,13 @@ module dgv_sched
     issue_cmd.tile_col        = tile_col[issue_walk];
     issue_cmd.tile_row        = tile_row[issue_walk];
 
+    issue_tag.prior           = 1'b0;
+    issue_tag.released        = 1'b0;
     issue_tag.iter            = walk_iter[issue_walk];
     issue_tag.row             = tile_row[issue_walk];
     issue_tag.col             = tile_col[issue_walk];
+    issue_tag.dep_row         = tile_dep_row[issue_walk];
+    issue_tag.dep_col         = tile_dep_col[issue_walk];
   end
 
   always_comb begin
@@ -594,13 +685,13 @@ module dgv_sched
         end
 
         StateRun: begin
-          if (lo_finished) begin
+          if (level_turn) begin
+            level <= level - 1'b1;
+            state <= StateLevelSetup;
+          end else if (lo_finished) begin
             if (lo_iter != outer_count) begin
               lo_iter <= lo_iter + 1'b1;
-            end else if (level != LevelWidth'(finest)) begin
-              level <= level - 1'b1;
-              state <= StateLevelSetup;
-            end else begin
+            end else if (level == LevelWidth'(finest)) begin
               state <= StateFinish;
             end
           end

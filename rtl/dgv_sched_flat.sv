@@ -22,6 +22,7 @@ module dgv_sched_flat
     input  logic      [NumEngines-1:0]                 engine_done,
     input  logic      [NumEngines-1:0][CountWidth-1:0] engine_updates,
     output logic      [NumEngines-1:0]                 engine_flush,
+    output logic      [NumEngines-1:0]                 engine_proceed,
     input  logic      [NumEngines-1:0]                 engine_idle,
     output logic      [           1:0]                 post_start_valid,
     input  logic      [           1:0]                 post_start_ready,
@@ -63,6 +64,7 @@ module dgv_sched_flat
     assign engine[index].done      = engine_done[index];
     assign engine[index].updates   = engine_updates[index];
     assign engine_flush[index]     = engine[index].flush;
+    assign engine_proceed[index]   = engine[index].proceed;
     assign engine[index].idle      = engine_idle[index];
   end
 

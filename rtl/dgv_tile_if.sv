@@ -12,6 +12,9 @@ interface dgv_tile_if;
   tile_cmd_t             cmd;
   job_desc_t             desc;
 
+  // Release: one pulse per command, in command order, at or after its issue
+  logic                  proceed;
+
   // Completion, one cycle per accepted command, in command order
   logic                  done;
   logic [CountWidth-1:0] updates;
@@ -25,6 +28,7 @@ interface dgv_tile_if;
       input cmd_ready,
       output cmd,
       output desc,
+      output proceed,
       input done,
       input updates,
       output flush,
@@ -36,6 +40,7 @@ interface dgv_tile_if;
       output cmd_ready,
       input cmd,
       input desc,
+      input proceed,
       output done,
       output updates,
       input flush,

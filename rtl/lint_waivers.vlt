@@ -11,3 +11,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/dgv_pkg.sv"
 // abort is the natural name of the job interface's abort request; the word only
 // matters to C++ code, which Verilator renames for itself
 lint_off -rule SYMRSVDWORD -file "*rtl/dgv_job_if.sv" -match "*abort*"
+
+// Only the boundary unit reads a tile's release, so the unit builds that leave
+// out the scheduler neither drive nor read it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dgv_tile_if.sv" -match "*proceed*"

@@ -101,6 +101,14 @@ module dgv_tb_loss
     return LossJobEnd;
   endfunction
 
+  int at_level;
+  int last_level;
+
+  function automatic void charge(input loss_e cause, input longint amount);
+    lost[Engine][cause] += amount;
+    lost_at[Engine][at_level][cause] += amount;
+  endfunction
+
   always @(posedge clk) begin
     if (sched_state == SchedIdle) begin
       in_job = 0;
@@ -110,11 +118,20 @@ module dgv_tb_loss
         launched    = 0;
         first_level = sched_level;
         foreach (lost[Engine][cause]) lost[Engine][cause] = 0;
+        foreach (lost_at[Engine][level, cause]) lost_at[Engine][level][cause] = 0;
         useful[Engine] = 0;
         window[Engine] = 0;
+        last_level     = -1;
       end
       window[Engine]++;
 
+      // Progress of long jobs, from the first engine only
+      if (Engine == 0 && int'(sched_level) != last_level) begin
+        last_level = int'(sched_level);
+        $display("loss account: level %0d starts at job cycle %0d", last_level, window[Engine]);
+      end
+
+      at_level = (seq_state != SeqIdle) ? int'(tile.level) : int'(sched_level);
       if (launch) begin
         longint work;
         longint height;
@@ -122,12 +139,12 @@ module dgv_tb_loss
         height   = longint'(TileHeight[tile.level]);
         launched = 1;
         useful[Engine] += longint'(zig.lanes) * work;
-        lost[Engine][LossEdgeColumn] += (longint'(tile.rows) - longint'(zig.lanes)) * work;
-        lost[Engine][LossShortTile] += (height - longint'(tile.rows)) * work;
-        lost[Engine][LossLowTile] += (NumPe - height) * work;
-        lost[Engine][LossPeriod] += NumPe * (longint'(tile.period) - work);
+        charge(LossEdgeColumn, (longint'(tile.rows) - longint'(zig.lanes)) * work);
+        charge(LossShortTile, (height - longint'(tile.rows)) * work);
+        charge(LossLowTile, (NumPe - height) * work);
+        charge(LossPeriod, NumPe * (longint'(tile.period) - work));
       end else if (wait_count == '0) begin
-        lost[Engine][idle_cause()] += NumPe;
+        charge(idle_cause(), NumPe);
       end
     end
   end

@@ -8,6 +8,7 @@
 package dgv_tb_loss_pkg;
 
   localparam int Engines = 2;
+  localparam int Levels = 5;
 
   typedef enum int {
     LossPeriod,
@@ -34,6 +35,7 @@ package dgv_tb_loss_pkg;
 
   // Written by one dgv_tb_loss per engine, cleared at every job start
   longint lost     [Engines][NumLosses];
+  longint lost_at  [Engines][Levels][NumLosses];
   longint useful   [Engines];
   longint window   [Engines];
 
@@ -85,6 +87,17 @@ package dgv_tb_loss_pkg;
                100.0 * real'(sum) / real'(total));
     end
     for (int engine = 0; engine < Engines; engine++) used += useful[engine];
+    for (int level = 0; level < Levels; level++) begin
+      string row = "";
+      longint level_sum = 0;
+      for (int cause = 0; cause < int'(NumLosses); cause++) begin
+        longint sum = 0;
+        for (int engine = 0; engine < Engines; engine++) sum += lost_at[engine][level][cause];
+        level_sum += sum;
+        if (sum != 0) row = {row, $sformatf(" %0d:%0.2f", cause, 100.0 * real'(sum) / real'(total))};
+      end
+      if (level_sum != 0) $display("  level %0d, cause:share in %%:%s", level, row);
+    end
     $display("  %s %14d %7.2f %%", pad("useful", 40), used, 100.0 * real'(used) / real'(total));
     for (int engine = 0; engine < Engines; engine++) begin
       if (window[engine] != cycles) begin

@@ -81,6 +81,8 @@ module tb_boundary;
   int ready_percent;
   int store_percent;
   int latency;
+  int release_percent;
+  int released;
   int flush_tile;
   int tile_limit;
 
@@ -108,6 +110,8 @@ module tb_boundary;
     // Tile in whose sweep the engine is flushed, -1 for none
     if (!$value$plusargs("flush_tile=%d", flush_tile)) flush_tile = -1;
     if (!$value$plusargs("tiles=%d", tile_limit)) tile_limit = 100000;
+    // Chance in percent that the next tile's release comes in a cycle
+    if (!$value$plusargs("release=%d", release_percent)) release_percent = 25;
   end
 
   // ---------------------------------------------------------------------------
@@ -297,6 +301,11 @@ module tb_boundary;
   int            parities_seen    [2];
   int            planned          [4];
 
+  // Each address remembers the first tile that reads it, which must be released first
+  function automatic void allow_read(longint addr, int tile_index);
+    if (!reads_allowed.exists(addr)) reads_allowed[addr] = tile_index;
+  endfunction
+
   function automatic void span(int size, int tile_size, int index, output int start,
                                output int extent);
     start  = index * (tile_size - overlap);
@@ -346,7 +355,7 @@ module tb_boundary;
         for (int beat = 0; beat < record_units; beat++) begin
           longint addr;
           addr = record_addr(level, import_parity, 1'b1, border, ty, direction, pos) + 16 * beat;
-          reads_allowed[addr] = 1;
+          allow_read(addr, tile_index);
           vertical_expect.push_back('{side[0], pos, beat, pattern(addr), tile_index});
           planned[0]++;
           tile_stream_left[tile_index]++;
@@ -365,7 +374,7 @@ module tb_boundary;
         for (int beat = 0; beat < record_units; beat++) begin
           longint addr;
           addr = record_addr(level, import_parity, 1'b0, border, tx, side, col) + 16 * beat;
-          reads_allowed[addr] = 1;
+          allow_read(addr, tile_index);
           horizontal_expect.push_back('{side[0], col, beat, pattern(addr), tile_index});
           planned[1]++;
           tile_stream_left[tile_index]++;
@@ -393,7 +402,7 @@ module tb_boundary;
       base      = longint'(desc.scratch_base) + seed_offset[level+1];
       for (int row = first_row; row <= last_row; row++) begin
         for (int chunk = first_col / 16; chunk <= last_col / 16; chunk++) begin
-          reads_allowed[base+row*stride+16*chunk] = 1;
+          allow_read(base + row * stride + 16 * chunk, tile_index);
         end
       end
       for (int col = first_col; col <= last_col; col++) begin
@@ -554,6 +563,9 @@ module tb_boundary;
         for (int beat = 0; beat < request.beats; beat++) begin
           if (!reads_allowed.exists(request.addr + 16 * beat)) begin
             fail($sformatf("read of %h, which no tile implies", request.addr + 16 * beat));
+          end else if (reads_allowed[request.addr+16*beat] >= released) begin
+            fail($sformatf("read of %h before the release of tile %0d", request.addr + 16 * beat,
+                           reads_allowed[request.addr+16*beat]));
           end
         end
         foreach (reads[index]) begin
@@ -654,6 +666,9 @@ module tb_boundary;
               fail($sformatf("write of %h: %h, expected %h", addr, wr.data, expected.data));
             end
             if (writes[0].tile < 0) writes[0].tile = expected.tile;
+            if (expected.tile >= released) begin
+              fail($sformatf("write of %h before the release of tile %0d", addr, expected.tile));
+            end
             writes[0].side_end = expected.side_end;
             if (writes[0].tile != expected.tile) fail("one burst holds the exports of two tiles");
           end
@@ -817,6 +832,24 @@ module tb_boundary;
   // ---------------------------------------------------------------------------
   int issued;
   int completed;
+
+  // One release per command in command order, at most one command ahead of
+  // the commands taken, as the engine's command queue allows
+  initial tile.proceed = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n || tile.flush) begin
+      tile.proceed <= 1'b0;
+      released     <= issued;
+    end else begin
+      tile.proceed <= 1'b0;
+      if (released < commands.size() && released <= issued
+          && $urandom_range(0, 99) < release_percent) begin
+        tile.proceed <= 1'b1;
+        released     <= released + 1;
+      end
+    end
+  end
 
   initial begin
     tile.cmd_valid = 1'b0;

@@ -197,7 +197,12 @@ module tb_sched;
   int                         count_y           [ NumLevels];
   int                         outer_count       [ NumLevels];
   int                         done_iter         [tile_key_t];
+  int                         issued_iter       [tile_key_t];
   bit                         in_flight         [tile_key_t];
+  tile_key_t                  engine_order      [NumEngines] [$];
+  int                         order_iter        [NumEngines] [$];
+  int                         released_count    [NumEngines];
+  int                         done_count        [NumEngines];
   tile_key_t                  engine_tiles      [NumEngines] [$];
   int                         engine_used       [NumEngines];
   logic      [CountWidth-1:0] update_sum;
@@ -227,16 +232,72 @@ module tb_sched;
           tb_sched_outer_iterations(int'(desc.algorithm), int'(desc.outer[level]), level);
     end
     done_iter.delete();
+    issued_iter.delete();
     in_flight.delete();
     for (int index = 0; index < NumEngines; index++) begin
       engine_tiles[index].delete();
       engine_used[index] = 0;
+      forget_order(index);
     end
     update_sum = '0;
   endfunction
 
   function automatic int iteration_done(input tile_key_t tile);
     return done_iter.exists(tile) ? done_iter[tile] : 0;
+  endfunction
+
+  function automatic int iteration_issued(input tile_key_t tile);
+    return issued_iter.exists(tile) ? issued_iter[tile] : 0;
+  endfunction
+
+  function automatic bit level_issued(input int level);
+    for (int row = 0; row < count_y[level]; row++) begin
+      for (int col = 0; col < count_x[level]; col++) begin
+        if (iteration_issued(key(level, row, col)) != outer_count[level]) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function automatic void forget_order(input int index);
+    engine_order[index].delete();
+    order_iter[index].delete();
+    released_count[index] = 0;
+    done_count[index]     = 0;
+  endfunction
+
+  // A released tile reads its neighbours' previous iteration and the level above
+  function automatic void check_release(input int index, input int position);
+    tile_key_t tile = engine_order[index][position];
+    int        iter = order_iter[index][position];
+    int        level = tile >> 24;
+    int        row = (tile >> 12) & 'hFFF;
+    int        col = tile & 'hFFF;
+    string     name;
+    name = $sformatf("tile L%0d (%0d, %0d) iteration %0d released", level, col, row, iter);
+    if (level != top_level && !level_complete(level + 1)) begin
+      fail($sformatf("%s before level %0d finished", name, level + 1));
+    end
+    if (iteration_done(tile) != iter - 1) begin
+      fail($sformatf("%s after iteration %0d finished", name, iteration_done(tile)));
+    end
+    if (row > 0 && iteration_done(key(level, row - 1, col)) < iter - 1)
+      fail({name, " before north"});
+    if (col > 0 && iteration_done(key(level, row, col - 1)) < iter - 1)
+      fail({name, " before west"});
+    if (row + 1 < count_y[level] && iteration_done(key(level, row + 1, col)) < iter - 1) begin
+      fail({name, " before south"});
+    end
+    if (col + 1 < count_x[level] && iteration_done(key(level, row, col + 1)) < iter - 1) begin
+      fail({name, " before east"});
+    end
+  endfunction
+
+  function automatic void tile_released(input int index);
+    if (released_count[index] < engine_order[index].size()) begin
+      check_release(index, released_count[index]);
+    end
+    released_count[index]++;
   endfunction
 
   function automatic bit level_complete(input int level);
@@ -269,14 +330,15 @@ module tb_sched;
     name = $sformatf("tile L%0d (%0d, %0d) iteration %0d", level, col, row, iter);
     if (fault_armed) fail({name, " taken after the job failed"});
 
-    // Levels run from the coarsest down, each after the one above has finished
+    // Levels run from the coarsest down, each issued after every tile of the
+    // one above, and released after the one above has finished
     if (level != level_now) begin
       if (level_now == -1 ? (level != top_level) : (level != level_now - 1 || level < finest)) begin
         fail($sformatf("%s out of level order (level %0d running)", name, level_now));
         return;
       end
-      if (level_now != -1 && !level_complete(level_now)) begin
-        fail($sformatf("%s before level %0d finished", name, level_now));
+      if (level_now != -1 && !level_issued(level_now)) begin
+        fail($sformatf("%s before level %0d was issued", name, level_now));
       end
       level_now = level;
     end
@@ -285,21 +347,27 @@ module tb_sched;
       return;
     end
 
-    // Each tile once per outer iteration, after its neighbours' previous one
+    // Each tile once per outer iteration, issued after its neighbours'
+    // previous one was issued, and released after it finished
     tile = key(level, row, col);
-    if (in_flight.exists(tile) && in_flight[tile]) fail({name, " issued while in flight"});
-    if (iteration_done(tile) != iter - 1) begin
-      fail($sformatf("%s issued after iteration %0d", name, iteration_done(tile)));
+    if (iteration_issued(tile) != iter - 1) begin
+      fail($sformatf("%s issued after iteration %0d", name, iteration_issued(tile)));
     end
-    if (row > 0 && iteration_done(key(level, row - 1, col)) < iter - 1)
-      fail({name, " before north"});
-    if (col > 0 && iteration_done(key(level, row, col - 1)) < iter - 1)
-      fail({name, " before west"});
-    if (row + 1 < count_y[level] && iteration_done(key(level, row + 1, col)) < iter - 1) begin
-      fail({name, " before south"});
+    if (row > 0 && iteration_issued(key(level, row - 1, col)) < iter - 1)
+      fail({name, " issued before north"});
+    if (col > 0 && iteration_issued(key(level, row, col - 1)) < iter - 1)
+      fail({name, " issued before west"});
+    if (row + 1 < count_y[level] && iteration_issued(key(level, row + 1, col)) < iter - 1) begin
+      fail({name, " issued before south"});
     end
-    if (col + 1 < count_x[level] && iteration_done(key(level, row, col + 1)) < iter - 1) begin
-      fail({name, " before east"});
+    if (col + 1 < count_x[level] && iteration_issued(key(level, row, col + 1)) < iter - 1) begin
+      fail({name, " issued before east"});
+    end
+    issued_iter[tile] = iter;
+    engine_order[index].push_back(tile);
+    order_iter[index].push_back(iter);
+    if (engine_order[index].size() <= released_count[index]) begin
+      check_release(index, engine_order[index].size() - 1);
     end
     // Count tiles that start while the previous iteration is still running
     for (int other = 0; other < NumEngines; other++) begin
@@ -382,6 +450,10 @@ module tb_sched;
       return;
     end
     tile            = engine_tiles[index].pop_front();
+    if (done_count[index] >= released_count[index]) begin
+      fail($sformatf("engine %0d finished a tile before its release", index));
+    end
+    done_count[index]++;
     done_iter[tile] = iteration_done(tile) + 1;
     in_flight[tile] = 0;
     update_sum      = update_sum + updates;
@@ -391,11 +463,15 @@ module tb_sched;
     always @(posedge clk) begin
       if (rst_n && running) begin
         if (engine[index].done) tile_done(index, engine[index].updates);
+        if (engine[index].proceed) tile_released(index);
         if (engine[index].cmd_valid && engine[index].cmd_ready) begin
           check_tile(index, engine[index].cmd);
           if (engine[index].desc !== current) fail($sformatf("engine %0d descriptor", index));
         end
-        if (engine[index].flush) engine_tiles[index].delete();
+        if (engine[index].flush) begin
+          engine_tiles[index].delete();
+          forget_order(index);
+        end
       end
     end
   end

@@ -20,6 +20,7 @@ module tb_sched_engine
   int                         held;
   int                         cycles_left;
   int                         flush_left;
+  int                         released;
   logic                       ready;
   logic                       done;
   logic      [CountWidth-1:0] updates;
@@ -32,6 +33,7 @@ module tb_sched_engine
   always @(posedge clk) begin
     if (!rst_n) begin
       commands.delete();
+      released    <= 0;
       held        <= 0;
       cycles_left <= 0;
       flush_left  <= 0;
@@ -49,23 +51,28 @@ module tb_sched_engine
           flush_left <= flush_left - 1;
         end
         commands.delete();
-        held  <= 0;
-        ready <= 1'b0;
+        released <= 0;
+        held     <= 0;
+        ready    <= 1'b0;
       end else begin
         if (flush_left != 0) begin
           flush_left <= flush_left - 1;
         end
 
-        // Oldest command
+        // Oldest command, which can finish only once released
         if (commands.size() != 0) begin
-          if (cycles_left == 0) begin
+          if (cycles_left == 0 && released + int'(port.proceed) > 0) begin
             void'(commands.pop_front());
+            released    <= released + int'(port.proceed) - 1;
             done        <= 1'b1;
             updates     <= $urandom;
             cycles_left <= $urandom_range(1, max_cycles);
           end else begin
-            cycles_left <= cycles_left - 1;
+            if (cycles_left != 0) cycles_left <= cycles_left - 1;
+            released <= released + int'(port.proceed);
           end
+        end else begin
+          released <= released + int'(port.proceed);
         end
 
         // New command
