@@ -416,7 +416,7 @@ unfinished iteration is released when it is issued. The tiles of the first outer
 be issued once every tile of the level above has been issued, and they are released once every tile of the
 level above has finished, which includes the write responses of its seed map. The scheduler issues the
 lowest iteration first and then in raster order, and the tiles of a level after those of the level above.
-Each engine holds at most two tiles, and releases reach it on the tile interface (release), one per tile
+Each engine holds at most two tiles, and releases reach it on the tile interface (proceed), one per tile
 and in command order.
 
 The rule keeps the order of every access to the scratch area.
@@ -479,9 +479,9 @@ cycle by which the zigzag period exceeds 2L + 4 counts as lost. The targets are 
 ===========================================================  ===========================================
 target                                                       measured by
 ===========================================================  ===========================================
-PE utilization of at least 85 % over a hierarchical job at   top-level test on a 256x128 frame, three
+PE utilization of at least 85 % over a hierarchical job at   top_util_hier on a 256x128 frame, three
 L = 64 on 256x128 frames, at 200 cycles mean read latency    levels of eight full-plane iterations
-1280x800 at 30 frames/s at L = 64                            derived from the cycle count and the clock
+1280x800 at 30 frames/s at L = 64                            make framerate, cycles of one 1280x800 job
 at least 95 % of non-occluded valid pixels within one        scene generator and accuracy check of the
 disparity on the synthetic scenes                            model and of the top-level test
 fixed point more than one disparity from double precision   model comparison of the two modes
@@ -526,42 +526,39 @@ job end                                after the last tile of the job has been i
 
 The account of top_util_hier (256x128, L = 64, T = 8, three levels, two outer iterations, TW = 256, 64
 and 32, 200 cycles mean read latency) is listed below, in shares of the 128 · cycles element-cycles of the
-job. It was measured by make test SUITE=top TEST=top_util_hier in the team simulator (tools/README.rst),
-with the scheduling rule of section 5 before release was added (a tile issued only when ready). The residue
-was 0.
+job, before and after tiles were issued ahead of their release. Both were measured by make test SUITE=top
+TEST=top_util_hier in the team simulator (tools/README.rst), and both left a residue of 0. The levels of
+the second account are given for the causes that the release changed.
 
-=====================================  ==============
-cause                                  share (%)
-=====================================  ==============
-zigzag period beyond 2L + 4            0.64
-one-column zigzags at tile edges       0.59
-edge tiles shorter than H(l)           0.00
-tiles of H(l) = 32 rows or less        3.90
-store waits for imports                0.53
-store waits for seeds                  2.72
-store waits to capture exports         0.00
-store waits for costs                  9.62
-store waits for the norm prefetch      0.00
-command waits for selection            0.00
-command waits for the boundary unit    0.00
-two tiles wait for write responses     0.00
-scheduler's dependency rule            0.36
-tile start, drain and issue            0.02
-level transitions                      0.06
-post-pass                              0.00
-job start                              2.07
-job end                                0.08
-total lost                             20.59
-useful (utilization)                   79.41
-=====================================  ==============
+=====================================  ========  ========  ========  ========  ========
+cause                                  before    after     level 2   level 1   level 0
+=====================================  ========  ========  ========  ========  ========
+zigzag period beyond 2L + 4            0.64      0.70      0.07      0.13      0.51
+one-column zigzags at tile edges       0.59      0.65      0.13      0.26      0.26
+tiles of H(l) = 32 rows or less        3.90      4.31      4.31      0         0
+store waits for imports                0.53      0.84      0.26      0.29      0.30
+store waits for seeds                  2.72      2.84      0         1.79      1.05
+store waits for costs                  9.62      0.37      0.37      0         0
+scheduler's dependency rule            0.36      0         0         0         0
+tile start, drain and issue            0.02      0.02      0.01      0.01      0.01
+level transitions                      0.06      0         0         0         0
+job start                              2.07      2.30      2.30      0         0
+job end                                0.08      0.18      0         0         0.18
+total lost                             20.59     12.21
+utilization                            79.41     87.79
+=====================================  ========  ========  ========  ========  ========
 
-Costs and seeds are the largest causes. At levels 1 and 2 a column pair of costs takes 1024 cycles against
-a step of 1064, so the store waits at every tile start while the window fills (fronts 1 to 7 need four
-pairs in 2660 cycles of zigzags), and again until the cost channel has read the first image rows. A tile
-that is issued only when ready starts its cost channel and its seed reads after the tile before has ended.
-Issue ahead of release (section 5) lets both run during the drain of the tile before, when the cost channel
-is otherwise idle. The 32-row tiles of level 2 cost a fixed share, because the cost channel's rate at level
-2 allows no more rows per step.
+The causes left out of the table were 0 in both accounts. The shares after the change are of a shorter
+job, so a fixed loss shows a larger share.
+
+Costs were the largest cause. At levels 1 and 2 a column pair of costs takes 1024 cycles against a step of
+1064, so the store waited at every tile start while the window filled (fronts 1 to 7 need four pairs in
+2660 cycles of zigzags), and again until the cost channel had read the first image rows. A tile issued only
+when ready started its cost channel after the tile before had ended. Issued ahead of its release, the next
+tile's costs are formed during the drain of the tile before, when the cost channel is otherwise idle, which
+removed nearly all of this cause. The seed reads of a tile wait for its release, so seeds remain the largest
+wait. The 32-row tiles of level 2 cost a fixed share, because the cost channel's rate at level 2 allows no
+more rows per step. The first tile's fill is charged to job start.
 
 8 Departures from the reference documents
 =========================================
