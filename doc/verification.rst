@@ -136,7 +136,8 @@ engine     dv/unit/engine               store, PEs and selection against the mod
                                         tiles at L = 128, 2048-column north and south records, a
                                         seeded finer level)
 boundary   dv/unit/boundary             every boundary read and write address against the scratch
-                                        layout, every side combination, both parities, flush
+                                        layout, every side combination, both parities, flush, no
+                                        access before the tile's release, export burst lengths
 post       dv/unit/post                 post-filter and upsampler against the model
 model      dv/model                     the model's DPI functions under the simulator
 top        dv/tb                        whole jobs bit-exact against the model, errors, abort, queue,
@@ -152,8 +153,10 @@ figure in the README names the make target that measured it.
 =====================================  =========================  ==========================================
 target                                 limit                      measured by
 =====================================  =========================  ==========================================
-PE utilization, hierarchical job,      at least 85 %              top test on the completion record
-256x128, L = 64, 200 cycles latency
+PE utilization, hierarchical job,      at least 85 %              top_util_hier on the completion record,
+256x128, L = 64, 200 cycles latency                               with the loss account and its residue
+1280x800 at L = 64                     at least 30 frames/s at    make framerate (framerate_1280x800),
+                                       400 MHz                    checked against the model, outside CI
 accuracy on synthetic scenes           at least 95 % within one   model accuracy program and top test
                                        disparity
 fixed point against double precision   at most 1 % of pixels      model accuracy program

@@ -57,6 +57,7 @@ class dgv_tb_axi_mem;
   // ---------------------------------------------------------------------------
   int unsigned                             read_latency;
   int unsigned                             write_latency;
+  int unsigned                             scratch_write_latency;
   int unsigned                             ready_percent;
   int unsigned                             valid_percent;
   bit                                      interleave;
@@ -117,6 +118,10 @@ class dgv_tb_axi_mem;
     vif = bus;
     if (!$value$plusargs("MEM_RD_LAT=%d", read_latency)) read_latency = 24;
     if (!$value$plusargs("MEM_WR_LAT=%d", write_latency)) write_latency = 12;
+    // Responses of writes to the scratch area alone may be slower
+    if (!$value$plusargs("MEM_SCRATCH_WR_LAT=%d", scratch_write_latency)) begin
+      scratch_write_latency = write_latency;
+    end
     if (!$value$plusargs("MEM_READY=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("MEM_VALID=%d", valid_percent)) valid_percent = 80;
     if (!$value$plusargs("MEM_INTERLEAVE=%d", interleave)) interleave = 0;
@@ -610,7 +615,9 @@ class dgv_tb_axi_mem;
       writes[index].beats++;
       write_beats++;
       if (writes[index].beats > {1'b0, writes[index].len}) begin
-        writes[index].due = cycle + longint'(draw_latency(write_latency));
+        bit to_scratch = (region_kinds(longint'(writes[index].addr)) & RegionScratch) != 0;
+        writes[index].due = cycle + longint'(draw_latency(to_scratch ? scratch_write_latency
+                                                                      : write_latency));
       end
     end
   endfunction
