@@ -359,8 +359,9 @@ double-buffered transpose store and written as row chunks with byte strobes.
 
 The boundary unit of an engine takes the same tile commands as the store and moves boundary records and seeds
 between the scratch area and the store through dgv_bnd_if. Its reads and the cost channel's share the
-engine's read DMA client, and its writes and selection's share the write client. A tile is done only when
-every export write of the tile has its write response.
+engine's read DMA client, and its writes and selection's share the write client. Each of its four parts
+(west and east records, north and south records, seeds and exports) starts a tile only after the tile's
+release (section 5). A tile is done only when every export write of the tile has its write response.
 
 A tile can be up to 2048 columns wide, so the store holds no whole tile border. The west and east records
 of a tile, at most 64 each, are held for the whole sweep. North and south records, and the parent seeds, are
