@@ -21,6 +21,7 @@ module dgv_tb_loss
     parameter int Engine = 0
 ) (
     input logic clk,
+    input logic rst_n,
 
     // Scheduler
     input logic [           2:0] sched_state,
@@ -110,7 +111,7 @@ module dgv_tb_loss
   endfunction
 
   always @(posedge clk) begin
-    if (sched_state == SchedIdle) begin
+    if (!rst_n || sched_state == SchedIdle) begin
       in_job = 0;
     end else begin
       if (!in_job) begin

@@ -99,6 +99,7 @@ module tb_top;
       .Engine(0)
   ) u_loss_0 (
       .clk             (clk),
+      .rst_n           (ctrl.rst_n),
       .sched_state     (dut.u_sched.state),
       .sched_level     (dut.u_sched.level),
       .sched_finest    (dut.u_sched.finest),
@@ -128,6 +129,7 @@ module tb_top;
       .Engine(1)
   ) u_loss_1 (
       .clk             (clk),
+      .rst_n           (ctrl.rst_n),
       .sched_state     (dut.u_sched.state),
       .sched_level     (dut.u_sched.level),
       .sched_finest    (dut.u_sched.finest),
