@@ -34,10 +34,10 @@ package dgv_tb_loss_pkg;
   } loss_e;
 
   // Written by one dgv_tb_loss per engine, cleared at every job start
-  longint lost     [Engines][NumLosses];
-  longint lost_at  [Engines][Levels][NumLosses];
-  longint useful   [Engines];
-  longint window   [Engines];
+  longint lost[Engines][NumLosses];
+  longint lost_at[Engines][Levels][NumLosses];
+  longint useful[Engines];
+  longint window[Engines];
 
   function automatic string loss_name(input loss_e cause);
     case (cause)
@@ -88,13 +88,14 @@ package dgv_tb_loss_pkg;
     end
     for (int engine = 0; engine < Engines; engine++) used += useful[engine];
     for (int level = 0; level < Levels; level++) begin
-      string row = "";
+      string  row = "";
       longint level_sum = 0;
       for (int cause = 0; cause < int'(NumLosses); cause++) begin
         longint sum = 0;
         for (int engine = 0; engine < Engines; engine++) sum += lost_at[engine][level][cause];
         level_sum += sum;
-        if (sum != 0) row = {row, $sformatf(" %0d:%0.2f", cause, 100.0 * real'(sum) / real'(total))};
+        if (sum != 0)
+          row = {row, $sformatf(" %0d:%0.2f", cause, 100.0 * real'(sum) / real'(total))};
       end
       if (level_sum != 0) $display("  level %0d, cause:share in %%:%s", level, row);
     end

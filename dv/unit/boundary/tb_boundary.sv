@@ -564,8 +564,11 @@ module tb_boundary;
           if (!reads_allowed.exists(request.addr + 16 * beat)) begin
             fail($sformatf("read of %h, which no tile implies", request.addr + 16 * beat));
           end else if (reads_allowed[request.addr+16*beat] >= released) begin
-            fail($sformatf("read of %h before the release of tile %0d", request.addr + 16 * beat,
-                           reads_allowed[request.addr+16*beat]));
+            fail($sformatf(
+                 "read of %h before the release of tile %0d",
+                 request.addr + 16 * beat,
+                 reads_allowed[request.addr+16*beat]
+                 ));
           end
         end
         foreach (reads[index]) begin
@@ -678,15 +681,18 @@ module tb_boundary;
           end
           if (writes[0].received == writes[0].beats) begin
             write_t done;
-            done          = writes.pop_front();
+            done = writes.pop_front();
 
             // Only the end of a side or of a 4 KB page may cut a burst below four beats
             write_beats += done.beats;
             if (done.beats < 4 && !done.side_end && (done.addr + 16 * done.beats) % PageBytes != 0)
             begin
               short_bursts++;
-              fail($sformatf("export burst at %h of %0d beats ends neither its side nor a page",
-                             done.addr, done.beats));
+              fail($sformatf(
+                   "export burst at %h of %0d beats ends neither its side nor a page",
+                   done.addr,
+                   done.beats
+                   ));
             end
             done.ready_at = cycle + longint'($urandom_range(1, latency));
             if (answers.size() != 0 && answers[$].ready_at > done.ready_at) begin
@@ -843,8 +849,9 @@ module tb_boundary;
       released     <= issued;
     end else begin
       tile.proceed <= 1'b0;
-      if (released < commands.size() && released <= issued
-          && $urandom_range(0, 99) < release_percent) begin
+      if (released < commands.size() && released <= issued && $urandom_range(
+              0, 99
+          ) < release_percent) begin
         tile.proceed <= 1'b1;
         released     <= released + 1;
       end

@@ -449,7 +449,7 @@ module tb_sched;
       fail($sformatf("engine %0d done without a tile", index));
       return;
     end
-    tile            = engine_tiles[index].pop_front();
+    tile = engine_tiles[index].pop_front();
     if (done_count[index] >= released_count[index]) begin
       fail($sformatf("engine %0d finished a tile before its release", index));
     end
