@@ -415,10 +415,11 @@ its last neighbour in raster order has been issued. It is released when all of t
 and a tile finishes only when every export write of it has its write response. A tile of the lowest
 unfinished iteration is released when it is issued. The tiles of the first outer iteration of a level can
 be issued once every tile of the level above has been issued, and they are released once every tile of the
-level above has finished, which includes the write responses of its seed map. The scheduler issues the
-lowest iteration first and then in raster order, and the tiles of a level after those of the level above.
-Each engine holds at most two tiles, and releases reach it on the tile interface (proceed), one per tile
-and in command order.
+level above has finished, which includes the write responses of its seed map. A level is not started while
+a tile of the level two above it is in flight, so tiles of at most two levels are in flight. The scheduler
+issues the lowest iteration first and then in raster order, and the tiles of a level after those of the
+level above. Each engine holds at most two tiles, and releases reach it on the tile interface (proceed),
+one per tile and in command order.
 
 The rule keeps the order of every access to the scratch area.
 
@@ -428,8 +429,8 @@ The rule keeps the order of every access to the scratch area.
 * An export write of a tile of iteration k goes to the slot that its neighbour read at iteration k − 1.
   The neighbour has finished before the release, so the slot is never overwritten before its last reader.
   The neighbour's read at iteration k + 1 waits in turn for this tile to finish.
-* No read meets a write in flight to the same address, so the read DMA never holds a boundary read. The
-  scheme does not rely on the hold.
+* No read meets a write in flight to the same address, so the read DMA never holds a boundary read, and
+  the rule does not rely on the hold.
 
 The result never depends on the order, because a tile reads only iteration k − 1 data and its own exports go
 to the other parity. The rule cannot deadlock. A tile waits only for tiles issued before it, the tiles of the
@@ -560,6 +561,29 @@ tile's costs are formed during the drain of the tile before, when the cost chann
 removed nearly all of this cause. The seed reads of a tile wait for its release, so seeds remain the largest
 wait. The 32-row tiles of level 2 cost a fixed share, because the cost channel's rate at level 2 allows no
 more rows per step. The first tile's fill is charged to job start.
+
+7.2 Cost channel at L = 16
+--------------------------
+
+The cost channel takes 2.15 and 2.34 cycles per level-0 row at levels 1 and 2 at L = 16, against
+ceil(L / 8) = 2 (cost_rate_l16). The accounts of the same hierarchical job at L = 16 show where this
+matters. They were measured by make test SUITE=top TEST=top_util_hier_l16_t32 and TEST=top_util_hier_l16_t4
+in the team simulator.
+
+=====================================  ===============  ===============
+figure                                 T = 32           T = 4
+=====================================  ===============  ===============
+step at levels 1 and 2, cycles         1184             148
+costs of a step at rate 2, cycles      256              256
+store waits for costs                  0.07 %           21.33 %
+utilization                            87.58 %          49.55 %
+=====================================  ===============  ===============
+
+At T = 32, which is the specification's pairing for L = 16, a step lasts more than four times as long as its
+costs take even at the missed rate, and the only cost wait is the window fill of the first tile at level 2.
+The missed rate therefore costs no utilization there, nor at the other pairs (T = 8 at L = 64 and T = 4 at
+L = 128), which do not miss. At T = 4 the cost channel is slower than the PEs at levels 1 and 2 even at its
+nominal rate, and the missed rate lengthens those levels by about 7 % and 17 %.
 
 8 Departures from the reference documents
 =========================================
