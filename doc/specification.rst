@@ -410,16 +410,24 @@ cost channel, pyramid unit and store prepare it while the tile before it drains.
 those data have their write responses. The boundary unit issues no read and no write of a tile before its
 release. The cost channel, the pyramid unit, the store and selection take the tile when it is issued.
 
-A tile of outer iteration k can be issued when an engine has room and every tile of iteration k − 1 up to
-its last neighbour in raster order has been issued. It is released when all of those tiles have finished,
-and a tile finishes only when every export write of it has its write response. A tile of the lowest
-unfinished iteration is released when it is issued. The tiles of the first outer iteration of a level can
-be issued once every tile of the level above has been issued, and they are released once every tile of the
-level above has finished, which includes the write responses of its seed map. A level is not started while
-a tile of the level two above it is in flight, so tiles of at most two levels are in flight. The scheduler
-issues the lowest iteration first and then in raster order, and the tiles of a level after those of the
-level above. Each engine holds at most two tiles, and releases reach it on the tile interface (proceed),
-one per tile and in command order.
+A tile finishes when the store has swept it and every map, seed and export write of it has its write
+response, which selection and the boundary unit report to the engine in command order. A tile never
+finishes before its release, because the boundary unit starts none of its parts before it.
+
+Outer iterations count from 1 at every level. A tile of outer iteration k can be issued when an engine has
+room and every tile of iteration k − 1 of its level, in raster order up to the later of the tile itself and
+its last neighbour, has been issued. It is released when all of those tiles have finished. A tile of the
+lowest unfinished iteration of its level needs no such wait. Across levels, no tile of a level is released,
+at any iteration, while a tile of the level above is in flight. The tiles of a level can be issued once
+every tile of the level above has been issued, and a level is not started while a tile of the level two
+above it is in flight, so tiles of at most two levels are in flight. The scheduler issues the lowest
+iteration first and then in raster order, and the tiles of a level after those of the level above. Each
+engine holds at most two tiles, and releases reach it on the tile interface (proceed), one per tile and in
+command order.
+
+Every requester of an engine's read client (the cost channel and the three read parts of the boundary
+unit) posts a read only when it has room for every beat of it, so a read of a tile that waits for its
+release never blocks the reads of a released tile.
 
 The rule keeps the order of every access to the scratch area.
 
@@ -429,8 +437,8 @@ The rule keeps the order of every access to the scratch area.
 * An export write of a tile of iteration k goes to the slot that its neighbour read at iteration k − 1.
   The neighbour has finished before the release, so the slot is never overwritten before its last reader.
   The neighbour's read at iteration k + 1 waits in turn for this tile to finish.
-* No read meets a write in flight to the same address, so the read DMA never holds a boundary read, and
-  the rule does not rely on the hold.
+* A boundary read is issued only after every write that it reads has its write response, so the order does
+  not rely on the read DMA's hold, which covers only writes that have been issued on AW.
 
 The result never depends on the order, because a tile reads only iteration k − 1 data and its own exports go
 to the other parity. The rule cannot deadlock. A tile waits only for tiles issued before it, the tiles of the
@@ -438,8 +446,9 @@ lowest unfinished iteration wait for nothing, and each engine and each part of i
 tiles in command order. The oldest tile that waits for its release therefore waits only on tiles ahead of
 it, which make progress.
 
-The read DMA holds any read that overlaps a write still in flight until that write's response arrives, so no
-boundary is read back before the write that produced it has completed. The write DMA shows its table of
+The read DMA holds any read that overlaps a write issued on AW until that write's response arrives. A
+write that a client has handed over but that has not reached AW is not in the table, so the release rule
+above, not the hold, keeps boundary reads behind the writes that they read. The write DMA shows its table of
 writes in flight (4 KB page and first and last beat of each) to the read DMA through dgv_hazard_if. A read
 is loaded into the AR register only when it overlaps no entry, and a write that is ready for AW waits while
 the AR register holds an overlapping read, which passed its check first. Assertions in both DMA checkers flag
@@ -470,6 +479,11 @@ flushed before the next queued job starts. While the DMAs are stopped they also 
 client handed over but that was never issued, with its buffered write data, because it belongs to the failed
 job. A software abort takes the same path and also empties the queue. The error output of a DMA is high for
 one cycle per failed beat or response, so the first cause is kept by the scheduler.
+
+The flush discards every issued tile in every unit of both engines, released or not, and the scheduler sends
+no release during the flush and clears a release still on its way, as the boundary unit clears its count of
+releases. The drain waits for the outstanding responses and for the units to be idle, never for a tile to
+finish, so a tile that waits for its release cannot hold up the next job.
 
 7 Performance
 =============
