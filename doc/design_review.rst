@@ -6,7 +6,8 @@ Dungarvan-SDE Stereo Depth Engine: Design Review
 ==========
 
 The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases
-through it. A second review of the plan added cases S1 to S3. Every finding below was checked against the
+through it. A second review of the plan added cases S1 to S3, and a review of issue ahead of release
+(specification, section 5) added cases P1 to P6. Every finding below was checked against the
 plan, and its fix is part of the design specification. The table gives the failing case, its severity, the
 fix, and the test or run that covers it.
 
@@ -104,3 +105,52 @@ fix, and the test or run that covers it.
      - data corruption
      - tile count 1 when the size fits, else ceil((S − OV) / (Z − OV)), so the last tile exceeds OV
      - model self-check of the tile grid (test_job); sched_rows116, passing
+   * - P1
+     - hierarchical, N = 2, 64x32, one tile per level, K = 2: level 0's second iteration has no neighbour,
+       so it is released at issue and reads the level-1 seeds before selection has written them
+     - data corruption
+     - a tile waits for its own previous iteration (up to the later of itself and its last neighbour),
+       and no tile of a level is released while a tile of the level above is in flight; the scheduler
+       already did both
+     - sched suite (release checked against the level above and the tile's own iteration), top_random_all
+       and top_hier_max_cost with one-tile seeded levels, passing
+   * - P2
+     - level 1 and level 0 of 2x1 tiles, K = 2: "lowest unfinished iteration" releases level 0's first
+       iteration at issue, while another sentence holds it until level 1 has finished
+     - data corruption (specification)
+     - the lowest-iteration rule applies within a level; across levels every release waits for the level
+       above
+     - sched suite, which fails a release before the level above has finished; top_hier_k2_three_levels,
+       passing
+   * - P3
+     - last iteration of a coarse level exports nothing, so it "finishes" before its seed writes have
+       responses and the next level reads stale seeds
+     - data corruption (specification)
+     - a tile finishes when its map, seed and export writes all have responses, as the engine's done
+       already required
+     - top_util_hier, top_hier_k2 and top_half_res_hier bit-exact, passing
+   * - P4
+     - SLVERR on an export while both engines hold an unreleased tile and a job is queued: a release may
+       survive the flush or the drain may wait for a tile that is never released
+     - data corruption or hang (specification)
+     - the flush discards every issued tile and any release on its way, and the drain never waits for a
+       tile to finish; the scheduler clears its release register in the flush and the boundary unit its
+       release counts
+     - sched_read_error, sched_write_error and sched_abort with the engine model holding unreleased tiles,
+       boundary_flush, top_write_error and top_abort, passing; no top-level test errors a tile-based job
+       with unreleased tiles
+   * - P5
+     - a level transition with slow write responses: the cost channel of an unreleased tile posts a read
+       without room and blocks the boundary reads of the released tile behind it
+     - hang (specification)
+     - every requester of the read client posts a read only when it has room for every beat, which the
+       cost channel and the boundary unit's rings already did
+     - boundary_late_release and boundary_slow_responses, passing; top_slow_export_responses fails first
+       on selection's node queue (known issue)
+   * - P6
+     - a seed write accepted by the write DMA but not yet on AW is not in the hazard table, so the read DMA
+       does not hold an overlapping read
+     - data corruption (specification)
+     - the release rule orders boundary reads after the write responses of what they read, and the
+       specification no longer claims that the hold does; the hold itself is unchanged
+     - top-level memory scoreboard of boundary reads in every tile-based and hierarchical test, passing
