@@ -599,6 +599,31 @@ The missed rate therefore costs no utilization there, nor at the other pairs (T 
 L = 128), which do not miss. At T = 4 the cost channel is slower than the PEs at levels 1 and 2 even at its
 nominal rate, and the missed rate lengthens those levels by about 7 % and 17 %.
 
+7.3 Frame rate
+--------------
+
+make framerate runs one 1280x800 hierarchical job at L = 64, T = 8, three levels of two outer iterations
+(eight full-plane iterations per level), TW = 1280, 640 and 320, OV = 0 and 200 cycles mean read latency
+on the top level, and checks its maps against the model. The frame rate is 400 MHz divided by the cycle
+count of the completion record. It runs outside CI.
+
+The job took 12,458,661 cycles, which is 32.11 frames/s at 400 MHz against the target of 30, at a PE
+utilization of 89.00 %. Its maps matched the model and its loss account left a residue of 0. It was
+measured by make framerate in the team simulator (tools/README.rst), with issue ahead of release. The
+largest causes of its account are listed below.
+
+=====================================  ========
+cause                                  share
+=====================================  ========
+edge tiles shorter than H(l)           5.26 %
+tiles of H(l) = 32 rows or less        4.76 %
+zigzag period beyond 2L + 4            0.75 %
+every other cause                      0.23 %
+=====================================  ========
+
+The last tile row of every level is short (800 = 12 · 64 + 32 rows at level 0, 400 = 6 · 64 + 16 at level
+1, 200 = 6 · 32 + 8 at level 2), which the 256x128 job does not show.
+
 8 Departures from the reference documents
 =========================================
 
