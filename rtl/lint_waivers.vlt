@@ -16,3 +16,7 @@ lint_off -rule SYMRSVDWORD -file "*rtl/dgv_job_if.sv" -match "*abort*"
 // returns the selection credits that share the belief interface
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dgv_belief_if.sv" -match "*'credit'"
 lint_off -rule UNUSEDPARAM -file "*rtl/dgv_belief_if.sv" -match "*'Credits'"
+
+// Only the boundary unit reads a tile's release, so the unit builds that leave
+// out the scheduler neither drive nor read it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dgv_tile_if.sv" -match "*proceed*"

@@ -57,6 +57,7 @@ class dgv_tb_axi_mem;
   // ---------------------------------------------------------------------------
   int unsigned                             read_latency;
   int unsigned                             write_latency;
+  int unsigned                             scratch_write_latency;
   int unsigned                             ready_percent;
   int unsigned                             write_ready_percent;
   int unsigned                             valid_percent;
@@ -122,6 +123,10 @@ class dgv_tb_axi_mem;
     vif = bus;
     if (!$value$plusargs("MEM_RD_LAT=%d", read_latency)) read_latency = 24;
     if (!$value$plusargs("MEM_WR_LAT=%d", write_latency)) write_latency = 12;
+    // Responses of writes to the scratch area alone may be slower
+    if (!$value$plusargs("MEM_SCRATCH_WR_LAT=%d", scratch_write_latency)) begin
+      scratch_write_latency = write_latency;
+    end
     if (!$value$plusargs("MEM_READY=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("MEM_WREADY=%d", write_ready_percent)) write_ready_percent = ready_percent;
     if (!$value$plusargs("MEM_VALID=%d", valid_percent)) valid_percent = 80;
@@ -399,6 +404,9 @@ class dgv_tb_axi_mem;
     if (scratch_hold_max > 0 && (region_kinds(longint'(addr)) & RegionScratch) != 0) begin
       responses_held++;
       return $urandom_range(scratch_hold_max, scratch_hold_min);
+    end
+    if ((region_kinds(longint'(addr)) & RegionScratch) != 0) begin
+      return draw_latency(scratch_write_latency);
     end
     return draw_latency(write_latency);
   endfunction
