@@ -6,7 +6,8 @@ Dungarvan-SDE Stereo Depth Engine: Known Issues
 =============
 
 Each open issue, missed target and feature not yet built is listed below with its reason. Tests named in
-dv/tests/known_fail.list run in every test run and are reported, and each has a line here.
+dv/tests/known_fail.list run in every test run and are reported, and each has a line here. No test is listed
+there at present.
 
 .. list-table::
    :header-rows: 1
@@ -14,59 +15,62 @@ dv/tests/known_fail.list run in every test run and are reported, and each has a 
 
    * - issue
      - reason
-   * - engine_random_3 fails its zigzag period check.
-     - At T = 26, L = 19 on a 4-column, 37-row level-1 tile the testbench measures 69 cycles before one
-       zigzag against the limit of 2L + 6 = 44. Every value is bit-exact. The store waits for costs there,
-       and the testbench's classification of cost waits is in question. Not yet settled.
+   * - The layouts of the cost channel, the post-filter and the upsampler fail the router's DRC.
+     - After two attempts (macro halo 2 µm, then 6 µm) the post-filter keeps 765 violations and the
+       upsampler 369, on M4 at the pin edges of the 128x64 register-file macros, and extraction then refuses
+       the layout, so no sign-off timing exists for them (make pnr UNIT=dgv_postfilter_flat and
+       UNIT=dgv_upsample_flat). The cost channel, with 96 macros, kept 8,204 violations and unrouted nets
+       after one attempt (make pnr UNIT=dgv_cost_flat).
+   * - Selection, the boundary unit and the node-plane store have not been laid out, and no layout unit
+       covers the message array's beat decode, dgv_recip_rom, dgv_engine or the glue of dgv_top.
+     - Their RTL changed in this release cycle and the layouts were not rerun. The equivalence check of
+       routed netlists therefore covers five units only (dgv_pe, dgv_regs_flat, dgv_sched_flat,
+       dgv_dma_flat, dgv_pyramid_flat), and the read DMA in dgv_dma_flat was laid out before its per-client
+       queues were added.
+   * - The whole design meets 400 MHz by 6 ps in the layout estimate of synthesis, and misses by 1,105 ps
+       before buffering.
+     - The worst path runs from the upsampler's high_valid_q through a fan-out of 90 and a 14-stage ripple
+       carry into the write data of the window RAM macros (make synth). Registering the sum ahead of the
+       macros would remove it. That synthesis run predates the issue-ahead changes to the scheduler and
+       boundary unit, whose unit runs meet the clock (+150 ps and +52 ps).
    * - The cost channel misses its rate at L = 16 on levels 1 and 2.
      - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
-       each need a fresh fill of 134 rows that is bound by read latency (cost_rate_l16 at 200 cycles mean
-       latency).
-   * - Selection can lose a node result when the write port accepts under about 40 % of cycles.
-     - Beliefs are never held back, so the four-slot result queue fills at L = 16, T = 4 with zigzags back to
-       back when the write DMA is slow. An assertion in the selection checker flags the overflow.
-   * - The store's read-modify-write delay line holds 16 K flops per engine.
-     - The fakeregfile macros have a write mask, but the RAM wrapper does not offer one, so four slots per row
-       are merged by read-modify-write.
+       each need a fresh fill bound by read latency (cost_rate_l16). At T = 32 it costs no utilization
+       (cost waits 0.07 %, 87.30 % in top_util_hier_l16_t32). At T = 4 the cost channel is slower than the
+       PEs even at its nominal rate, and the hierarchical job reaches 49.12 % (top_util_hier_l16_t4).
    * - Cost pixel buffers use 0.7 Mbit and 96 macros per channel.
      - The budget was about 0.6 Mbit.
-   * - A held boundary read blocks the reads queued behind it in the read DMA.
-     - The scheduler waits for write responses before a tile imports, so a hold should not occur in normal
-       runs.
-   * - North and south export bursts can be one record long (3 to 17 beats).
-     - The store sends north and south records alternately, and a burst closes when the side changes.
-       Per-side staging in the boundary unit would merge them.
-   * - The node-plane store misses 400 MHz by 558 ps in the synthesis timing report.
-     - The failing path is the write address of the west and east record RAMs, shared by 64 macros, before
-       buffering. The layout estimate of the same run meets the clock by 3 ps, with its latest path in the
-       seed value stage. Registering a copy of the address per group of macros would fix it. No layout was
-       run.
+   * - A held boundary read also holds the later image reads of its own engine.
+     - The cost channel and the boundary unit of an engine share one read DMA client. Other engines and the
+       post units are not held (rdma_random). A tile's boundary reads start only after its release, when
+       every write that they read has its response, so a hold does not occur in normal runs.
    * - The last burst of a post-pass region can be shorter than four beats.
      - Raw-map tails, guide-row tails and 4 KB splits.
    * - Mutant 15 (scheduler) is waived as equivalent without a proof.
-     - update_count is cleared in the idle state before any job can start. Rows 8, 14 (register block) and 24
-       (cost slot ring) survive their tests and are proved equivalent by make prove MUTANT=8, 14 and 24.
-   * - CI takes longer than ten minutes.
-     - .ci/run took 37 min 49 s on an 8-core machine (test 1641 s, the second simulator's selection 139 s,
-       mutants 395 s). The Verilator builds of the top-level and engine testbenches took 1060 s and 1575 s,
-       because the 64 lanes and the store's row-pair RAMs unroll into about 275 MB of generated C++.
-   * - PE utilization on the hierarchical job is 79.50 %, below the target of 85 %.
-     - Measured by make test SUITE=top TEST=top_util_hier (256x128, L = 64, T = 8, three levels, 200 cycles
-       mean read latency). The same frame as a block-based job reaches 94.78 % (top_util_block). A tile
-       waits for its imported records and seeds at the start of every outer iteration, and the coarse
-       levels have only two tiles for two engines. The 1280x800 frame rate is not measured, because a
-       1280x800 hierarchical job was not simulated.
-   * - Unit builds for lint and synthesis use flat-port wrappers (rtl/dgv_*_flat.sv).
-     - The synthesis tool and slang need flat ports at the top of a unit build. The wrappers are not part of
-       rtl/dgv_top.f.
+     - update_count is cleared in the idle state before any job can start. The other surviving rows are
+       proved equivalent by make prove (doc/verification.rst, section 6.2).
+   * - CI has been timed on eight cores only, and its two-core time is a projection.
+     - .ci/run was timed on a shared eight-core machine (doc/verification.rst, section 8.2). A two-core run
+       was not made. From the processor time of the steps it is expected to take about 90 minutes, close to
+       the limit of well under 100 minutes.
+   * - The hazard, DMA, register and scheduler proofs are bounded at 12 to 64 cycles.
+     - PDR did not close on the hazard and scheduler proofs within 15 minutes, and k-induction of the
+       register proof fails at depth 6 (make formal). Only the FIFO and arbiter proofs are unbounded.
+   * - The scheduler's job-length bound is proved only under fixed engine timing on one 12-tile job.
+     - sched_length proves it at depth 64 with fixed engine accept and tile times. With free engine timing
+       only the limit on stall cycles is proved (sched_tiles, depth 48), and other job sizes are checked by
+       the 60 jobs of sched_random.
+   * - No top-level test raises an error or abort while both engines hold unreleased tiles.
+     - The case is covered by the scheduler and boundary unit tests (sched_read_error, sched_write_error,
+       sched_abort, boundary_flush) only.
+   * - The cost channel, pyramid unit, store, boundary unit and PE have no cover properties of their own.
+     - make coverage reports their lines and branches, but the test plan's cover points were written for the
+       control and post units only.
+   * - The PE is not built hierarchically in the simulator.
+     - Verilator 5.052 does not substitute a hierarchical block with a parameter port (dgv_pe has
+       BypassBeats), and its wrapper closes a false combinational loop through the PE interface. Every
+       instance is compiled, so the engine testbench is built at -O1 to keep its build short.
    * - The simulator warns that write_line (dgv_np_seq) and rem_q and quotient_q (dgv_select_div) have
        element 0 driven continuously and the others procedurally.
      - Writing different elements of an unpacked array from different processes is legal. The warnings were
        not removed.
-   * - Coverage and the formal proofs are not in CI.
-     - Every unit now runs at the top level, so both are due to join. A coverage build of the top-level
-       testbench did not finish in two hours on a loaded machine, and make coverage over the unit suites
-       (dma, sched, post, select, ram, regs) reaches 100 % lines and branches after written exclusions in
-       every file except dgv_regs_check (97.3 % and 92.3 %) and dgv_pkg (sat16, only reached through the
-       PE). make formal passes every proof but takes about 55 minutes run one after another. make pnr and
-       the equivalence check were not run on the whole design, and make synth was run unit by unit only.

@@ -21,7 +21,7 @@ one clock at 400 MHz on ASAP7.
 ## Features
 
 Working and tested, bit-exact against the C reference model (the top-level list is dv/tests/top.list, and
-doc/known_issues.rst names the tests that do not pass yet):
+doc/known_issues.rst lists what is open):
 
 - block-based belief propagation jobs end to end through both DMAs, the cost channel, both engines and
   selection, run at the top level from 64x32 to 2048x64 and at odd sizes, with overlap and edge tiles; the
@@ -32,6 +32,10 @@ doc/known_issues.rst names the tests that do not pass yet):
   with T · L at most 512
 - spinning-message addressing on a sliding-bipartite window of T + 2 columns, 64 buffer-free PEs per engine,
   each with one recursion circuit per edge shared by both passes
+- tiles issued ahead of their release, so an engine prepares its next tile (costs, seeds) while the current
+  one drains, and boundary exports staged per side into bursts of up to 16 beats
+- selection lends its result slots to the store as credits, so no write-port timing loses a node result;
+  a read held behind a write in flight stops only its own read client
 - subpixel disparity in 12.4 fixed point, confidence, invalid marking at the left edge
 - register block with descriptor checks and reason codes, four-entry queue, shadow set, completion records,
   interrupt, abort, and the error path for SLVERR and DECERR
@@ -43,8 +47,8 @@ doc/known_issues.rst names the tests that do not pass yet):
 | document | contents |
 |---|---|
 | doc/interface.rst | ports, registers, descriptor, memory formats, concurrent accesses |
-| doc/specification.rst | algorithm arithmetic, units, engine, scheduling, performance |
-| doc/verification.rst | reference model, testbenches, suites, targets |
+| doc/specification.rst | algorithm arithmetic, units, engine, scheduling, performance and loss account |
+| doc/verification.rst | reference model, testbenches, suites, coverage, mutants, proofs, build and CI time |
 | doc/design_review.rst | review findings and the tests that cover them |
 | doc/known_issues.rst | open issues, missed targets, features not yet built |
 | sw/dgv_regs.h | C register header |
@@ -52,37 +56,68 @@ doc/known_issues.rst names the tests that do not pass yet):
 
 ## Building and testing
 
-The test command is `make test`. Other targets are `make lint`, `make elab`, `make synth`, `make pnr`,
-`make coverage`, `make formal`, `make mutants` and `make prove` (`make help` lists them). `.ci/run` installs
-what it needs and runs lint, test, the tests of dv/tests/team_sim.select in the second simulator, elab and
-the mutants of the units that have joined CI. The tools behind each step are described in tools/README.rst.
+The test command is `make test`. `.ci/run` installs what it needs and runs seven steps: lint, test, the tests
+of dv/tests/team_sim.select in the second simulator, elab (synthesis lint), coverage, formal and the mutants
+of the units that have joined CI. Outside CI, `make synth`, `make pnr`, `make pnr-table`, `make equiv`,
+`make gate-sim`, `make gate-reset`, `make framerate` and `make prove` run synthesis, layout, the equivalence
+check, the gate-level checks, the 1280x800 job and the mutant proofs (`make help` lists every target). The
+tools behind each step are described in tools/README.rst. Synthesis and layout take the unit wrappers in syn/.
 
 ## Measured results
 
-Every figure below names the make target that measured it. Synthesis figures are unit by unit at the slow
-corner with a 2.5 ns clock, before layout.
+Every figure below names the make target that measured it. Utilization and accuracy figures are from the
+Verilator runs of the CI run recorded in doc/verification.rst unless a simulator is named.
 
 | figure | value | target | measured by |
 |---|---|---|---|
+| PE utilization, 256x128 hierarchical job, L = 64, T = 8, three levels, 200 cycles read latency | 88.03 % | at least 85 % | `make test SUITE=top TEST=top_util_hier` |
+| PE utilization, same frame as a block-based job | 94.82 % | | `make test SUITE=top TEST=top_util_block` |
+| 1280x800 hierarchical job, L = 64, T = 8, three levels of eight full-plane iterations, 200 cycles read latency, maps checked | 12,458,661 cycles, 32.11 frames/s at 400 MHz (89.00 % utilization), in the second simulator | 30 frames/s | `make framerate SIM=poppy` |
 | non-occluded valid pixels within one disparity, 256x128, L = 64 (model) | 99.67 to 99.91 % block, 99.66 to 99.91 % tile, 99.72 to 99.86 % hierarchical | at least 95 % | `make -C dv/model accuracy` |
 | fixed point more than one disparity from double precision (model) | 0 % | at most 1 % | `make -C dv/model accuracy` |
+| non-occluded valid pixels within one disparity, 256x128 block / hierarchical job, L = 64 (RTL) | 99.8 % / 99.9 % | at least 95 % | `make test SUITE=top TEST=top_accuracy_block` / `TEST=top_accuracy_hier` |
 | zigzag period | 2L + 5 (133 cycles at L = 64) | 2L + 6 or less | `make test SUITE=engine` |
 | cost channel, cycles per level-0 row at levels 0 to 2, 200 cycles read latency | 8.00 at L = 64, 16.00 at L = 128, 2.00 to 2.34 at L = 16 | ceil(L / 8) | `make test SUITE=cost` |
-| non-occluded valid pixels within one disparity, 256x128 block job, L = 64 (RTL) | 99.8 % | at least 95 % | `make test SUITE=top TEST=top_accuracy_block` |
-| non-occluded valid pixels within one disparity, 256x128 hierarchical job, L = 64 (RTL) | 99.9 % | at least 95 % | `make test SUITE=top TEST=top_accuracy_hier` |
-| PE utilization, 256x128 hierarchical job, L = 64, T = 8, three levels, 200 cycles read latency | 79.50 % (missed, see doc/known_issues.rst) | at least 85 % | `make test SUITE=top TEST=top_util_hier` |
-| PE utilization, 256x128 block job, L = 64, T = 8, 200 cycles read latency | 94.78 % | | `make test SUITE=top TEST=top_util_block` |
 | read DMA, 16-beat bursts at 200 cycles latency | 1 beat per cycle | | `make test SUITE=dma` |
-| worst slack, register block / scheduler | +256 ps / +235 ps | 0 | `make synth TOP=dgv_regs_flat` / `TOP=dgv_sched_flat` |
-| worst slack, both DMAs | +458 ps | 0 | `make synth TOP=dgv_dma_flat` |
-| worst slack, cost channel / pyramid | +146 ps / +83 ps | 0 | `make synth TOP=dgv_cost_flat` / `TOP=dgv_pyramid_flat` |
-| worst slack, node-plane store (64 rows, 450 macros) | −558 ps before buffering, +3 ps in the layout estimate (missed, see doc/known_issues.rst) | 0 | `make synth TOP=dgv_nodeplane_flat` |
-| worst slack, message array (64 PEs) | +141 ps | 0 | `make synth TOP=dgv_msg_array_flat` |
-| worst slack, selection | +49 ps | 0 | `make synth TOP=dgv_select_flat` |
-| worst slack, boundary unit | +51 ps | 0 | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
-| worst slack, post-filter / upsampler | +213 ps / +223 ps | 0 | `make synth TOP=dgv_postfilter_flat` / `TOP=dgv_upsample_flat` |
+| line / branch coverage of every file of rtl/dgv_top.f | COVERAGE_FIGURES | 90 % overall and per unit | `make coverage` |
+| formal proofs | FORMAL_FIGURES | | `make formal` |
+| mutants | MUTANT_FIGURES | 30 rows, at most two waived | `make mutants` |
 
-The 1280x800 frame rate has not been measured. Every one of the 54 top-level tests passes in Verilator. make formal proves the FIFO, arbiter, both DMAs and the register block
-(dv/formal), and make coverage reaches 100 % of lines and branches of the control and post units after
-written exclusions; neither runs in CI yet. Each synth target also takes the unit's FILELIST from
-rtl/lint_builds.txt.
+Synthesis runs at the slow corner with a 2.5 ns clock. Each unit figure is the worst setup slack of the timing
+report before buffering, with the layout estimate of synthesis where the two differ.
+
+| unit | worst slack | measured by |
+|---|---|---|
+| whole design (2,261,580 cells, 431,278 flops, 637,707 µm², 1,160 macros) | −1,105 ps before buffering, +6 ps in the layout estimate | `make synth` |
+| register block / scheduler | +256 ps / +150 ps | `make synth TOP=dgv_regs_flat` / `TOP=dgv_sched_flat` |
+| both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
+| cost channel / pyramid | +146 ps / +83 ps | `make synth TOP=dgv_cost_flat` / `TOP=dgv_pyramid_flat` |
+| node-plane store (64 rows, 450 macros, 44,518 flops) | +81 ps, +55 ps in the layout estimate | `make synth TOP=dgv_nodeplane_flat FILELIST=dv/unit/nodeplane/nodeplane_flat.f` |
+| message array (64 PEs) | +141 ps | `make synth TOP=dgv_msg_array_flat` |
+| selection | +87 ps in the layout estimate, before the credit was added | `make synth TOP=dgv_select_flat` |
+| boundary unit | +52 ps | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
+| post-filter / upsampler | +213 ps / +223 ps | `make synth TOP=dgv_postfilter_flat` / `TOP=dgv_upsample_flat` |
+
+The layout runs unit by unit, because the design is far past 40,000 cells (syn/pnr_units.txt; the message
+array is laid out as one PE). The units below reached every net routed with no DRC violation and no negative
+slack at the WC and BC corners, and each routed netlist was proved equal to its RTL (`make equiv`). Slacks are
+in ps.
+
+| unit | cells | macros | area, µm² | util. | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
+|---|---|---|---|---|---|---|---|---|---|---|
+| dgv_pe | 8,307 | 0 | 1,105 | 43.6 % | +611 | +33 | +1,327 | +25 | 0 | 0 |
+| dgv_regs_flat | 33,788 | 0 | 4,722 | 43.2 % | +710 | +62 | +1,284 | +27 | 0 | 0 |
+| dgv_sched_flat | 8,477 | 0 | 1,093 | 17.4 % | +389 | +30 | +1,287 | +24 | 0 | 0 |
+| dgv_dma_flat | 66,563 | 0 | 8,994 | 46.3 % | +837 | +69 | +1,182 | +26 | 0 | 0 |
+| dgv_pyramid_flat | 42,903 | 0 | 5,642 | 44.7 % | +494 | +50 | +1,286 | +25 | 0 | 0 |
+
+The table is printed by `make pnr-table` after `make pnr UNIT=<unit>`. The synthesized netlist of dgv_top
+runs a 64x32 block job bit-exact to the model (`make gate-sim`), and, started from unknown values, leaves
+reset with every valid, ready and interrupt output known (`make gate-reset`).
+
+## Release status
+
+This is not release 1.0. The layouts of the cost channel, post-filter and upsampler fail the router's DRC,
+selection, the boundary unit and the store have not been laid out, the scheduler and DMA layouts above
+predate their latest changes, and CI has not been timed on two cores. doc/known_issues.rst lists each
+item with its figures. No data corruption or hang is known.
