@@ -109,9 +109,8 @@ module dgv_np_himp
 
         // Columns west of F - T are never read again once a zigzag of front F
         // has launched
-        if (launch && (plan_zig.left + column_t'(plan_zig.level) > column_t'(tile.iterations))) begin
-          free_target <= (XWidth + 1)'(plan_zig.left + column_t'(plan_zig.level)
-                                       - column_t'(tile.iterations));
+        if (launch && (plan_zig.free_col > 0)) begin
+          free_target <= (XWidth + 1)'(plan_zig.free_col);
         end
         if (columns_freed < free_target) begin
           columns_freed <= columns_freed + 1;
@@ -128,14 +127,7 @@ module dgv_np_himp
   // ---------------------------------------------------------------------------
   // Launch gate: both records of every column the zigzag touches
   // ---------------------------------------------------------------------------
-  always_comb begin
-    column_t need;
-    need = plan_zig.left + column_t'(1);
-    if (need > column_t'(tile.cols) - column_t'(1)) begin
-      need = column_t'(tile.cols) - column_t'(1);
-    end
-    plan_ok = (importing == 2'b00) || ($signed({1'b0, columns_done}) > need);
-  end
+  assign plan_ok = (importing == 2'b00) || ($signed({1'b0, columns_done}) > plan_zig.need_col);
 
   // ---------------------------------------------------------------------------
   // Read addresses
@@ -200,6 +192,7 @@ module dgv_np_himp
         .write_en  (take && (horiz_side == 1'(s))),
         .write_addr(written[s][HorizAddrWidth-1:0]),
         .write_data(horiz_data),
+        .write_mask('1),
         .read_en   (read_en[s]),
         .read_addr (read_addr[s]),
         .read_data (read_data[s])
@@ -247,6 +240,7 @@ module dgv_np_himp
       .write_en  (beat_write.valid && !beat_write.second),
       .write_addr(beat_write.d),
       .write_data(copy_in),
+      .write_mask('1),
       .read_en   (copy_read),
       .read_addr (copy_addr),
       .read_data (copy_out)
