@@ -29,7 +29,7 @@ RUNNER_ARGS   = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 # Team tool commands and the elab, synth and pnr targets
 include tools/tools.mk
 
-.PHONY: help lint test coverage mutants mutants-ci prove format clean
+.PHONY: help lint test framerate coverage mutants mutants-ci prove format clean
 
 help:
 	@echo "make lint                      Verilator and slang lint of every lint build"
@@ -39,6 +39,7 @@ help:
 	@echo "make elab                      synthesis lint of every build in rtl/lint_builds.txt"
 	@echo "make synth [TOP=t FILELIST=f]  synthesis at the slow corner into build/synth/TOP"
 	@echo "make pnr [TOP=t]               place and route of the synthesized netlist"
+	@echo "make framerate [SIM=s]         1280x800 hierarchical job at L = 64, cycles and frames/s (hours)"
 	@echo "make coverage                  line and branch coverage, at least COVERAGE_MIN=$(COVERAGE_MIN)%"
 	@echo "make formal [PROOF=name]       the proofs of dv/formal, each must pass (BUILD_DIR=folder)"
 	@echo "make mutants [MUTANT=id]       run rows of dv/mutants/mutants.tsv"
@@ -78,6 +79,18 @@ lint:
 test:
 	$(if $(SUITE),,$(MAKE) -C dv/model check)
 	$(PYTHON) tools/run_tests.py --sim $(SIM) $(RUNNER_ARGS)
+
+# -----------------------------------------------------------------------------
+# Frame rate
+# -----------------------------------------------------------------------------
+
+# One 1280x800 hierarchical job checked against the model. It runs for hours,
+# so its list stays out of dv/tests/*.list and out of CI.
+FRAMERATE_TIMEOUT ?= 43200
+
+framerate:
+	$(PYTHON) tools/run_tests.py --sim $(SIM) --jobs $(JOBS) --timeout $(FRAMERATE_TIMEOUT) \
+	  --list dv/tests/long/framerate.list $(if $(BUILD_DIR),--build-root $(BUILD_DIR))
 
 # Tests that fail still leave their data, so the report is written either way
 COVERAGE_DIR = $(if $(BUILD_DIR),$(BUILD_DIR),build)/coverage

@@ -81,6 +81,8 @@ module tb_boundary;
   int ready_percent;
   int store_percent;
   int latency;
+  int release_percent;
+  int released;
   int flush_tile;
   int tile_limit;
 
@@ -108,6 +110,8 @@ module tb_boundary;
     // Tile in whose sweep the engine is flushed, -1 for none
     if (!$value$plusargs("flush_tile=%d", flush_tile)) flush_tile = -1;
     if (!$value$plusargs("tiles=%d", tile_limit)) tile_limit = 100000;
+    // Chance in percent that the next tile's release comes in a cycle
+    if (!$value$plusargs("release=%d", release_percent)) release_percent = 25;
   end
 
   // ---------------------------------------------------------------------------
@@ -281,6 +285,7 @@ module tb_boundary;
   typedef struct {
     logic [AxiDataWidth-1:0] data;
     int                      tile;
+    bit                      side_end;
   } write_expect_t;
 
   tile_cmd_t     commands         [$];
@@ -295,6 +300,11 @@ module tb_boundary;
   int            side_combinations[int];
   int            parities_seen    [2];
   int            planned          [4];
+
+  // Each address remembers the first tile that reads it, which must be released first
+  function automatic void allow_read(longint addr, int tile_index);
+    if (!reads_allowed.exists(addr)) reads_allowed[addr] = tile_index;
+  endfunction
 
   function automatic void span(int size, int tile_size, int index, output int start,
                                output int extent);
@@ -345,7 +355,7 @@ module tb_boundary;
         for (int beat = 0; beat < record_units; beat++) begin
           longint addr;
           addr = record_addr(level, import_parity, 1'b1, border, ty, direction, pos) + 16 * beat;
-          reads_allowed[addr] = 1;
+          allow_read(addr, tile_index);
           vertical_expect.push_back('{side[0], pos, beat, pattern(addr), tile_index});
           planned[0]++;
           tile_stream_left[tile_index]++;
@@ -364,7 +374,7 @@ module tb_boundary;
         for (int beat = 0; beat < record_units; beat++) begin
           longint addr;
           addr = record_addr(level, import_parity, 1'b0, border, tx, side, col) + 16 * beat;
-          reads_allowed[addr] = 1;
+          allow_read(addr, tile_index);
           horizontal_expect.push_back('{side[0], col, beat, pattern(addr), tile_index});
           planned[1]++;
           tile_stream_left[tile_index]++;
@@ -392,7 +402,7 @@ module tb_boundary;
       base      = longint'(desc.scratch_base) + seed_offset[level+1];
       for (int row = first_row; row <= last_row; row++) begin
         for (int chunk = first_col / 16; chunk <= last_col / 16; chunk++) begin
-          reads_allowed[base+row*stride+16*chunk] = 1;
+          allow_read(base + row * stride + 16 * chunk, tile_index);
         end
       end
       for (int col = first_col; col <= last_col; col++) begin
@@ -450,7 +460,7 @@ module tb_boundary;
           beat_out.data = {$urandom(), $urandom(), $urandom(), $urandom()};
           beat_out.last = (records_left[side] == 1) && (beat == record_units - 1);
           addr          = side_base[side] + (longint'(pos) * record_units + beat) * 16;
-          write_expect[addr].push_back('{beat_out.data, tile_index});
+          write_expect[addr].push_back('{beat_out.data, tile_index, beat_out.last});
           tile_writes_left[tile_index]++;
           planned[3]++;
           plan.push_back(beat_out);
@@ -553,6 +563,9 @@ module tb_boundary;
         for (int beat = 0; beat < request.beats; beat++) begin
           if (!reads_allowed.exists(request.addr + 16 * beat)) begin
             fail($sformatf("read of %h, which no tile implies", request.addr + 16 * beat));
+          end else if (reads_allowed[request.addr+16*beat] >= released) begin
+            fail($sformatf("read of %h before the release of tile %0d", request.addr + 16 * beat,
+                           reads_allowed[request.addr+16*beat]));
           end
         end
         foreach (reads[index]) begin
@@ -596,11 +609,14 @@ module tb_boundary;
     logic [TagWidth-1:0] tag;
     longint              ready_at;
     int                  tile;
+    bit                  side_end;
   } write_t;
 
   write_t writes        [$];
   write_t answers       [$];
   int     writes_issued;
+  int     write_beats;
+  int     short_bursts;
 
   initial begin
     wr.req_ready  = 1'b0;
@@ -625,6 +641,7 @@ module tb_boundary;
         request.received = 0;
         request.tag      = wr.req_tag;
         request.tile     = -1;
+        request.side_end = 0;
         last_byte        = request.addr + 16 * request.beats - 1;
         if (request.beats < 1 || request.beats > MaxBurstBeats || request.addr % 16 != 0
             || request.addr / PageBytes != last_byte / PageBytes) begin
@@ -649,6 +666,10 @@ module tb_boundary;
               fail($sformatf("write of %h: %h, expected %h", addr, wr.data, expected.data));
             end
             if (writes[0].tile < 0) writes[0].tile = expected.tile;
+            if (expected.tile >= released) begin
+              fail($sformatf("write of %h before the release of tile %0d", addr, expected.tile));
+            end
+            writes[0].side_end = expected.side_end;
             if (writes[0].tile != expected.tile) fail("one burst holds the exports of two tiles");
           end
           writes[0].received++;
@@ -658,6 +679,15 @@ module tb_boundary;
           if (writes[0].received == writes[0].beats) begin
             write_t done;
             done          = writes.pop_front();
+
+            // Only the end of a side or of a 4 KB page may cut a burst below four beats
+            write_beats += done.beats;
+            if (done.beats < 4 && !done.side_end && (done.addr + 16 * done.beats) % PageBytes != 0)
+            begin
+              short_bursts++;
+              fail($sformatf("export burst at %h of %0d beats ends neither its side nor a page",
+                             done.addr, done.beats));
+            end
             done.ready_at = cycle + longint'($urandom_range(1, latency));
             if (answers.size() != 0 && answers[$].ready_at > done.ready_at) begin
               done.ready_at = answers[$].ready_at;
@@ -803,6 +833,24 @@ module tb_boundary;
   int issued;
   int completed;
 
+  // One release per command in command order, at most one command ahead of
+  // the commands taken, as the engine's command queue allows
+  initial tile.proceed = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n || tile.flush) begin
+      tile.proceed <= 1'b0;
+      released     <= issued;
+    end else begin
+      tile.proceed <= 1'b0;
+      if (released < commands.size() && released <= issued
+          && $urandom_range(0, 99) < release_percent) begin
+        tile.proceed <= 1'b1;
+        released     <= released + 1;
+      end
+    end
+  end
+
   initial begin
     tile.cmd_valid = 1'b0;
     tile.cmd       = '0;
@@ -917,6 +965,10 @@ module tb_boundary;
              commands.size(), reads_issued, writes_issued, side_combinations.num(), cycle);
     $display("%0d vertical and %0d horizontal import beats, %0d seed columns, %0d export beats",
              planned[0], planned[1], planned[2], planned[3]);
+    if (writes_issued > 0) begin
+      $display("export bursts: %0d, %0.2f beats on average, %0d short", writes_issued,
+               real'(write_beats) / real'(writes_issued), short_bursts);
+    end
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;
