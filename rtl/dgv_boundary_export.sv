@@ -199,6 +199,7 @@ module dgv_boundary_export
       .write_en  (take),
       .write_addr({2'(exp_side), write_slot_q[exp_side]}),
       .write_data(exp_data),
+      .write_mask('1),
       .read_en   (stage_read),
       .read_addr ({2'(read_side_q), read_slot_q}),
       .read_data (stage_data)
