@@ -4,7 +4,12 @@
 # =============================================================================
 set -euo pipefail
 
-usage="usage: draw.sh COUNT SEED UNIT[=PREFIX] [UNIT[=PREFIX]...]"
+usage="usage: draw.sh [-s] COUNT SEED UNIT[=PREFIX[,PREFIX...]][:TEST] ..."
+split=0
+if [ "${1:-}" = -s ]; then
+  split=1
+  shift
+fi
 [ $# -ge 3 ] || { echo "$usage"; exit 1; }
 count=$1
 seed=$2
@@ -50,25 +55,82 @@ mutate() {
 
 # Logic lines of the units: assignments, conditions and case items. A unit is
 # named by its test suite, and PREFIX picks its files when the names differ.
+# Each line is classed as control or datapath from its kind: conditions, case
+# labels, single-bit decisions, counters and assignments to a state, handshake,
+# address or enable name are control, other assignments datapath.
 candidates() {
-  local spec unit prefix file
+  local spec unit prefixes prefix file
   for spec in "$@"; do
+    spec=${spec%%:*}
     unit=${spec%%=*}
-    prefix=${spec#*=}
-    for file in rtl/dgv_"$prefix".sv rtl/dgv_"$prefix"_*.sv; do
-      [ -f "$file" ] || continue
-      case $file in *_checker.sv|*_if.sv|*_flat.sv|*_pkg.sv) continue ;; esac
-      awk -v unit="$unit" -v file="$file" '
-        { text = $0; sub(/\/\/.*/, "", text) }
-        text ~ /^[ \t]*$/ { next }
-        text ~ /(^|[^A-Za-z0-9_])(localparam|parameter|input|output|inout|module|import|typedef|function|task|assert|assume|cover|property|genvar)([^A-Za-z0-9_]|$)/ { next }
-        text ~ /^[ \t]*(automatic[ \t]+)?(logic|bit|int|integer|wire|reg|byte|shortint|longint)([^A-Za-z0-9_]|$)/ { next }
-        text ~ /^[ \t]*for[ \t]*\(/ { next }
-        text ~ /(<=|[^=!<>]=[^=]|(^|[^A-Za-z0-9_])if[ \t]*\(|^[ \t]*[A-Za-z0-9_\x27:, ]+:[^:])/ {
-          print unit "\t" file "\t" NR
-        }' "$file"
+    prefixes=${spec#*=}
+    for prefix in ${prefixes//,/ }; do
+      for file in rtl/dgv_"$prefix".sv rtl/dgv_"$prefix"_*.sv; do
+        [ -f "$file" ] || continue
+        case $file in *_checker.sv|*_cover.sv|*_if.sv|*_flat.sv|*_pkg.sv) continue ;; esac
+        awk -v unit="$unit" -v file="$file" '
+          function control_name(name,    parts, count, i) {
+            count = split(tolower(name), parts, /[_.]/)
+            for (i = 1; i <= count; i++) {
+              if (parts[i] ~ /^(state|next|valid|ready|count|counter|cnt|remaining|addr|address|ptr|pointer|index|idx|en|enable|req|request|grant|ack|done|busy|full|empty|last|first|start|stall|flush|clear|pop|push|load|issue|credit|credits|pending|active|phase|front|col|cols|column|row|rows|level|beat|beats|wait|hold|go|fire|move|take|accept|emit|advance|lane|lanes|bank|sel|mask|owned|match|hit|slot|ok|in|out|base|offset|head|tail)$/) {
+                return 1
+              }
+            }
+            return 0
+          }
+          function classify(text,    body, name, base, right, words, count, i) {
+            if (text ~ /(^|[^A-Za-z0-9_])if[ \t]*\(/) return "control"
+            if (text ~ /^[ \t]*(&&|\|\||[(!])/) return "control"
+            body = text
+            if (body ~ /^[ \t]*[A-Za-z0-9_\x27:, ]+:[^:]/ && body !~ /(<=|[^=!<>]=[^=])/) return "control"
+            sub(/^[ \t]*[A-Za-z0-9_\x27, ]+:[ \t]*/, "", body)
+            sub(/^[ \t]*(assign[ \t]+)?/, "", body)
+            name = body
+            sub(/[ \t]*(\[|<=|=).*/, "", name)
+            if (control_name(name)) return "control"
+            right = body
+            sub(/^[^=]*(<=|=)/, "", right)
+            base = name
+            sub(/_q$/, "", base)
+            if (index(right, base) && right ~ /[-+]/) return "control"
+            if (right ~ /[-+*?]/) return "datapath"
+            if (right ~ /(==|!=|[<>]|&&|\|\||!)/) return "control"
+            gsub(/[0-9]*\x27[sSbBhHdD]?[0-9a-fA-FxXzZ_]*|[A-Za-z_][A-Za-z0-9_]*\x27/, " ", right)
+            count = split(right, words, /[^A-Za-z0-9_.]+/)
+            for (i = 1; i <= count; i++) {
+              if (words[i] != "" && !control_name(words[i])) return "datapath"
+            }
+            return "control"
+          }
+          { text = $0; sub(/\/\/.*/, "", text) }
+          text ~ /^[ \t]*$/ { next }
+          text ~ /(^|[^A-Za-z0-9_])(localparam|parameter|input|output|inout|module|import|typedef|function|task|assert|assume|cover|property|genvar)([^A-Za-z0-9_]|$)/ { next }
+          text ~ /^[ \t]*(automatic[ \t]+)?(logic|bit|int|integer|wire|reg|byte|shortint|longint)([^A-Za-z0-9_]|$)/ { next }
+          text ~ /^[ \t]*for[ \t]*\(/ { next }
+          text ~ /^[ \t]*(assign[ \t]+)?unused_/ { next }
+          text ~ /(<=|[^=!<>]=[^=]|(^|[^A-Za-z0-9_])if[ \t]*\(|^[ \t]*[A-Za-z0-9_\x27:, ]+:[^:])/ {
+            print unit "\t" file "\t" NR "\t" classify(text)
+          }' "$file"
+      done
     done
   done
+}
+
+# Catching test of a unit: the one named after it, or the first of its list
+unit_test() {
+  local unit=$1 spec
+  shift
+  for spec in "$@"; do
+    if [ "${spec%%=*}" = "$unit" ] || [ "${spec%%:*}" = "$unit" ]; then
+      case $spec in
+        *:*)
+          echo "${spec##*:}"
+          return
+          ;;
+      esac
+    fi
+  done
+  awk '!/^[ \t]*(#|$)/ { print $1; exit }' "dv/tests/$unit.list" 2>/dev/null || true
 }
 
 available=$(candidates "$@" | wc -l)
@@ -76,10 +138,19 @@ available=$(candidates "$@" | wc -l)
 
 last_id=$(awk -F '\t' '$1 ~ /^[0-9]+$/ { id = $1 } END { print id + 0 }' "$table")
 drawn=0
-while IFS=$'\t' read -r unit file number; do
+declare -A taken
+units=$(candidates "$@" | cut -f 1 | sort -u | wc -l)
+share=$((count / 2))
+while IFS=$'\t' read -r unit file number class; do
+  # With -s, COUNT rows a unit, half of them control
+  if [ $split -eq 1 ]; then
+    key=$unit/$class
+    [ "${taken[$key]:-0}" -lt "$([ "$class" = control ] && echo $((count - share)) || echo $share)" ] || continue
+  fi
   old=$(sed -n "${number}p" "$file")
-  test_name=$(awk '!/^[ \t]*(#|$)/ { print $1; exit }' "dv/tests/$unit.list" 2>/dev/null || true)
+  test_name=$(unit_test "$unit" "$@")
   [ -n "$test_name" ] || { echo "draw.sh: dv/tests/$unit.list has no test"; exit 1; }
+  grep -q "^$test_name[[:space:]]" "dv/tests/$unit.list" || { echo "draw.sh: $test_name is not in dv/tests/$unit.list"; exit 1; }
 
   # First operator that applies, starting from a drawn place in the list
   start=$(seq 0 $((${#operators[@]} - 1)) | shuf -n 1 --random-source=<(random_source "$seed:$file:$number"))
@@ -93,10 +164,11 @@ while IFS=$'\t' read -r unit file number; do
 
   last_id=$((last_id + 1))
   trim() { sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//' <<< "$1"; }
-  printf '%d\t%s\t%s\t%d\t%s\t%s\t%s\t%s\n' "$last_id" "$unit" "$file" "$number" \
-    "$(trim "$old")" "$(trim "$new")" "$test_name" new >> "$table"
+  printf '%d\t%s\t%s\t%d\t%s\t%s\t%s\t%s\t%s\n' "$last_id" "$unit" "$file" "$number" \
+    "$(trim "$old")" "$(trim "$new")" "$test_name" new "$class" >> "$table"
   drawn=$((drawn + 1))
-  [ "$drawn" -lt "$count" ] || break
+  [ $split -eq 1 ] && taken[$key]=$((${taken[$key]:-0} + 1))
+  [ "$drawn" -lt "$([ $split -eq 1 ] && echo $((count * units)) || echo "$count")" ] || break
 done < <(candidates "$@" | shuf --random-source=<(random_source "$seed"))
 
 echo "draw.sh: $drawn mutants added to $table from $available lines"
