@@ -4,12 +4,17 @@
 # =============================================================================
 set -euo pipefail
 
-usage="usage: draw.sh [-s] COUNT SEED UNIT[=PREFIX[,PREFIX...]][:TEST] ..."
+usage="usage: draw.sh [-s] [-c CLASS] COUNT SEED UNIT[=PREFIX[,PREFIX...]][:TEST] ..."
 split=0
-if [ "${1:-}" = -s ]; then
-  split=1
+only=""
+while [ $# -gt 0 ]; do
+  case $1 in
+    -s) split=1 ;;
+    -c) only=${2:-}; shift ;;
+    *) break ;;
+  esac
   shift
-fi
+done
 [ $# -ge 3 ] || { echo "$usage"; exit 1; }
 count=$1
 seed=$2
@@ -137,17 +142,28 @@ available=$(candidates "$@" | wc -l)
 [ "$available" -gt 0 ] || { echo "draw.sh: no logic lines in units $*"; exit 1; }
 
 last_id=$(awk -F '\t' '$1 ~ /^[0-9]+$/ { id = $1 } END { print id + 0 }' "$table")
+trim() { sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//' <<< "$1"; }
+
 drawn=0
 declare -A taken
 units=$(candidates "$@" | cut -f 1 | sort -u | wc -l)
 share=$((count / 2))
 while IFS=$'\t' read -r unit file number class; do
-  # With -s, COUNT rows a unit, half of them control
+  # With -s, COUNT rows a unit, half of them control, or all of CLASS with -c
   if [ $split -eq 1 ]; then
     key=$unit/$class
-    [ "${taken[$key]:-0}" -lt "$([ "$class" = control ] && echo $((count - share)) || echo $share)" ] || continue
+    if [ -n "$only" ]; then
+      [ "$class" = "$only" ] && [ "${taken[$key]:-0}" -lt "$count" ] || continue
+    else
+      [ "${taken[$key]:-0}" -lt "$([ "$class" = control ] && echo $((count - share)) || echo $share)" ] || continue
+    fi
   fi
   old=$(sed -n "${number}p" "$file")
+
+  # A line already in the table is not drawn again
+  if awk -F '\t' -v file="$file" -v old="$(trim "$old")" '$3 == file && $5 == old { found = 1 } END { exit !found }' "$table"; then
+    continue
+  fi
   test_name=$(unit_test "$unit" "$@")
   [ -n "$test_name" ] || { echo "draw.sh: dv/tests/$unit.list has no test"; exit 1; }
   grep -q "^$test_name[[:space:]]" "dv/tests/$unit.list" || { echo "draw.sh: $test_name is not in dv/tests/$unit.list"; exit 1; }
@@ -163,7 +179,6 @@ while IFS=$'\t' read -r unit file number class; do
   [ -n "$new" ] || continue
 
   last_id=$((last_id + 1))
-  trim() { sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//' <<< "$1"; }
   printf '%d\t%s\t%s\t%d\t%s\t%s\t%s\t%s\t%s\n' "$last_id" "$unit" "$file" "$number" \
     "$(trim "$old")" "$(trim "$new")" "$test_name" new "$class" >> "$table"
   drawn=$((drawn + 1))

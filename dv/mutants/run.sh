@@ -67,7 +67,7 @@ ci_units=" $(grep -v -e '^\s*#' -e '^\s*$' dv/mutants/ci_units.list | tr '\n' ' 
 rows=$(awk -F '\t' -v selection="$selection" -v units="$ci_units" '
   $1 !~ /^[0-9]+$/ { next }
   selection == "all" || $1 == selection ||
-  (selection == "ci" && index(units, " " $2 " ") && $8 != "equivalent")' "$table")
+  (selection == "ci" && index(units, " " $2 " ") && $8 != "equivalent" && $8 != "no build")' "$table")
 
 if [ -z "$rows" ]; then
   if [ "$selection" = ci ]; then
