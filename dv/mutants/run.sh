@@ -78,9 +78,21 @@ if [ -z "$rows" ]; then
   exit 1
 fi
 
+# A survivor of its drawn test that a later test kills has a comment line
+# "# Row ID survives TEST and is killed by TEST", and runs the later test
+killing_test() {
+  awk -v id="$1" -v test="$2" '
+    /^# Row [0-9]+ survives [A-Za-z0-9_]+ and is killed by [A-Za-z0-9_]+/ && $3 == id {
+      test = $10
+      sub(/[.,]$/, "", test)
+    }
+    END { print test }' "$table"
+}
+
 mkdir -p build/mutants
 results=build/mutants/results.txt
 printf '%s\n' "$rows" | while IFS=$'\t' read -r id _ file number old new test_name _; do
+  test_name=$(killing_test "$id" "$test_name")
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$number" "$old" "$new" "$test_name"
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort -n > "$results"
 

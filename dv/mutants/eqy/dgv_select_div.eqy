@@ -1,15 +1,15 @@
 # =============================================================================
-# dgv_pe.eqy  Equivalence of the processing element and a mutant
+# dgv_select_div.eqy  Equivalence of the selection divider and a mutant
 # =============================================================================
 
 # gold.f and gate.f are written by prove.sh into the folder it runs in
 [gold]
-read_slang -f gold.f --top dgv_pe
-prep -top dgv_pe
+read_slang -f gold.f --top dgv_select_div
+prep -top dgv_select_div
 
 [gate]
-read_slang -f gate.f --top dgv_pe
-prep -top dgv_pe
+read_slang -f gate.f --top dgv_select_div
+prep -top dgv_select_div
 
 [collect *]
 join *
