@@ -214,11 +214,51 @@ was hit. The test plan's cover points are cover properties in dgv_<unit>_cover.s
 and listed in rtl/dgv_checkers.f. dv/coverage/units.select and dv/coverage/top_block.select name the tests of
 the unit suites and of the block-based top level.
 
-Coverage and the formal proofs join CI once their run time allows. Mutation testing uses one-line faults drawn
-once across the units from the RTL by dv/mutants/draw.sh, kept in dv/mutants/mutants.tsv and applied to copies
-of the RTL. A unit's rows join CI (dv/mutants/ci_units.list) in the landing where its own tests first pass. A
-surviving row that make prove MUTANT=id (dv/mutants/prove.sh, an equivalence proof by eqy) proves equivalent
-is marked equivalent in the table and left out of CI.
+Coverage and the formal proofs join CI once their run time allows.
+
+6.1 Mutation testing
+--------------------
+
+One-line faults are drawn from the RTL by dv/mutants/draw.sh with a fixed seed, kept in dv/mutants/mutants.tsv
+and applied to copies of the RTL, each run against the test named in its row. The script classes every drawn
+line as control (conditions, case labels, single-bit decisions, counters, and state, handshake, address and
+enable names) or datapath (other arithmetic and data muxing) and records the class. With -s it draws a share
+per unit, half from each class, and with -c from one class only. Later draws add rows and skip lines already
+in the table. A row whose fault fails the Verilator width check stays in the table as no build and is left
+out of CI.
+
+make mutants [MUTANT=id] runs rows and records their results, and make prove MUTANT=id (dv/mutants/prove.sh,
+an equivalence proof by eqy with one setup per module in dv/mutants/eqy) marks a survivor equivalent. Where a
+later test of the unit kills a survivor of its drawn test, a comment line of the table names that test, and
+the row runs it. A build error or a wall-clock time-out is never a kill, but the testbench's cycle watchdog
+is. A unit's rows join CI (dv/mutants/ci_units.list) once every one of them that builds is killed or proved
+equivalent, and make mutants-ci then runs the killed rows of those units and fails unless each is killed
+again.
+
+The table below gives the state of each unit after make mutants and make prove. Row 15 is waived as
+equivalent without a proof, because update_count is cleared in the idle state before any job can start.
+
+=========  ==========================================  ====  ======  ======  ======  ========  =====  =====
+unit       RTL files                                   rows  killed  proved  waived  survived  no     in CI
+                                                                                               build
+=========  ==========================================  ====  ======  ======  ======  ========  =====  =====
+sched      dgv_sched                                   7     6       0       1       0         0      yes
+regs       dgv_regs                                    4     2       2       0       0         0      yes
+dma        dgv_wdma                                    3     3       0       0       0         0      yes
+cost       dgv_pyramid, dgv_cost_slots, dgv_cost_tile  10    9       1       0       0         0      yes
+post       dgv_postfilter*, dgv_median9,               9     7       1       0       0         1      yes
+           dgv_upsample*
+nodeplane  dgv_nodeplane, dgv_np_*                     4     2       0       0       2         0      no
+pe         dgv_pe, dgv_msg_array                       6     4       0       0       0         2      yes
+select     dgv_select*                                 7     2       1       0       0         4      yes
+boundary   dgv_boundary*                               5     4       0       0       0         1      yes
+=========  ==========================================  ====  ======  ======  ======  ========  =====  =====
+
+Rows 32 and 33 of the node-plane store survive every nodeplane test. They change the launch gate and the
+normalization capture of the north and south exports, and the nodeplane testbench gives every tile side
+SideZero and holds the export ready high, so no such record is formed. The exports are checked against the
+model in the engine and top-level suites, and the nodeplane rows stay out of CI until a nodeplane test kills
+them.
 
 7 Formal proofs
 ===============
