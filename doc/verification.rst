@@ -260,6 +260,14 @@ SideZero and holds the export ready high, so no such record is formed. The expor
 model in the engine and top-level suites, and the nodeplane rows stay out of CI until a nodeplane test kills
 them.
 
+Most rows that do not build take the constant operator to the bound of a part-select or the width of a cast.
+Four of the five datapath rows of selection are such rows, so its datapath is tested by row 53 alone, which
+is equivalent.
+
+make mutants-ci MUTANT_JOBS=3 killed all 37 rows of the eight units in CI in 801 s on a shared eight-core
+machine. The 17 rows of the post, pe, select and boundary units alone took 200 s, measured with
+dv/mutants/ci_units.list cut to those units.
+
 7 Formal proofs
 ===============
 
