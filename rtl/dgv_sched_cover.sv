@@ -93,7 +93,7 @@ bind dgv_sched dgv_sched_cover #(
     .issue_engine(issue_engine),
     .lo_ready    (lo_ready),
     .running     (state == StateRun),
-    .level_done  (lo_finished && (lo_iter == outer_count) && (level != LevelWidth'(finest))),
+    .level_done  (level_turn),
     .in_post     (state == StatePost),
     .draining    (state == StateDrain),
     .fault       (fault),
