@@ -94,7 +94,7 @@ report before buffering, with the layout estimate of synthesis where the two dif
 | cost channel / pyramid | +146 ps / +83 ps | `make synth TOP=dgv_cost_flat` / `TOP=dgv_pyramid_flat` |
 | node-plane store (64 rows, 450 macros, 44,518 flops) | +81 ps, +55 ps in the layout estimate | `make synth TOP=dgv_nodeplane_flat FILELIST=dv/unit/nodeplane/nodeplane_flat.f` |
 | message array (64 PEs) | +141 ps | `make synth TOP=dgv_msg_array_flat` |
-| selection | +87 ps in the layout estimate, before the credit was added | `make synth TOP=dgv_select_flat` |
+| selection | +102 ps, +175 ps in the layout estimate | `make synth TOP=dgv_select_flat` |
 | boundary unit | +52 ps | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
 | post-filter / upsampler | +213 ps / +223 ps | `make synth TOP=dgv_postfilter_flat` / `TOP=dgv_upsample_flat` |
 
