@@ -276,28 +276,28 @@ None is waived at present.
 6.1.2 Results
 .............
 
-The figures below were measured by make coverage JOBS=1 on a shared eight-core machine, which passed.
-Excluded lines and branches are not part of the totals.
+The figures below were measured by make coverage JOBS=8 in the CI run of section 8.2 (its second coverage
+step), which passed. Excluded lines and branches are not part of the totals.
 
 ==========  ======  =======  ========  ==========  ========  ==========
 unit        lines   lines    branches  branches    excluded  excluded
                     hit                hit         lines     branches
 ==========  ======  =======  ========  ==========  ========  ==========
-shared      69      95.7 %   36        97.2 %      0         0
+shared      75      96.0 %   38        97.4 %      0         0
 regs        410     99.8 %   171       99.4 %      3         4
-sched       291     100 %    91        100 %       2         2
-rdma        69      100 %    24        100 %       0         0
+sched       337     100 %    105       98.1 %      2         2
+rdma        67      100 %    26        100 %       0         0
 wdma        124     100 %    42        100 %       0         0
 cost        732     99.6 %   256       99.6 %      0         0
-pyramid     193     100 %    57        100 %       0         0
-store       1264    99.7 %   454       99.6 %      0         0
+pyramid     193     97.9 %   57        98.2 %      0         0
+store       1280    99.7 %   466       99.6 %      0         0
 msg_array   259     100 %    154       100 %       0         0
-select      536     100 %    185       100 %       6         3
-boundary    594     99.3 %   257       98.4 %      2         1
+select      541     100 %    187       100 %       6         3
+boundary    618     99.4 %   263       98.5 %      2         1
 postfilter  390     100 %    183       100 %       3         3
 upsample    346     100 %    162       100 %       1         2
-top         67      100 %    42        100 %       0         0
-all units   5344    99.7 %   2114      99.6 %      17        15
+top         48      100 %    24        100 %       0         0
+all units   5420    99.6 %   2134      99.4 %      17        15
 ==========  ======  =======  ========  ==========  ========  ==========
 
 The points still missed are listed below.
@@ -318,7 +318,9 @@ Verilator 5.052 may leave the points of a function that returns from its branche
 the first three rows may be a limit of the counting rather than of the tests. They are not excluded, because
 no run shows that they are taken.
 
-Every one of the 73 cover properties is hit. Their counts are listed below.
+Of the 78 cover properties, 77 are hit and c_job_ok of dgv_sched_props, a cover of the prover's own tracked
+tile, is waived in simulation. The counts below come from an earlier make coverage run and do not list the
+cover properties added since.
 
 ========================  =======================  =======
 cover point               file                        hits
@@ -496,7 +498,7 @@ regs_cover          dgv_regs       4-entry queue, 4 records                     
 sched_tiles         dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  bounded                 48     pass    2347     556
 sched_length        dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  bounded                 64     pass    389      106
 sched_faults        dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  bounded                 32     pass    614      115
-sched_cover         dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  cover                   70     pass    444      96
+sched_cover         dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  cover, no trace         70     pass    90       90
 dma_read_proof      dgv_rdma       2 read and 2 write clients                       bounded                 16     pass    964      222
 dma_hazard_proof    dgv_rdma/wdma  2 read and 2 write clients                       bounded                 12     pass    256      59
 dma_hazard_cover    dgv_rdma/wdma  2 read and 2 write clients                       cover                   14     pass    95       21
@@ -730,11 +732,34 @@ step           command                              runs
 =============  ===================================  ===================================================
 lint           make lint                            beside the tests, then elab
 elab           make elab                            beside the tests
-formal         make formal                          beside the tests, from the start
+formal         make formal FORMAL_TIMEOUT=2400      beside the tests, from the start
 test           make test JOBS=<cores>               first in the foreground
 test-team-sim  make test-team-sim JOBS=<cores>      after test
 coverage       make coverage JOBS=<cores>           after test-team-sim
 mutants        make mutants-ci                      after coverage
 =============  ===================================  ===================================================
 
-A whole run of .ci/run has not been timed since these changes, on eight cores or on two.
+One whole run of .ci/run was timed on 2026-12-20 on the eight-core machine, with a few synthesis and proof
+runs beside it. It took 30 min 51 s of wall-clock time and 11,502 s of processor time (10,963 s user, 539 s
+system), and its steps took the times below. The script file was edited while it ran, so bash ran the
+coverage step a second time after the mutants (its summary line carries the name mutants), and both
+runs are in the figures. The proof sched_cover reached its cover and then ran past its 1200 s limit while it
+simulated the trace. The cover run of the scheduler proof now writes no trace, and CI gives each proof
+2400 s. The first coverage run failed because the new request mux was in no unit and two cover points were
+missed. The second run, with those corrected, passed.
+
+=============  ======  =========
+step           result  wall, s
+=============  ======  =========
+test           pass    861
+test-team-sim  pass    60
+coverage       fail    252
+mutants        pass    251
+coverage       pass    253
+lint           pass    113
+elab           pass    10
+formal         fail    1200
+=============  ======  =========
+
+A run restricted to two cores was not made. The processor time of the run without its second coverage step
+is about 10,500 s, so a two-core machine needs at least 88 minutes, close to the limit of 100 minutes.

@@ -8,7 +8,10 @@ faults
 cover
 
 [options]
-vcd_sim on
+# Simulating the trace of the reached cover takes far longer than the search,
+# and the result needs only the reached cover, so the cover run writes none
+~cover: vcd_sim on
+cover: vcd off
 tiles: mode bmc
 tiles: depth 48
 length: mode bmc
