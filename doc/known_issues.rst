@@ -47,12 +47,23 @@ there at present.
    * - The last burst of a post-pass region can be shorter than four beats.
      - Raw-map tails, guide-row tails and 4 KB splits.
    * - Mutant 15 (scheduler) is waived as equivalent without a proof.
-     - update_count is cleared in the idle state before any job can start. The other surviving rows are
-       proved equivalent by make prove (doc/verification.rst, section 6.2).
-   * - CI has been timed on eight cores only, and its two-core time is a projection.
-     - .ci/run was timed on a shared eight-core machine (doc/verification.rst, section 8.2). A two-core run
-       was not made. From the processor time of the steps it is expected to take about 90 minutes, close to
-       the limit of well under 100 minutes.
+     - update_count is cleared in the idle state before any job can start. Rows 8, 14, 24, 43 and 53 are
+       proved equivalent by make prove MUTANT=8, 14, 24, 43 and 53.
+   * - Mutants 32 and 33 of the node-plane store survive every nodeplane test, so the store's rows are not in
+       CI.
+     - They change the launch gate and the normalization capture of the north and south exports. The
+       nodeplane testbench gives every tile side SideZero and holds the export ready high, so no such record
+       is formed there (make mutants MUTANT=32 and 33). The exports are checked against the model in the
+       engine and top-level suites.
+   * - Eight mutant rows do not build, and selection's datapath is tested by one row, which is equivalent.
+     - The constant operator of the draw hits part-select bounds and cast widths, which the simulator's width
+       check refuses (rows 37, 40, 44, 45, 46, 48, 54 and 57). Replacement rows were drawn for the other
+       units.
+   * - CI is expected to take about 88 minutes on two cores, which is not well under 100 minutes.
+     - .ci/run took 30 min 51 s on eight cores and about 10,500 s of processor time (doc/verification.rst,
+       section 8.2). A run restricted to two cores was not made, so the figure is a projection from the
+       processor time. The top-level tests (about 2,000 s) and the proofs (about 2,200 s) are the largest
+       shares.
    * - The hazard, DMA, register and scheduler proofs are bounded at 12 to 64 cycles.
      - PDR did not close on the hazard and scheduler proofs within 15 minutes, and k-induction of the
        register proof fails at depth 6 (make formal). Only the FIFO and arbiter proofs are unbounded.
