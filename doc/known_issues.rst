@@ -59,11 +59,10 @@ there at present.
      - The constant operator of the draw hits part-select bounds and cast widths, which the simulator's width
        check refuses (rows 37, 40, 44, 45, 46, 48, 54 and 57). Replacement rows were drawn for the other
        units.
-   * - CI is expected to take about 88 minutes on two cores, which is not well under 100 minutes.
-     - .ci/run took 30 min 51 s on eight cores and about 10,500 s of processor time (doc/verification.rst,
-       section 8.2). A run restricted to two cores was not made, so the figure is a projection from the
-       processor time. The top-level tests (about 2,000 s) and the proofs (about 2,200 s) are the largest
-       shares.
+   * - CI has not been timed on two cores.
+     - .ci/run passed in 17 min 54 s on eight cores with 8,102 s of processor time (doc/verification.rst,
+       section 8.2). A run restricted to two cores was not made, and about 70 minutes is a projection from
+       the processor time.
    * - The hazard, DMA, register and scheduler proofs are bounded at 12 to 64 cycles.
      - PDR did not close on the hazard and scheduler proofs within 15 minutes, and k-induction of the
        register proof fails at depth 6 (make formal). Only the FIFO and arbiter proofs are unbounded.

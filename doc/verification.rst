@@ -739,27 +739,27 @@ coverage       make coverage JOBS=<cores>           after test-team-sim
 mutants        make mutants-ci                      after coverage
 =============  ===================================  ===================================================
 
-One whole run of .ci/run was timed on 2026-12-20 on the eight-core machine, with a few synthesis and proof
-runs beside it. It took 30 min 51 s of wall-clock time and 11,502 s of processor time (10,963 s user, 539 s
-system), and its steps took the times below. The script file was edited while it ran, so bash ran the
-coverage step a second time after the mutants (its summary line carries the name mutants), and both
-runs are in the figures. The proof sched_cover reached its cover and then ran past its 1200 s limit while it
-simulated the trace. The cover run of the scheduler proof now writes no trace, and CI gives each proof
-2400 s. The first coverage run failed because the new request mux was in no unit and two cover points were
-missed. The second run, with those corrected, passed.
+The whole of .ci/run was timed on 2026-12-20 on an otherwise idle eight-core machine, on the tree that
+added the figures below. It passed in 17 min 54 s of wall-clock time and 8,102 s of processor time (7,810 s
+user, 292 s system), and its steps took the times below. The proofs, lint and synthesis lint ran beside the
+foreground steps, so their times overlap.
 
 =============  ======  =========
 step           result  wall, s
 =============  ======  =========
-test           pass    861
-test-team-sim  pass    60
-coverage       fail    252
-mutants        pass    251
-coverage       pass    253
-lint           pass    113
-elab           pass    10
-formal         fail    1200
+test           pass    660
+test-team-sim  pass    43
+coverage       pass    146
+mutants        pass    224
+lint           pass    86
+elab           pass    9
+formal         pass    741
 =============  ======  =========
 
-A run restricted to two cores was not made. The processor time of the run without its second coverage step
-is about 10,500 s, so a two-core machine needs at least 88 minutes, close to the limit of 100 minutes.
+A run restricted to two cores was not made. The processor time divided by two gives 68 minutes, and the
+longest single jobs (the top-level testbench's build and its slowest tests) fit within it, so a two-core
+machine is expected to take about 70 minutes.
+
+An earlier run of the same day, with the machine shared with other work, took 30 min 51 s. It failed on
+coverage (the request mux was in no unit, and two cover points were missed) and on formal (sched_cover ran
+past its 1200 s limit while simulating its trace), which the tree above corrects.

@@ -63,6 +63,9 @@ of the units that have joined CI. Outside CI, `make synth`, `make pnr`, `make pn
 check, the gate-level checks, the 1280x800 job and the mutant proofs (`make help` lists every target). The
 tools behind each step are described in tools/README.rst. Synthesis and layout take the unit wrappers in syn/.
 
+.ci/run passed in 17 min 54 s on an eight-core machine with 8,102 s of processor time (doc/verification.rst,
+section 8.2). It has not been run on two cores.
+
 ## Measured results
 
 Every figure below names the make target that measured it. Utilization and accuracy figures are from the
