@@ -10,7 +10,7 @@ FLOW_HOME  ?= /opt/orfs/flow
 # Synthesis lint refuses latches, loops and undriven or multiply driven nets
 ELAB_LINT  := $(SYNTH_TOOL) lint --rules chip --no-latches
 
-.PHONY: elab synth pnr check-tools test-team-sim
+.PHONY: elab synth pnr check-tools test-team-sim framerate-team-sim
 
 # Team tools that CI needs; none comes from a package
 check-tools:
@@ -20,6 +20,9 @@ check-tools:
 
 test-team-sim:
 	$(MAKE) test SIM=$(TEAM_SIM) SELECT=dv/tests/team_sim.select
+
+framerate-team-sim:
+	$(MAKE) framerate SIM=$(TEAM_SIM)
 
 # -----------------------------------------------------------------------------
 # Synthesis lint
