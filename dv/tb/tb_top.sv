@@ -95,65 +95,37 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Loss account of each engine
   // ---------------------------------------------------------------------------
-  dgv_tb_loss #(
-      .Engine(0)
-  ) u_loss_0 (
-      .clk             (clk),
-      .rst_n           (ctrl.rst_n),
-      .sched_state     (dut.u_sched.state),
-      .sched_level     (dut.u_sched.level),
-      .sched_finest    (dut.u_sched.finest),
-      .sched_tile_ready(dut.u_sched.lo_ready || dut.u_sched.hi_ready),
-      .sched_walking   (dut.u_sched.walking != '0),
-      .sched_room      (dut.u_sched.engine_room[0]),
-      .cmd_valid       (dut.engine_tile[0].cmd_valid),
-      .cmd_ready       (dut.engine_tile[0].cmd_ready),
-      .queue_room      (dut.g_engine[0].u_engine.queue_room),
-      .queue_nonempty  (dut.g_engine[0].u_engine.queue_nonempty),
-      .seq_state       (dut.g_engine[0].u_engine.u_nodeplane.u_seq.state),
-      .wait_count      (dut.g_engine[0].u_engine.u_nodeplane.u_seq.wait_count),
-      .launch          (dut.g_engine[0].u_engine.u_nodeplane.u_seq.launch),
-      .plan_valid      (dut.g_engine[0].u_engine.u_nodeplane.u_seq.plan_valid),
-      .zig             (dut.g_engine[0].u_engine.u_nodeplane.u_seq.zig),
-      .tile            (dut.g_engine[0].u_engine.u_nodeplane.u_seq.tile),
-      .pairs_in        (dut.g_engine[0].u_engine.u_nodeplane.u_seq.pairs_in),
-      .prefetch_ready  (dut.g_engine[0].u_engine.u_nodeplane.u_seq.prefetch_ready),
-      .vert_ok         (dut.g_engine[0].u_engine.u_nodeplane.vert_ok),
-      .horiz_ok        (dut.g_engine[0].u_engine.u_nodeplane.horiz_ok),
-      .horiz_export_ok (dut.g_engine[0].u_engine.u_nodeplane.horiz_export_ok),
-      .seed_ok         (dut.g_engine[0].u_engine.u_nodeplane.seed_ok),
-      .export_order_ok (dut.g_engine[0].u_engine.u_nodeplane.export_order_ok)
-  );
-
-  dgv_tb_loss #(
-      .Engine(1)
-  ) u_loss_1 (
-      .clk             (clk),
-      .rst_n           (ctrl.rst_n),
-      .sched_state     (dut.u_sched.state),
-      .sched_level     (dut.u_sched.level),
-      .sched_finest    (dut.u_sched.finest),
-      .sched_tile_ready(dut.u_sched.lo_ready || dut.u_sched.hi_ready),
-      .sched_walking   (dut.u_sched.walking != '0),
-      .sched_room      (dut.u_sched.engine_room[1]),
-      .cmd_valid       (dut.engine_tile[1].cmd_valid),
-      .cmd_ready       (dut.engine_tile[1].cmd_ready),
-      .queue_room      (dut.g_engine[1].u_engine.queue_room),
-      .queue_nonempty  (dut.g_engine[1].u_engine.queue_nonempty),
-      .seq_state       (dut.g_engine[1].u_engine.u_nodeplane.u_seq.state),
-      .wait_count      (dut.g_engine[1].u_engine.u_nodeplane.u_seq.wait_count),
-      .launch          (dut.g_engine[1].u_engine.u_nodeplane.u_seq.launch),
-      .plan_valid      (dut.g_engine[1].u_engine.u_nodeplane.u_seq.plan_valid),
-      .zig             (dut.g_engine[1].u_engine.u_nodeplane.u_seq.zig),
-      .tile            (dut.g_engine[1].u_engine.u_nodeplane.u_seq.tile),
-      .pairs_in        (dut.g_engine[1].u_engine.u_nodeplane.u_seq.pairs_in),
-      .prefetch_ready  (dut.g_engine[1].u_engine.u_nodeplane.u_seq.prefetch_ready),
-      .vert_ok         (dut.g_engine[1].u_engine.u_nodeplane.vert_ok),
-      .horiz_ok        (dut.g_engine[1].u_engine.u_nodeplane.horiz_ok),
-      .horiz_export_ok (dut.g_engine[1].u_engine.u_nodeplane.horiz_export_ok),
-      .seed_ok         (dut.g_engine[1].u_engine.u_nodeplane.seed_ok),
-      .export_order_ok (dut.g_engine[1].u_engine.u_nodeplane.export_order_ok)
-  );
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_loss
+    dgv_tb_loss #(
+        .Engine(engine)
+    ) u_loss (
+        .clk             (clk),
+        .rst_n           (ctrl.rst_n),
+        .sched_state     (dut.u_sched.state),
+        .sched_level     (dut.u_sched.level),
+        .sched_finest    (dut.u_sched.finest),
+        .sched_tile_ready(dut.u_sched.lo_ready || dut.u_sched.hi_ready),
+        .sched_walking   (dut.u_sched.walking != '0),
+        .sched_room      (dut.u_sched.engine_room[engine]),
+        .cmd_valid       (dut.engine_tile[engine].cmd_valid),
+        .cmd_ready       (dut.engine_tile[engine].cmd_ready),
+        .queue_room      (dut.g_engine[engine].u_engine.queue_room),
+        .queue_nonempty  (dut.g_engine[engine].u_engine.queue_nonempty),
+        .seq_state       (dut.g_engine[engine].u_engine.u_nodeplane.u_seq.state),
+        .wait_count      (dut.g_engine[engine].u_engine.u_nodeplane.u_seq.wait_count),
+        .launch          (dut.g_engine[engine].u_engine.u_nodeplane.u_seq.launch),
+        .plan_valid      (dut.g_engine[engine].u_engine.u_nodeplane.u_seq.plan_valid),
+        .zig             (dut.g_engine[engine].u_engine.u_nodeplane.u_seq.zig),
+        .tile            (dut.g_engine[engine].u_engine.u_nodeplane.u_seq.tile),
+        .pairs_in        (dut.g_engine[engine].u_engine.u_nodeplane.u_seq.pairs_in),
+        .prefetch_ready  (dut.g_engine[engine].u_engine.u_nodeplane.u_seq.prefetch_ready),
+        .vert_ok         (dut.g_engine[engine].u_engine.u_nodeplane.vert_ok),
+        .horiz_ok        (dut.g_engine[engine].u_engine.u_nodeplane.horiz_ok),
+        .horiz_export_ok (dut.g_engine[engine].u_engine.u_nodeplane.horiz_export_ok),
+        .seed_ok         (dut.g_engine[engine].u_engine.u_nodeplane.seed_ok),
+        .export_order_ok (dut.g_engine[engine].u_engine.u_nodeplane.export_order_ok)
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Ports in reset
