@@ -1,6 +1,5 @@
 // =============================================================================
-// dgv_dma_props.sv
-// Boundary-read hazard seen on the memory port
+// dgv_dma_props.sv  Boundary-read hazard seen on the memory port
 // =============================================================================
 
 // The rule is stated on the AXI4 port alone, so it holds for the read and

@@ -1,6 +1,5 @@
 // =============================================================================
-// dgv_dma_props_bind.sv
-// Memory-port hazard checker on the top level
+// dgv_dma_props_bind.sv  Memory-port hazard checker on the top level
 // =============================================================================
 
 bind dgv_top dgv_dma_props u_dma_props (

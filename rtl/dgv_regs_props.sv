@@ -1,6 +1,5 @@
 // =============================================================================
-// dgv_regs_props.sv
-// Completion records of the register block, one per job
+// dgv_regs_props.sv  Completion records of the register block, one per job
 // =============================================================================
 
 // Records leave in push order through COMP_POP, so the tracked record is found

@@ -1,6 +1,5 @@
 // =============================================================================
-// dgv_request_mux.sv
-// Two clients onto one registered request port
+// dgv_request_mux.sv  Two clients onto one registered request port
 // =============================================================================
 
 // Ties go to the client not taken last, starting with client 1 after reset.

@@ -1,6 +1,5 @@
 // =============================================================================
-// dgv_sched_props.sv
-// Every tile issued once, and engines never left waiting
+// dgv_sched_props.sv  Every tile issued once, and engines never left waiting
 // =============================================================================
 
 module dgv_sched_props

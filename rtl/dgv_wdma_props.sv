@@ -1,6 +1,5 @@
 // =============================================================================
-// dgv_wdma_props.sv
-// Write responses accounted to their clients
+// dgv_wdma_props.sv  Write responses accounted to their clients
 // =============================================================================
 
 // Writes leave for AW in the order they are chosen, and their responses

@@ -1,6 +1,5 @@
 // =============================================================================
-// dgv_dma_formal_bind.sv
-// Memory-port hazard checker on the DMA pair
+// dgv_dma_formal_bind.sv  Memory-port hazard checker on the DMA pair
 // =============================================================================
 
 bind dgv_dma_flat dgv_dma_props u_dma_props (

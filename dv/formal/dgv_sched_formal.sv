@@ -1,6 +1,5 @@
 // =============================================================================
-// dgv_sched_formal.sv
-// Proof harness of the tile and level scheduler
+// dgv_sched_formal.sv  Proof harness of the tile and level scheduler
 // =============================================================================
 
 module dgv_sched_formal

@@ -1,6 +1,5 @@
 // =============================================================================
-// tb_dma_props_bind.sv
-// Memory-port hazard checker in the read DMA testbench
+// tb_dma_props_bind.sv  Memory-port hazard checker in the read DMA testbench
 // =============================================================================
 
 bind tb_rdma dgv_dma_props u_dma_props (
