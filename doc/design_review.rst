@@ -151,6 +151,7 @@ fix, and the test or run that covers it.
      - a seed write accepted by the write DMA but not yet on AW is not in the hazard table, so the read DMA
        does not hold an overlapping read
      - data corruption (specification)
-     - the release rule orders boundary reads after the write responses of what they read, and the
-       specification no longer claims that the hold does; the hold itself is unchanged
+     - the write DMA enters a write in its table when it takes it, before AW, so the read DMA already holds
+       such a read; a write that still waits in its client is ordered by the release rule, which puts
+       boundary reads after the write responses of what they read
      - top-level memory scoreboard of boundary reads in every tile-based and hierarchical test, passing

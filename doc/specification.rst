@@ -468,7 +468,7 @@ The rule keeps the order of every access to the scratch area.
   The neighbour has finished before the release, so the slot is never overwritten before its last reader.
   The neighbour's read at iteration k + 1 waits in turn for this tile to finish.
 * A boundary read is issued only after every write that it reads has its write response, so the order does
-  not rely on the read DMA's hold, which covers only writes that have been issued on AW.
+  not rely on the read DMA's hold, which covers only writes that the write DMA has taken.
 
 The result never depends on the order, because a tile reads only iteration k − 1 data and its own exports go
 to the other parity. The rule cannot deadlock. A tile waits only for tiles issued before it, the tiles of the
@@ -476,9 +476,10 @@ lowest unfinished iteration wait for nothing, and each engine and each part of i
 tiles in command order. The oldest tile that waits for its release therefore waits only on tiles ahead of
 it, which make progress.
 
-The read DMA holds any read that overlaps a write issued on AW until that write's response arrives. A
-write that a client has handed over but that has not reached AW is not in the table, so the release rule
-above, not the hold, keeps boundary reads behind the writes that they read. The write DMA shows its table of
+The read DMA holds any read that overlaps a write in the write DMA's table, from the cycle the write DMA
+takes the write, before its AW, until its response arrives. A write that still waits in its client is not
+in the table, so the release rule above, not the hold, keeps boundary reads behind the writes that they
+read. The write DMA shows its table of
 writes in flight (4 KB page and first and last beat of each) to the read DMA through dgv_hazard_if. Every
 read client has its own queue of two requests in front of the AR register. The head of each queue is
 checked against every entry of the table, and only heads that overlap no entry take part in the round-robin
