@@ -27,12 +27,14 @@ there at present.
        routed netlists therefore covers five units only (dgv_pe, dgv_regs_flat, dgv_sched_flat,
        dgv_dma_flat, dgv_pyramid_flat), and the read DMA in dgv_dma_flat was laid out before its per-client
        queues were added.
-   * - The whole design meets 400 MHz by 6 ps in the layout estimate of synthesis, and misses by 1,105 ps
-       before buffering.
-     - The worst path runs from the upsampler's high_valid_q through a fan-out of 90 and a 14-stage ripple
-       carry into the write data of the window RAM macros (make synth). Registering the sum ahead of the
-       macros would remove it. That synthesis run predates the issue-ahead changes to the scheduler and
-       boundary unit, whose unit runs meet the clock (+150 ps and +52 ps).
+   * - The whole design misses 400 MHz by 77 ps in the layout estimate of synthesis, and by 990 ps before
+       buffering.
+     - make synth (2,244,161 cells, 1,164 macros). The latest path of the estimate runs from the cost
+       channel's job register to the 40-bit row address of its right-image fill (u_cost.u_right_fill). The
+       worst path before buffering runs from the upsampler's high_valid_q through a fan-out of 90 and a
+       14-stage ripple carry into the write data of the window RAM macros. Neither has been pipelined yet.
+       An earlier run on the tree before the scheduler and boundary changes met the estimate by 6 ps, so the
+       estimate varies by about 80 ps between netlists.
    * - The cost channel misses its rate at L = 16 on levels 1 and 2.
      - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
        each need a fresh fill bound by read latency (cost_rate_l16). At T = 32 it costs no utilization

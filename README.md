@@ -91,7 +91,7 @@ report before buffering, with the layout estimate of synthesis where the two dif
 
 | unit | worst slack | measured by |
 |---|---|---|
-| whole design (2,261,580 cells, 431,278 flops, 637,707 µm², 1,160 macros) | −1,105 ps before buffering, +6 ps in the layout estimate | `make synth` |
+| whole design (2,244,161 cells, 425,152 flops, 635,704 µm², 1,164 macros) | −990 ps before buffering, −77 ps in the layout estimate (missed, see doc/known_issues.rst) | `make synth` |
 | register block / scheduler | +256 ps / +150 ps | `make synth TOP=dgv_regs_flat` / `TOP=dgv_sched_flat` |
 | both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
 | cost channel / pyramid | +146 ps / +83 ps | `make synth TOP=dgv_cost_flat` / `TOP=dgv_pyramid_flat` |
@@ -120,7 +120,7 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 
 ## Release status
 
-This is not release 1.0. The layouts of the cost channel, post-filter and upsampler fail the router's DRC,
+This is not release 1.0. The whole design misses 400 MHz by 77 ps in the layout estimate of synthesis, the layouts of the cost channel, post-filter and upsampler fail the router's DRC,
 selection, the boundary unit and the store have not been laid out, the scheduler and DMA layouts above
 predate their latest changes, and CI has not been timed on two cores. doc/known_issues.rst lists each
 item with its figures. No data corruption or hang is known.
