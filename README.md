@@ -120,7 +120,8 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 
 ## Release status
 
-This is not release 1.0. The whole design misses 400 MHz by 77 ps in the layout estimate of synthesis, the layouts of the cost channel, post-filter and upsampler fail the router's DRC,
-selection, the boundary unit and the store have not been laid out, the scheduler and DMA layouts above
-predate their latest changes, and CI has not been timed on two cores. doc/known_issues.rst lists each
-item with its figures. No data corruption or hang is known.
+This is not release 1.0. The whole design misses 400 MHz by 77 ps in the layout estimate of synthesis. The
+layouts of the cost channel, post-filter and upsampler fail the router's DRC, selection, the boundary unit
+and the store have not been laid out, and the scheduler and DMA layouts above predate their latest changes.
+CI has not been timed on two cores. doc/known_issues.rst lists each item with its figures. No data
+corruption or hang is known.
