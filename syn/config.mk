@@ -53,6 +53,13 @@ export CORE_UTILIZATION  = 20
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 endif
 
+# One register-file macro of the boundary unit had most of its pins reached by
+# vias from M5, whose M4 patches ran into the macro's own supply stripes (290
+# violations), so M5 is blocked over every pin column
+ifeq ($(DESIGN_NAME),dgv_boundary_flat)
+export POST_PDN_TCL      = $(PROJECT_ROOT)/syn/macro_pin_keepout.tcl
+endif
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
