@@ -65,6 +65,7 @@ module dgv_cost_fill
   localparam int PageBeats = 256;
   localparam int BeatShift = 4;
   localparam int RunWidth = 3;
+  localparam int HalfAddr = AddrWidth / 2;
 
   fill_state_e                       state;
   logic                              first_group;
@@ -77,7 +78,10 @@ module dgv_cost_fill
   logic        [GroupCountWidth-1:0] first_group_chunks;
   logic        [    BufRowWidth-1:0] buf_rows;
   logic signed [         YWidth+1:0] first_image_row;
-  addr_t                             tile_addr;
+  logic        [       HalfAddr-1:0] tile_low;
+  logic        [       HalfAddr-1:0] tile_high;
+  logic        [       HalfAddr-1:0] tile_high_next;
+  logic        [    StrideWidth-1:0] stride;
 
   // Group being filled
   logic                              group_valid;
@@ -88,7 +92,12 @@ module dgv_cost_fill
   logic        [    SlotEntries-1:0] chase_view;
   logic        [    BufRowWidth-1:0] row;
   logic signed [         YWidth+1:0] image_row;
+  logic        [       HalfAddr-1:0] row_low;
+  logic        [       HalfAddr-1:0] row_high;
+  logic        [       HalfAddr-1:0] row_high_next;
+  logic                              row_carry;
   addr_t                             row_addr;
+  logic        [     AddrWidth-13:0] page_next;
   logic        [                4:0] row_beats;
   logic                              second_part;
 
@@ -100,14 +109,17 @@ module dgv_cost_fill
   // ---------------------------------------------------------------------------
   // Group allocation
   // ---------------------------------------------------------------------------
-  logic  [       RunWidth-1:0] run;
-  logic  [       ChunkWidth:0] chunks_left;
-  logic  [GroupCountWidth-1:0] want;
-  logic                        urgent;
-  logic                        can_alloc;
-  logic  [           XWidth:0] bytes_left;
-  logic  [                4:0] beats_left;
-  addr_t                       group_addr;
+  logic [       RunWidth-1:0] run;
+  logic [       ChunkWidth:0] chunks_left;
+  logic [GroupCountWidth-1:0] want;
+  logic                       urgent;
+  logic                       can_alloc;
+  logic [           XWidth:0] bytes_left;
+  logic [                4:0] beats_left;
+  logic [         HalfAddr:0] group_low;
+  logic [       ChunkWidth:0] first_chunk;
+
+  assign first_chunk    = (ChunkWidth + 1)'(Right ? fetch_ctx.right_first : fetch_ctx.left_first);
 
   assign available_view = SlotEntries'(available);
   assign chase_view     = SlotEntries'(chase);
@@ -124,8 +136,6 @@ module dgv_cost_fill
       end
     end
   end
-
-  assign chunks_left = (ChunkWidth + 1)'(chunk_last) - next_chunk + 1'b1;
 
   always_comb begin
     want = GroupCountWidth'(MaxGroupChunks);
@@ -156,7 +166,7 @@ module dgv_cost_fill
   assign bytes_left = (XWidth + 1)'(job.width) - (XWidth + 1)'({next_chunk, 6'b0});
   assign beats_left = (bytes_left >= (XWidth + 1)'(MaxGroupChunks * ChunkBytes)) ? 5'd16
                     : 5'((bytes_left + (XWidth + 1)'(BeatBytes - 1)) >> BeatShift);
-  assign group_addr = tile_addr + addr_t'({next_chunk, 6'b0});
+  assign group_low = {1'b0, tile_low} + (HalfAddr + 1)'({next_chunk, 6'b0});
 
   // ---------------------------------------------------------------------------
   // State
@@ -183,7 +193,8 @@ module dgv_cost_fill
           if (fetch_valid) begin
             state       <= FillRun;
             first_group <= 1'b1;
-            next_chunk  <= (ChunkWidth + 1)'(Right ? fetch_ctx.right_first : fetch_ctx.left_first);
+            next_chunk  <= first_chunk;
+            chunks_left <= (ChunkWidth + 1)'(fetch_ctx.chunk_last) - first_chunk + 1'b1;
             ctx_index   <= fetch_index;
           end
         end
@@ -192,9 +203,9 @@ module dgv_cost_fill
             group_valid <= 1'b1;
             first_group <= 1'b0;
             next_chunk  <= next_chunk + (ChunkWidth + 1)'(want);
+            chunks_left <= chunks_left - (ChunkWidth + 1)'(want);
             next_slot   <= wrap(next_slot + (SlotWidth + 1)'(want));
-          end else if (!group_valid && next_chunk
-                       > (ChunkWidth + 1)'(chunk_last)) begin
+          end else if (!group_valid && next_chunk > (ChunkWidth + 1)'(chunk_last)) begin
             state <= FillDone;
           end
           if (row_done && last_row) begin
@@ -207,13 +218,20 @@ module dgv_cost_fill
     end
   end
 
+  addr_t tile_start;
+
+  assign tile_start = Right ? fetch_ctx.right_row_addr : fetch_ctx.left_row_addr;
+
   always_ff @(posedge clk) begin
     if (state == FillIdle) begin
       chunk_last         <= fetch_ctx.chunk_last;
       first_group_chunks <= Right ? fetch_ctx.right_group : fetch_ctx.left_group;
       buf_rows           <= fetch_ctx.buf_rows;
       first_image_row    <= fetch_ctx.first_image_row;
-      tile_addr          <= Right ? fetch_ctx.right_row_addr : fetch_ctx.left_row_addr;
+      tile_low           <= tile_start[HalfAddr-1:0];
+      tile_high          <= tile_start[AddrWidth-1:HalfAddr];
+      tile_high_next     <= tile_start[AddrWidth-1:HalfAddr] + 1'b1;
+      stride             <= job.img_stride;
     end
   end
 
@@ -227,7 +245,6 @@ module dgv_cost_fill
       group_count <= want;
       row         <= '0;
       image_row   <= first_image_row;
-      row_addr    <= group_addr;
       row_beats   <= (beats_left < {want, 2'b00}) ? beats_left : {want, 2'b00};
       second_part <= 1'b0;
     end else if (req_grant) begin
@@ -235,13 +252,48 @@ module dgv_cost_fill
         row         <= row + 1'b1;
         image_row   <= image_row + 1'b1;
         second_part <= 1'b0;
-        if (advance_image_row) begin
-          row_addr <= row_addr + addr_t'(job.img_stride);
-        end
       end else begin
         second_part <= 1'b1;
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row address
+  // ---------------------------------------------------------------------------
+  // The address is held as two halves. The carry out of the low half is kept
+  // in row_carry and applied by choosing the high half plus one, which is
+  // held beside it, so no carry runs through more than one half in a cycle.
+  logic [  HalfAddr:0] step_low;
+  logic [HalfAddr-1:0] high_base;
+  logic [HalfAddr-1:0] step_high;
+  logic [HalfAddr-1:0] step_high_next;
+
+  assign high_base = row_carry ? row_high_next : row_high;
+  assign step_low = {1'b0, row_low} + (HalfAddr + 1)'(stride[HalfAddr-1:0]);
+  assign step_high = high_base + HalfAddr'(stride[StrideWidth-1:HalfAddr]);
+  assign step_high_next = high_base + HalfAddr'(stride[StrideWidth-1:HalfAddr]) + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (can_alloc) begin
+      row_low       <= group_low[HalfAddr-1:0];
+      row_carry     <= group_low[HalfAddr];
+      row_high      <= tile_high;
+      row_high_next <= tile_high_next;
+    end else if (row_done && advance_image_row) begin
+      row_low       <= step_low[HalfAddr-1:0];
+      row_carry     <= step_low[HalfAddr];
+      row_high      <= step_high;
+      row_high_next <= step_high_next;
+    end
+  end
+
+  // The second read of a split row comes at least a cycle after the first,
+  // and the row address holds meanwhile, so its page can be registered
+  assign row_addr = {high_base, row_low};
+
+  always_ff @(posedge clk) begin
+    page_next <= row_addr[AddrWidth-1:12] + 1'b1;
   end
 
   assign row_done = req_grant && req_row_end;
@@ -272,7 +324,7 @@ module dgv_cost_fill
 
   assign req_valid = group_valid && state == FillRun
                    && (!bounded || (row + 1'b1) < BufRowWidth'(walk_row));
-  assign req_addr = second_part ? {row_addr[AddrWidth-1:12] + 1'b1, 12'h000} : row_addr;
+  assign req_addr = second_part ? {page_next, 12'h000} : row_addr;
   assign req_beats = second_part ? row_beats - first_beats : first_beats;
   assign req_slot = group_slot;
   assign req_count = group_count;
