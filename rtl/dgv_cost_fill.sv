@@ -80,7 +80,6 @@ module dgv_cost_fill
   logic signed [         YWidth+1:0] first_image_row;
   logic        [       HalfAddr-1:0] tile_low;
   logic        [       HalfAddr-1:0] tile_high;
-  logic        [       HalfAddr-1:0] tile_high_next;
   logic        [    StrideWidth-1:0] stride;
 
   // Group being filled
@@ -94,7 +93,6 @@ module dgv_cost_fill
   logic signed [         YWidth+1:0] image_row;
   logic        [       HalfAddr-1:0] row_low;
   logic        [       HalfAddr-1:0] row_high;
-  logic        [       HalfAddr-1:0] row_high_next;
   logic                              row_carry;
   addr_t                             row_addr;
   logic        [     AddrWidth-13:0] page_next;
@@ -230,7 +228,6 @@ module dgv_cost_fill
       first_image_row    <= fetch_ctx.first_image_row;
       tile_low           <= tile_start[HalfAddr-1:0];
       tile_high          <= tile_start[AddrWidth-1:HalfAddr];
-      tile_high_next     <= tile_start[AddrWidth-1:HalfAddr] + 1'b1;
       stride             <= job.img_stride;
     end
   end
@@ -261,36 +258,31 @@ module dgv_cost_fill
   // ---------------------------------------------------------------------------
   // Row address
   // ---------------------------------------------------------------------------
-  // The address is held as two halves. The carry out of the low half is kept
-  // in row_carry and applied by choosing the high half plus one, which is
-  // held beside it, so no carry runs through more than one half in a cycle.
+  // The address is held as two halves and the carry out of the low half, which
+  // the high half takes as its carry in at the next row. No carry runs through
+  // more than one half in a cycle, and only the read address resolves it.
   logic [  HalfAddr:0] step_low;
-  logic [HalfAddr-1:0] high_base;
   logic [HalfAddr-1:0] step_high;
-  logic [HalfAddr-1:0] step_high_next;
 
-  assign high_base = row_carry ? row_high_next : row_high;
-  assign step_low = {1'b0, row_low} + (HalfAddr + 1)'(stride[HalfAddr-1:0]);
-  assign step_high = high_base + HalfAddr'(stride[StrideWidth-1:HalfAddr]);
-  assign step_high_next = high_base + HalfAddr'(stride[StrideWidth-1:HalfAddr]) + 1'b1;
+  assign step_low  = {1'b0, row_low} + (HalfAddr + 1)'(stride[HalfAddr-1:0]);
+  assign step_high = row_high + HalfAddr'(stride[StrideWidth-1:HalfAddr]) + HalfAddr'(row_carry);
 
   always_ff @(posedge clk) begin
     if (can_alloc) begin
-      row_low       <= group_low[HalfAddr-1:0];
-      row_carry     <= group_low[HalfAddr];
-      row_high      <= tile_high;
-      row_high_next <= tile_high_next;
+      row_low   <= group_low[HalfAddr-1:0];
+      row_carry <= group_low[HalfAddr];
+      row_high  <= tile_high;
     end else if (row_done && advance_image_row) begin
-      row_low       <= step_low[HalfAddr-1:0];
-      row_carry     <= step_low[HalfAddr];
-      row_high      <= step_high;
-      row_high_next <= step_high_next;
+      row_low   <= step_low[HalfAddr-1:0];
+      row_carry <= step_low[HalfAddr];
+      row_high  <= step_high;
     end
   end
 
+  assign row_addr = {row_high + HalfAddr'(row_carry), row_low};
+
   // The second read of a split row comes at least a cycle after the first,
   // and the row address holds meanwhile, so its page can be registered
-  assign row_addr = {high_base, row_low};
 
   always_ff @(posedge clk) begin
     page_next <= row_addr[AddrWidth-1:12] + 1'b1;
