@@ -46,6 +46,7 @@ module dgv_cost_tile
   localparam int ProductSteps = YWidth;
   localparam int SetupSteps = ProductSteps + 2;
   localparam int HalfAddr = AddrWidth / 2;
+  localparam int HalfStride = StrideWidth / 2;
   localparam int StepWidth = $clog2(SetupSteps + 1);
 
   // ---------------------------------------------------------------------------
@@ -68,10 +69,13 @@ module dgv_cost_tile
   // ---------------------------------------------------------------------------
   logic                                            setup_busy;
   logic                                            setup_calc;
+  logic                                            setup_shape;
   tile_cmd_t                                       setup_cmd;
   cost_ctx_t                                       setup_ctx;
   logic      [  StepWidth-1:0]                     setup_step;
+  logic      [StrideWidth-1:0]                     stride;
   logic      [StrideWidth-1:0]                     product_high;
+  logic                                            product_carry;
   logic      [     YWidth-1:0]                     product_low;
   addr_t                                           product;
   addr_t                                           right_row_addr;
@@ -84,16 +88,46 @@ module dgv_cost_tile
   assign cmd_ready = !flush && !setup_busy
                    && (count == 2'd0 || (count == 2'd1 && fill_done && !fetch_new));
 
-  // Derived fields of the command
+  // Shape of the command, registered in the first setup cycle
   logic        [LevelWidth-1:0] level;
   logic        [    XWidth-1:0] first_col;
   logic        [    XWidth-1:0] pair_last;
   logic        [    XWidth-1:0] last_col;
-  logic        [    XWidth-1:0] pair_cols;
   logic        [    YWidth-1:0] first_row;
   logic        [  YWidth+4-1:0] tile_rows;
   logic        [  YWidth+4-1:0] rows_left;
   logic        [  YWidth+4-1:0] rows;
+  logic signed [    YWidth+1:0] first_image_row;
+  logic        [LevelWidth-1:0] shape_level;
+  logic        [    XWidth-1:0] shape_first_col;
+  logic        [    XWidth-1:0] shape_pair_last;
+  logic        [    XWidth-1:0] shape_last_col;
+  logic        [  YWidth+4-1:0] shape_rows;
+
+  always_comb begin
+    level           = setup_cmd.level;
+    first_col       = setup_cmd.x0 << level;
+    pair_last       = ((setup_cmd.cols + XWidth'(1)) >> 1) - XWidth'(1);
+    last_col        = first_col + (pair_last << (level + LevelWidth'(1)));
+    first_row       = setup_cmd.y0 << level;
+    tile_rows       = (YWidth + 4)'(setup_cmd.rows) << level;
+    rows_left       = (YWidth + 4)'(job.height) - (YWidth + 4)'(first_row);
+    rows            = (tile_rows < rows_left) ? tile_rows : rows_left;
+    first_image_row = $signed({2'b00, first_row}) - (YWidth + 2)'(HaloRows);
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup_calc) begin
+      shape_level     <= level;
+      shape_first_col <= first_col;
+      shape_pair_last <= pair_last;
+      shape_last_col  <= last_col;
+      shape_rows      <= rows;
+    end
+  end
+
+  // Chunk ranges of the first pair and of the tile, from the shape
+  logic        [    XWidth-1:0] pair_cols;
   logic signed [   SignedX-1:0] right_low;
   logic signed [   SignedX-1:0] left_low;
   logic        [    XWidth-1:0] first_high;
@@ -102,24 +136,15 @@ module dgv_cost_tile
   logic        [ChunkWidth-1:0] right_first;
   logic        [ChunkWidth-1:0] left_first;
   logic        [ChunkWidth-1:0] first_chunk_high;
-  logic signed [    YWidth+1:0] first_image_row;
 
   always_comb begin
-    level      = setup_cmd.level;
-    first_col  = setup_cmd.x0 << level;
-    pair_last  = ((setup_cmd.cols + XWidth'(1)) >> 1) - XWidth'(1);
-    pair_cols  = XWidth'(2) << level;
-    last_col   = first_col + (pair_last << (level + LevelWidth'(1)));
-    first_row  = setup_cmd.y0 << level;
-    tile_rows  = (YWidth + 4)'(setup_cmd.rows) << level;
-    rows_left  = (YWidth + 4)'(job.height) - (YWidth + 4)'(first_row);
-    rows       = (tile_rows < rows_left) ? tile_rows : rows_left;
-    col_limit  = job.width - XWidth'(1);
+    pair_cols = XWidth'(2) << shape_level;
+    col_limit = job.width - XWidth'(1);
 
-    right_low  = SignedX'(first_col) - SignedX'(job.disp_range) + SignedX'(1 - CensusHalfCols);
-    left_low   = SignedX'(first_col) - SignedX'(CensusHalfCols);
-    first_high = first_col + pair_cols + XWidth'(CensusHalfCols - 1);
-    last_high  = last_col + pair_cols + XWidth'(CensusHalfCols - 1);
+    right_low = SignedX'(shape_first_col) - SignedX'(job.disp_range) + SignedX'(1 - CensusHalfCols);
+    left_low = SignedX'(shape_first_col) - SignedX'(CensusHalfCols);
+    first_high = shape_first_col + pair_cols + XWidth'(CensusHalfCols - 1);
+    last_high = shape_last_col + pair_cols + XWidth'(CensusHalfCols - 1);
     if (first_high > col_limit) begin
       first_high = col_limit;
     end
@@ -130,32 +155,39 @@ module dgv_cost_tile
     right_first = (right_low < 0) ? '0 : ChunkWidth'(right_low >>> ChunkShift);
     left_first = (left_low < 0) ? '0 : ChunkWidth'(left_low >>> ChunkShift);
     first_chunk_high = ChunkWidth'(first_high >> ChunkShift);
-    first_image_row = $signed({2'b00, first_row}) - (YWidth + 2)'(HaloRows);
   end
+
+  logic [    PassWidth-1:0] pass_last;
+  logic [ColCountWidth-1:0] pass_cols;
+
+  assign pass_last = (shape_level == 3'd3) ? 2'd1 : (shape_level == 3'd4) ? 2'd3 : 2'd0;
+  assign pass_cols = (shape_level == 3'd0) ? 4'd2 : (shape_level == 3'd1) ? 4'd4 : 4'd8;
 
   always_ff @(posedge clk) begin
     if (setup_calc) begin
-      setup_ctx.level           <= level;
-      setup_ctx.first_col       <= first_col;
-      setup_ctx.pair_last       <= pair_last;
-      setup_ctx.row_last        <= TileRowWidth'(rows - 1'b1);
-      setup_ctx.buf_rows        <= BufRowWidth'(rows + (YWidth + 4)'(2 * HaloRows));
-      setup_ctx.pass_last       <= (level == 3'd3) ? 2'd1 : (level == 3'd4) ? 2'd3 : 2'd0;
-      setup_ctx.pass_cols       <= (level == 3'd0) ? 4'd2 : (level == 3'd1) ? 4'd4 : 4'd8;
       setup_ctx.first_image_row <= first_image_row;
-      setup_ctx.right_first     <= right_first;
-      setup_ctx.left_first      <= left_first;
-      setup_ctx.chunk_last      <= ChunkWidth'(last_high >> ChunkShift);
-      setup_ctx.right_row_addr  <= '0;
-      setup_ctx.left_row_addr   <= '0;
-      setup_ctx.right_group     <= GroupCountWidth'(first_chunk_high - right_first + 1'b1);
-      setup_ctx.left_group      <= GroupCountWidth'(first_chunk_high - left_first + 1'b1);
+    end
+    if (setup_shape) begin
+      setup_ctx.level          <= shape_level;
+      setup_ctx.first_col      <= shape_first_col;
+      setup_ctx.pair_last      <= shape_pair_last;
+      setup_ctx.row_last       <= TileRowWidth'(shape_rows - 1'b1);
+      setup_ctx.buf_rows       <= BufRowWidth'(shape_rows + (YWidth + 4)'(2 * HaloRows));
+      setup_ctx.pass_last      <= pass_last;
+      setup_ctx.pass_cols      <= pass_cols;
+      setup_ctx.right_first    <= right_first;
+      setup_ctx.left_first     <= left_first;
+      setup_ctx.chunk_last     <= ChunkWidth'(last_high >> ChunkShift);
+      setup_ctx.right_row_addr <= '0;
+      setup_ctx.left_row_addr  <= '0;
+      setup_ctx.right_group    <= GroupCountWidth'(first_chunk_high - right_first + 1'b1);
+      setup_ctx.left_group     <= GroupCountWidth'(first_chunk_high - left_first + 1'b1);
     end
   end
 
   // Row offset of the first buffer row, one multiplier bit per cycle. The
-  // product shifts right past a 33-bit adder, and the image bases are added in
-  // two more cycles.
+  // product shifts right past two 16-bit adders, and the image bases are added
+  // in two more cycles.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       setup_busy <= 1'b0;
@@ -176,18 +208,40 @@ module dgv_cost_tile
     end
   end
 
+  assign setup_shape = setup_busy && !setup_calc && setup_step == '0;
+
+  // The low half's carry out is not passed on in the same step. Its sum with
+  // the high half's lowest bit gives the bit shifted into the low half, and
+  // their carry is held and added to the high half at the next step. The last
+  // held carry is added at the low base add, which reads no high half.
+  logic [StrideWidth-1:0] addend;
+  logic [   HalfStride:0] sum_low;
+  logic [   HalfStride:0] sum_high;
+  logic                   shift_bit;
+
+  assign addend = product_low[0] ? stride : '0;
+  assign sum_low = {1'b0, product_high[HalfStride-1:0]} + {1'b0, addend[HalfStride-1:0]};
+  assign sum_high = {1'b0, product_high[StrideWidth-1:HalfStride]}
+                  + {1'b0, addend[StrideWidth-1:HalfStride]} + (HalfStride + 1)'(product_carry);
+  assign shift_bit = sum_high[0] ^ sum_low[HalfStride];
+
   always_ff @(posedge clk) begin
     if (take) begin
       setup_cmd <= cmd;
     end
     if (setup_calc) begin
-      product_high <= '0;
-      product_low  <= (first_image_row < 0) ? '0 : YWidth'(first_image_row);
+      stride        <= job.img_stride;
+      product_high  <= '0;
+      product_carry <= 1'b0;
+      product_low   <= (first_image_row < 0) ? '0 : YWidth'(first_image_row);
     end else if (setup_busy && setup_step < StepWidth'(ProductSteps)) begin
-      {product_high, product_low} <= {
-        (product_low[0] ? {1'b0, product_high} + {1'b0, job.img_stride} : {1'b0, product_high}),
-        product_low[YWidth-1:1]
-      };
+      product_high  <= {sum_high[HalfStride:1], shift_bit, sum_low[HalfStride-1:1]};
+      product_carry <= sum_high[0] && sum_low[HalfStride];
+      product_low   <= {sum_low[0], product_low[YWidth-1:1]};
+    end else if (setup_busy && setup_step == StepWidth'(ProductSteps)) begin
+      product_high[StrideWidth-1:HalfStride] <= product_high[StrideWidth-1:HalfStride]
+                                              + HalfStride'(product_carry);
+      product_carry <= 1'b0;
     end
     if (setup_busy && setup_step == StepWidth'(ProductSteps)) begin
       {right_carry, right_row_addr[HalfAddr-1:0]} <= {1'b0, job.right_base[HalfAddr-1:0]}
