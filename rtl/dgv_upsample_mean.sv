@@ -171,31 +171,56 @@ module dgv_upsample_mean
     return result;
   endfunction
 
-  logic  [QuadWidth-1:0] out_quad;
-  logic  [    Lanes-1:0] clamp;
-  half_t                 out_first;
-  half_t                 out_second;
+  // ---------------------------------------------------------------------------
+  // Write register
+  // ---------------------------------------------------------------------------
+  // Each half has its own adders and the half is chosen after them, which
+  // keeps the wide valid select off the adder inputs.
+  logic [QuadWidth-1:0] last_quad;
+  logic [    Lanes-1:0] low_clamp;
+  logic [    Lanes-1:0] high_clamp;
+  logic                 row_done_q;
 
-  assign out_quad   = high_valid_q ? high_quad_q : quad_q;
-  assign out_first  = high_valid_q ? first_high_q : first_data[HalfBits-1:0];
-  assign out_second = high_valid_q ? second_high_q : second_low_q;
+  assign last_quad = quads - 1'b1;
 
   always_comb begin
-    clamp = '0;
-    if (odd_width && (out_quad == quads - 1'b1)) begin
-      clamp[last_lane] = 1'b1;
+    low_clamp  = '0;
+    high_clamp = '0;
+    if (odd_width && (quad_q == last_quad)) begin
+      low_clamp[last_lane] = 1'b1;
+    end
+    if (odd_width && (high_quad_q == last_quad)) begin
+      high_clamp[last_lane] = 1'b1;
     end
   end
 
-  assign write_mean = means(out_first, out_second, clamp);
-  assign write      = (low_valid_q || high_valid_q) && (out_quad < quads);
-  assign write_quad = out_quad;
-  assign write_row  = high_valid_q ? high_row_q : row_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      write      <= 1'b0;
+      row_done_q <= 1'b0;
+    end else begin
+      write      <= (low_valid_q && (quad_q < quads)) || (high_valid_q && (high_quad_q < quads));
+      row_done_q <= high_valid_q && high_row_end_q;
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    if (high_valid_q) begin
+      write_mean <= means(first_high_q, second_high_q, high_clamp);
+      write_quad <= high_quad_q;
+      write_row  <= high_row_q;
+    end else if (low_valid_q) begin
+      write_mean <= means(first_data[HalfBits-1:0], second_low_q, low_clamp);
+      write_quad <= quad_q;
+      write_row  <= row_q;
+    end
+  end
+
+  // A row counts once its last write has left the write register
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       rows_done <= '0;
-    end else if (high_valid_q && high_row_end_q) begin
+    end else if (row_done_q) begin
       rows_done <= rows_done + 1'b1;
     end
   end

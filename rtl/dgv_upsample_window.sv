@@ -86,20 +86,62 @@ module dgv_upsample_window
 
   assign unused_quads = ^{map_quad[QuadWidth-1:LineAddrWidth], mean_quad[QuadWidth-1:LineAddrWidth]};
 
-  map_word_t                  map_read   [Slots];
-  mean_word_t                 mean_read  [Slots];
-  logic                       read_go;
-  logic       [QuadWidth-1:0] fetch_quad;
+  map_word_t                      map_read     [Slots];
+  mean_word_t                     mean_read    [Slots];
+  logic                           read_go;
+  logic       [    QuadWidth-1:0] fetch_quad;
+
+  // Write registers of each slot
+  logic       [        Slots-1:0] map_write_q;
+  logic       [LineAddrWidth-1:0] map_addr_q   [Slots];
+  map_word_t                      map_data_q   [Slots];
+  logic       [        Slots-1:0] mean_write_q;
+  logic       [LineAddrWidth-1:0] mean_addr_q  [Slots];
+  mean_word_t                     mean_data_q  [Slots];
+  logic       [       YWidth-1:0] map_rows_q;
+  logic       [       YWidth-1:0] mean_rows_q;
+
+  // Row counts follow the write registers, so a row is complete in the RAMs
+  // before the prefetch sees it
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      map_rows_q  <= '0;
+      mean_rows_q <= '0;
+    end else begin
+      map_rows_q  <= map_rows;
+      mean_rows_q <= mean_rows;
+    end
+  end
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+    // Every slot has its own copy of the write so that no register drives the
+    // pins of all four slots. Data and address are taken every cycle, only
+    // the enables are decoded.
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        map_write_q[slot]  <= 1'b0;
+        mean_write_q[slot] <= 1'b0;
+      end else begin
+        map_write_q[slot]  <= map_write && (map_slot == SlotWidth'(slot));
+        mean_write_q[slot] <= mean_write && (mean_slot == SlotWidth'(slot));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      map_addr_q[slot]  <= LineAddrWidth'(map_quad);
+      map_data_q[slot]  <= {map_disp, map_conf};
+      mean_addr_q[slot] <= LineAddrWidth'(mean_quad);
+      mean_data_q[slot] <= mean_value;
+    end
+
     dgv_ram_1r1w #(
         .Width($bits(map_word_t)),
         .Depth(LineDepth)
     ) u_map (
         .clk       (clk),
-        .write_en  (map_write && (map_slot == SlotWidth'(slot))),
-        .write_addr(LineAddrWidth'(map_quad)),
-        .write_data({map_disp, map_conf}),
+        .write_en  (map_write_q[slot]),
+        .write_addr(map_addr_q[slot]),
+        .write_data(map_data_q[slot]),
         .write_mask('1),
         .read_en   (read_go),
         .read_addr (LineAddrWidth'(fetch_quad)),
@@ -111,9 +153,9 @@ module dgv_upsample_window
         .Depth(LineDepth)
     ) u_mean (
         .clk       (clk),
-        .write_en  (mean_write && (mean_slot == SlotWidth'(slot))),
-        .write_addr(LineAddrWidth'(mean_quad)),
-        .write_data(mean_value),
+        .write_en  (mean_write_q[slot]),
+        .write_addr(mean_addr_q[slot]),
+        .write_data(mean_data_q[slot]),
         .write_mask('1),
         .read_en   (read_go),
         .read_addr (LineAddrWidth'(fetch_quad)),
@@ -145,12 +187,18 @@ module dgv_upsample_window
   logic                   queue_tail;
   logic   [          1:0] queue_count;
 
-  assign fetch_need      = ({1'b0, fetch_row} + (YWidth + 1)'(2) > {1'b0, low_height})
-      ? {1'b0, low_height} : {1'b0, fetch_row} + (YWidth + 1)'(2);
-  assign fetch_ready = ({1'b0, map_rows} >= fetch_need) && ({1'b0, mean_rows} >= fetch_need);
+  // The read enable drives the pins of every slot, so it comes from registers
+  // through compares alone. The need of the next centre row is loaded as the
+  // row advances, and room takes no credit for a group popped this cycle.
+  function automatic logic [YWidth:0] need(input logic [YWidth:0] rows,
+                                           input logic [YWidth-1:0] limit);
+    return (rows > {1'b0, limit}) ? {1'b0, limit} : rows;
+  endfunction
+
+  assign fetch_ready = ({1'b0, map_rows_q} >= fetch_need) && ({1'b0, mean_rows_q} >= fetch_need);
   assign fetch_last_quad = (fetch_quad == quads - 1'b1);
   assign fetch_last_pass = fetch_lower || ({fetch_row, 1'b1} >= {1'b0, height});
-  assign room = (queue_count + 2'(in_flight) - 2'(group_pop)) < 2'd2;
+  assign room = (queue_count + 2'(in_flight)) < 2'd2;
   assign read_go = (fetch_row != low_height) && fetch_ready && room;
   assign released = fetch_row;
 
@@ -164,6 +212,7 @@ module dgv_upsample_window
       fetch_row   <= '0;
       fetch_lower <= 1'b0;
       fetch_quad  <= '0;
+      fetch_need  <= need((YWidth + 1)'(2), low_height);
       in_flight   <= 1'b0;
     end else begin
       in_flight <= read_go;
@@ -172,7 +221,8 @@ module dgv_upsample_window
         if (fetch_last_quad) begin
           fetch_lower <= !fetch_last_pass;
           if (fetch_last_pass) begin
-            fetch_row <= fetch_row + 1'b1;
+            fetch_row  <= fetch_row + 1'b1;
+            fetch_need <= need({1'b0, fetch_row} + (YWidth + 1)'(3), low_height);
           end
         end
       end
