@@ -229,6 +229,12 @@ confidence     that of the centre level-1 pixel, 0 for an invalid output
 
 The upsampler produces one full-resolution pixel per cycle with a pipelined divider.
 
+Level-1 rows and their guide means are held in four line buffer slots, row j in slot j mod 4. Every slot
+has its own write register, and the guide means are registered once more after their adders, so a map group
+reaches its slot one cycle after it is taken and a guide mean two cycles after its sum is formed. The window
+reads a level-1 row only after its last map and mean writes are in the slot, and row j is written only after
+the last read of row j − 4.
+
 3 Units
 =======
 
