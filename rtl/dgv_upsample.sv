@@ -175,12 +175,23 @@ module dgv_upsample
   logic [    Lanes-1:0][PixelWidth-1:0] mean_value;
   logic [   YWidth-1:0]                 mean_rows;
 
-  function automatic logic row_open(input logic [YWidth-1:0] row,
-                                    input logic [YWidth-1:0] done_rows);
-    return (row < YWidth'(Slots)) || ({1'b0, row} <= {1'b0, done_rows} + (YWidth + 1)'(Slots - 2));
+  logic [     YWidth:0]                 open_limit;
+
+  // The limit lags the release by a cycle, which only delays a write, and
+  // keeps the adder out of the ready paths
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      open_limit <= (YWidth + 1)'(Slots - 2);
+    end else begin
+      open_limit <= {1'b0, released} + (YWidth + 1)'(Slots - 2);
+    end
+  end
+
+  function automatic logic row_open(input logic [YWidth-1:0] row, input logic [YWidth:0] limit);
+    return (row < YWidth'(Slots)) || ({1'b0, row} <= limit);
   endfunction
 
-  assign pixels.ready = (state == StateRun) && row_open(map_row, released);
+  assign pixels.ready = (state == StateRun) && row_open(map_row, open_limit);
   assign map_write    = pixels.valid && pixels.ready;
 
   always_ff @(posedge clk) begin
@@ -213,7 +224,7 @@ module dgv_upsample
       .in_ready  (mean_beat_ready),
       .in_data   (mean_beat),
       .row       (mean_row),
-      .row_open  (row_open(mean_row, released)),
+      .row_open  (row_open(mean_row, open_limit)),
       .write     (mean_write),
       .write_row (mean_write_row),
       .write_quad(mean_quad),
