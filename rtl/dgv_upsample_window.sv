@@ -318,15 +318,20 @@ module dgv_upsample_window
   logic                 column_end;
   logic                 need_column;
   logic                 go;
+  logic    [XWidth-1:0] x_next;
   logic                 x_last;
+  logic                 x_more;
   logic                 row_done;
   logic                 frame_done;
 
   // Only the centre column's confidence is used
   assign unused_left = ^{left.conf, right.conf};
-  assign x_last = (x == width - 1'b1);
+
+  // The row end and whether a column is left to load are registered with x,
+  // because go enables every window and issue register
+  assign x_next = x_last ? '0 : x + 1'b1;
   assign column_end = x[0] || x_last;
-  assign need_column = column_end && ((XWidth'(x[XWidth-1:1]) + XWidth'(2)) < low_width);
+  assign need_column = column_end && x_more;
   assign go = (walk == WalkPixels) && issue_room && guide_valid && (!need_column || column_valid);
   assign row_done = go && x_last;
   assign frame_done  = row_done && (out_row == low_height - 1'b1)
@@ -346,6 +351,8 @@ module dgv_upsample_window
     if (!rst_n || clear) begin
       walk      <= WalkLoadFirst;
       x         <= '0;
+      x_last    <= (width == XWidth'(1));
+      x_more    <= (XWidth'(2) < low_width);
       out_row   <= '0;
       out_lower <= 1'b0;
     end else begin
@@ -362,7 +369,9 @@ module dgv_upsample_window
         end
         WalkPixels: begin
           if (go) begin
-            x <= x_last ? '0 : x + 1'b1;
+            x      <= x_next;
+            x_last <= (x_next == width - 1'b1);
+            x_more <= (XWidth'(x_next[XWidth-1:1]) + XWidth'(2)) < low_width;
           end
           if (row_done) begin
             if (out_lower || ({out_row, 1'b1} >= {1'b0, height})) begin
