@@ -114,24 +114,34 @@ module dgv_upsample_window
   end
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
-    // Every slot has its own copy of the write so that no register drives the
-    // pins of all four slots. Data and address are taken every cycle, only
-    // the enables are decoded.
+    // Every slot has its own copy of the write, so no register drives the
+    // pins of all four slots. A copy loads only for writes to its own slot,
+    // which also keeps synthesis from merging the copies into one.
+    logic map_hit;
+    logic mean_hit;
+
+    assign map_hit  = map_write && (map_slot == SlotWidth'(slot));
+    assign mean_hit = mean_write && (mean_slot == SlotWidth'(slot));
+
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
         map_write_q[slot]  <= 1'b0;
         mean_write_q[slot] <= 1'b0;
       end else begin
-        map_write_q[slot]  <= map_write && (map_slot == SlotWidth'(slot));
-        mean_write_q[slot] <= mean_write && (mean_slot == SlotWidth'(slot));
+        map_write_q[slot]  <= map_hit;
+        mean_write_q[slot] <= mean_hit;
       end
     end
 
     always_ff @(posedge clk) begin
-      map_addr_q[slot]  <= LineAddrWidth'(map_quad);
-      map_data_q[slot]  <= {map_disp, map_conf};
-      mean_addr_q[slot] <= LineAddrWidth'(mean_quad);
-      mean_data_q[slot] <= mean_value;
+      if (map_hit) begin
+        map_addr_q[slot] <= LineAddrWidth'(map_quad);
+        map_data_q[slot] <= {map_disp, map_conf};
+      end
+      if (mean_hit) begin
+        mean_addr_q[slot] <= LineAddrWidth'(mean_quad);
+        mean_data_q[slot] <= mean_value;
+      end
     end
 
     dgv_ram_1r1w #(
