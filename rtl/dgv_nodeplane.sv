@@ -366,7 +366,8 @@ module dgv_nodeplane
 
   // Outer values by side source: an import, or the initial message, which is
   // zero in an unseeded tile. The north and south second pass reads back the
-  // border copies.
+  // border copies. Outer norms go ungated, because the norm store's lane
+  // selects already hold which sides are imported.
   always_comb begin
     logic [NumEdges-1:0] imported;
     logic [NumEdges-1:0] kept;
@@ -396,10 +397,10 @@ module dgv_nodeplane
           outer_msg[r][EdgeEast] = pair_value[r/2];
         end
       end
-      outer_norm[r][EdgeNorth] = imported[EdgeNorth] ? horiz_norm[SideNorth] : '0;
-      outer_norm[r][EdgeSouth] = imported[EdgeSouth] ? horiz_norm[SideSouth] : '0;
-      outer_norm[r][EdgeWest]  = imported[EdgeWest] ? side_norm[SideWest][r] : '0;
-      outer_norm[r][EdgeEast]  = imported[EdgeEast] ? side_norm[SideEast][r] : '0;
+      outer_norm[r][EdgeNorth] = horiz_norm[SideNorth];
+      outer_norm[r][EdgeSouth] = horiz_norm[SideSouth];
+      outer_norm[r][EdgeWest]  = side_norm[SideWest][r];
+      outer_norm[r][EdgeEast]  = side_norm[SideEast][r];
     end
   end
 
@@ -510,6 +511,10 @@ module dgv_nodeplane
   // ---------------------------------------------------------------------------
   // Norms
   // ---------------------------------------------------------------------------
+  logic start_s4;
+
+  assign start_s4 = beat_s4.valid && beat_s4.first;
+
   dgv_np_norm #(
       .Rows(Rows)
   ) u_norm (
@@ -524,7 +529,8 @@ module dgv_nodeplane
       .launch        (launch),
       .sample        (sample),
       .prefetch_ready(prefetch_ready),
-      .zig_out       (zig_out),
+      .load_select   (start_s4),
+      .zig_s4        (zig_s4),
       .outer_norm    (outer_norm),
       .lane_norm     (pe.norm)
   );

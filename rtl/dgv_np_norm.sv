@@ -31,7 +31,8 @@ module dgv_np_norm
     output logic    prefetch_ready,
 
     // Norms of the presented zigzag, and of edges that leave the tile
-    input  np_zig_t                                          zig_out,
+    input  logic                                             load_select,
+    input  np_zig_t                                          zig_s4,
     input  logic    [NumPe-1:0][NumEdges-1:0][NormWidth-1:0] outer_norm,
     output logic    [NumPe-1:0][NumEdges-1:0][NormWidth-1:0] lane_norm
 );
@@ -45,7 +46,7 @@ module dgv_np_norm
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{tile, plan_zig, zig_out, out_norm};
+  assign unused_inputs = ^{tile, plan_zig, zig_s4, out_norm};
 
   typedef struct packed {
     logic [NormWidth-1:0] south;
@@ -188,6 +189,60 @@ module dgv_np_norm
   end
 
   // ---------------------------------------------------------------------------
+  // Lane norm selects, decoded at stage 4
+  // ---------------------------------------------------------------------------
+  // Each lane keeps its own one-hot select per edge, loaded with the zigzag a
+  // cycle before its first beat. The PE's norm input is then one AND-OR gate
+  // from registers, and no tile or zigzag bit fans out across the lanes on the
+  // way to its subtractor.
+  typedef struct packed {
+    logic captured;
+    logic prefetched;
+    logic outer;
+  } source_t;
+
+  source_t [Rows-1:0][NumEdges-1:0] source;
+
+  always_ff @(posedge clk) begin
+    if (load_select) begin
+      for (int r = 0; r < Rows; r++) begin
+        logic                odd;
+        logic [  RowWidth:0] row;
+        logic                lane_on;
+        logic                inner_ok;
+        logic [NumEdges-1:0] inner;
+        logic [NumEdges-1:0] imported;
+
+        odd              = (r % 2 == 1) ^ tile.parity;
+        row              = (RowWidth + 1)'(r);
+        lane_on          = zig_s4.col_ok[odd] && (row < tile.rows);
+        inner_ok         = lane_on && !zig_s4.first_level;
+
+        inner[EdgeNorth] = (r != 0);
+        inner[EdgeEast]  = zig_s4.east_in[odd];
+        inner[EdgeSouth] = (row + 1 < tile.rows);
+        inner[EdgeWest]  = zig_s4.west_in[odd];
+        for (int j = 0; j < NumEdges; j++) begin
+          imported[j] = (tile.side[j] == SideImport);
+        end
+
+        // North and south of an odd-column lane always come from the capture
+        for (int j = 0; j < NumEdges; j++) begin
+          logic from_capture;
+          unique case (edge_e'(j))
+            EdgeNorth, EdgeSouth: from_capture = odd || zig_s4.norm_bypass;
+            EdgeEast:             from_capture = 1'b1;
+            default:              from_capture = zig_s4.norm_bypass;
+          endcase
+          source[r][j].captured   <= inner_ok && inner[j] && from_capture;
+          source[r][j].prefetched <= inner_ok && inner[j] && !from_capture;
+          source[r][j].outer      <= lane_on && !inner[j] && imported[j];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Lane norms: held from the zigzag's first beat past its sample point
   // ---------------------------------------------------------------------------
   // When the ring entry was written by the zigzag just before (every zigzag
@@ -195,48 +250,28 @@ module dgv_np_norm
   always_comb begin
     lane_norm = '0;
     for (int r = 0; r < Rows; r++) begin
-      logic                 odd;
-      logic [   RowWidth:0] row;
-      int                   above;
-      int                   below;
-      logic [NormWidth-1:0] west;
-      logic [NormWidth-1:0] east;
-      logic [NormWidth-1:0] north;
-      logic [NormWidth-1:0] south;
+      int                                 above;
+      int                                 below;
+      logic [NumEdges-1:0][NormWidth-1:0] from_capture;
+      logic [NumEdges-1:0][NormWidth-1:0] from_ring;
 
-      odd   = (r % 2 == 1) ^ tile.parity;
-      row   = (RowWidth + 1)'(r);
-      above = (r == 0) ? 0 : r - 1;
-      below = (r == Rows - 1) ? r : r + 1;
+      above                   = (r == 0) ? 0 : r - 1;
+      below                   = (r == Rows - 1) ? r : r + 1;
 
-      if (zig_out.norm_bypass) begin
-        west  = captured[r][EdgeEast];
-        north = captured[above][EdgeSouth];
-        south = captured[below][EdgeNorth];
-      end else begin
-        west  = (r % 2 == 1) ? prefetched[r/2].east_odd : prefetched[r/2].east_even;
-        north = prefetched[above/2].south;
-        south = prefetched[below/2].north;
-      end
-      if (odd) begin
-        north = captured[above][EdgeSouth];
-        south = captured[below][EdgeNorth];
-      end
+      from_capture[EdgeNorth] = captured[above][EdgeSouth];
+      from_capture[EdgeEast]  = captured[r][EdgeWest];
+      from_capture[EdgeSouth] = captured[below][EdgeNorth];
+      from_capture[EdgeWest]  = captured[r][EdgeEast];
 
-      if (zig_out.first_level) begin
-        north = '0;
-        south = '0;
-        west  = '0;
-        east  = '0;
-      end else begin
-        east = captured[r][EdgeWest];
-      end
+      from_ring[EdgeNorth]    = prefetched[above/2].south;
+      from_ring[EdgeEast]     = '0;
+      from_ring[EdgeSouth]    = prefetched[below/2].north;
+      from_ring[EdgeWest]     = (r % 2 == 1) ? prefetched[r/2].east_odd : prefetched[r/2].east_even;
 
-      if (zig_out.col_ok[odd] && (row < tile.rows)) begin
-        lane_norm[r][EdgeNorth] = (r != 0) ? north : outer_norm[r][EdgeNorth];
-        lane_norm[r][EdgeEast]  = zig_out.east_in[odd] ? east : outer_norm[r][EdgeEast];
-        lane_norm[r][EdgeSouth] = (row + 1 < tile.rows) ? south : outer_norm[r][EdgeSouth];
-        lane_norm[r][EdgeWest]  = zig_out.west_in[odd] ? west : outer_norm[r][EdgeWest];
+      for (int j = 0; j < NumEdges; j++) begin
+        lane_norm[r][j] = ({NormWidth{source[r][j].captured}} & from_capture[j])
+                        | ({NormWidth{source[r][j].prefetched}} & from_ring[j])
+                        | ({NormWidth{source[r][j].outer}} & outer_norm[r][j]);
       end
     end
   end
