@@ -332,11 +332,19 @@ module dgv_np_seq
   // Selection credits
   // ---------------------------------------------------------------------------
   // A zigzag with final nodes takes a queue slot in selection, so it starts
-  // only with a credit in hand. The test must give exactly the OR of the
-  // final_node flags formed at stage 4, or credits leak or slots overflow.
-  // The column parities that hold final rows follow the tile a cycle late,
-  // which is before its first launch.
+  // only with a credit in hand. The column parities that hold final rows are
+  // the OR of the stage-4 row rule over the lanes of each parity, and follow
+  // the tile a cycle late, which is before its first launch.
   localparam int CreditWidth = $clog2(Credits + 1);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic final_row(input int r, input np_tile_t t);
+    logic [RowWidth:0] row;
+    row = (RowWidth + 1)'(r);
+    return (r < Rows) && (row < t.rows) && (row >= t.core_row0) && (row <= t.core_row1)
+        && (t.out_kind != OutNone);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [CreditWidth-1:0] credits;
   logic [            1:0] final_cols;
@@ -344,16 +352,12 @@ module dgv_np_seq
   logic                   credit_take;
 
   always_ff @(posedge clk) begin
-    logic [RowWidth:0] last_row;
-    logic              any_row;
-    last_row = tile.core_row1;
-    if (last_row > tile.rows - 1'b1) last_row = tile.rows - 1'b1;
-    if (last_row > (RowWidth + 1)'(Rows - 1)) last_row = (RowWidth + 1)'(Rows - 1);
-    any_row = (tile.rows != '0) && (last_row >= tile.core_row0) && (tile.out_kind != OutNone);
-    for (int odd = 0; odd < 2; odd++) begin
-      final_cols[odd] <= any_row
-          && ((last_row > tile.core_row0) || (tile.core_row0[0] == (odd[0] ^ tile.parity)));
+    logic [1:0] any_row;
+    any_row = '0;
+    for (int r = 0; r < NumPe; r++) begin
+      any_row[r[0]^tile.parity] |= final_row(r, tile);
     end
+    final_cols <= any_row;
   end
 
   assign zig_final   = zig.final_level && ((zig.col_ok & zig.core_col & final_cols) != '0);
@@ -587,11 +591,11 @@ module dgv_np_seq
       for (int r = 0; r < NumPe; r++) begin
         logic                odd;
         logic [  RowWidth:0] row;
-        logic                valid_lane;
+        logic                core_row;
         logic [NumEdges-1:0] leaves;
         odd               = r[0] ^ tile.parity;
         row               = (RowWidth + 1)'(r);
-        valid_lane        = (r < Rows) && (row < tile.rows) && zig_s4.col_ok[odd];
+        core_row          = final_row(r, tile);
         leaves[EdgeNorth] = (r == 0);
         leaves[EdgeEast]  = !zig_s4.east_in[odd];
         leaves[EdgeSouth] = (row + 1 >= tile.rows);
@@ -600,8 +604,8 @@ module dgv_np_seq
           edge_zero[r][j] <= leaves[j] && (tile.side[j] == SideZero);
         end
         info.col_odd[r] <= odd;
-        info.final_node[r] <= valid_lane && zig_s4.final_level && zig_s4.core_col[odd]
-            && (row >= tile.core_row0) && (row <= tile.core_row1) && (tile.out_kind != OutNone);
+        info.final_node[r] <= core_row && zig_s4.final_level && zig_s4.col_ok[odd]
+            && zig_s4.core_col[odd];
       end
       info.level  <= tile.level;
       info.x_left <= zig_s4.x_left;
