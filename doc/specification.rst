@@ -333,8 +333,12 @@ pass, so the PE holds no L-deep buffer. The store's read of a value written a fe
 stale, so the PE uses its own copies for the first few second-pass beats.
 
 The next zigzag reads the norms that this one forms, so the zigzag period must be held to 2L + 6 cycles or
-less. It is 2L + 5. The store alternates the pass direction at every zigzag, so that the first values a zigzag reads were
-written longest ago.
+less. It is 2L + 5. The PE takes a zigzag's norms with its first beat, and the store forms them without a
+register from its capture register, its norm ring and the imported norms. The source of each lane's norm on
+every edge is decoded at stage 4 of the store's beat pipeline, a cycle before the first beat, and held in a
+register of that lane. The PE's norm input is therefore one gate from registers, and no tile or zigzag field
+fans out across the lanes on the way to its subtractor. The store alternates the pass direction at every
+zigzag, so that the first values a zigzag reads were written longest ago.
 
 4.4 Costs
 ---------
@@ -364,10 +368,16 @@ end. The queue has four slots, and selection lends each one to the store's seque
 dgv_belief_if. The sequencer launches a zigzag whose final_node flags are not all clear only while it holds a
 credit, and takes one at the launch. Selection pulses credit for one cycle each time a slot has handed out
 its last node. A write port that takes few requests therefore stretches the zigzag period, and no node
-result is lost. The sequencer predicts the flags at launch from the zigzag's columns and the tile's core
-rows, by the rule that forms final_node at stage 4. An assertion in the selection checker flags a full queue
-at the end of such a zigzag, and one in the sequencer's checker flags a credit returned that was never lent.
-A flush empties the slots and gives every credit back to the sequencer.
+result is lost.
+
+A row is final when it lies in the tile and between the tile's first and last core rows, and the tile writes
+outputs. At stage 4 the sequencer sets final_node for a lane whose row is final, whose column is a core column
+of the zigzag and whose level is a final level. The same row rule, ORed over the rows of each column parity,
+is registered a cycle after the tile is taken and before its first launch. A zigzag needs a credit when it is
+at a final level and one of its core columns has a parity that holds a final row, which is exactly when one of
+its final_node flags will be set. An assertion in the selection checker flags a full queue at the end of such
+a zigzag, and one in the sequencer's checker flags a credit returned that was never lent. A flush empties the
+slots and gives every credit back to the sequencer.
 
 A credit is out from the launch of its zigzag until the last of its nodes leaves the queue. That spans the
 L first-pass beats, the pipeline of the store, the PEs and the trackers, and one cycle per final node, at
