@@ -10,19 +10,31 @@ module dgv_cost_census
   import dgv_pkg::*;
   import dgv_cost_pkg::*;
 (
-    input  logic                                                         clk,
-    input  logic                                                         rst_n,
-    input  logic                                                         flush,
-    input  logic                                                         advance,
-    input  cost_job_t                                                    job,
-    input  cost_item_t                                                   item_in,
-    input  logic       [WindowRows-1:0][RightWindow-1:0][PixelWidth-1:0] right_window,
-    input  logic       [WindowRows-1:0][ LeftWindow-1:0][PixelWidth-1:0] left_window,
-    output cost_item_t                                                   item_out,
-    output logic       [RightCodes-1:0][   CodeBits-1:0]                 right_code,
-    output logic       [RightCodes-1:0][ PixelWidth-1:0]                 right_pixel,
-    output logic       [ LeftCodes-1:0][   CodeBits-1:0]                 left_code,
-    output logic       [ LeftCodes-1:0][ PixelWidth-1:0]                 left_pixel
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    input  logic                                                          flush,
+    input  logic                                                          advance,
+    input  cost_job_t                                                     job,
+    input  cost_item_t                                                    item_in,
+    input  logic       [ WindowRows-1:0][RightWindow-1:0][PixelWidth-1:0] right_window,
+    input  logic       [ WindowRows-1:0][ LeftWindow-1:0][PixelWidth-1:0] left_window,
+    input  logic       [ WindowRows-1:0][ PixelWidth-1:0]                 right_low_pixel,
+    input  logic       [ WindowRows-1:0][ PixelWidth-1:0]                 right_high_pixel,
+    input  logic       [RightWindow-1:0]                                  right_low_select,
+    input  logic       [RightWindow-1:0]                                  right_high_select,
+    input  logic       [ WindowRows-1:0][ PixelWidth-1:0]                 left_low_pixel,
+    input  logic       [ WindowRows-1:0][ PixelWidth-1:0]                 left_high_pixel,
+    input  logic       [ LeftWindow-1:0]                                  left_low_select,
+    input  logic       [ LeftWindow-1:0]                                  left_high_select,
+    input  logic                                                          right_low_full,
+    input  logic                                                          right_high_empty,
+    input  logic                                                          left_low_full,
+    input  logic                                                          left_high_empty,
+    output cost_item_t                                                    item_out,
+    output logic       [ RightCodes-1:0][   CodeBits-1:0]                 right_code,
+    output logic       [ RightCodes-1:0][ PixelWidth-1:0]                 right_pixel,
+    output logic       [  LeftCodes-1:0][   CodeBits-1:0]                 left_code,
+    output logic       [  LeftCodes-1:0][ PixelWidth-1:0]                 left_pixel
 );
 
   localparam int CentreRow = HaloRows;
@@ -57,60 +69,6 @@ module dgv_cost_census
   // ---------------------------------------------------------------------------
   // Edge replication
   // ---------------------------------------------------------------------------
-  // Positions left of column 0 take column 0, and positions right of W0 - 1 take
-  // W0 - 1. When the edge column lies outside the window, every copied position
-  // feeds only codes that are never used.
-  function automatic logic [WindowRows-1:0][RightWindow-1:0][PixelWidth-1:0] replicate_right(
-      input logic [WindowRows-1:0][RightWindow-1:0][PixelWidth-1:0] window,
-      input logic [EdgeWidth-1:0] low_edge, input logic [EdgeWidth-1:0] high_edge);
-    logic [WindowRows-1:0][RightWindow-1:0][PixelWidth-1:0] result;
-    logic [31:0][PixelWidth-1:0] padded;
-    logic [4:0] low_position;
-    logic [4:0] high_position;
-    low_position  = (low_edge > EdgeWidth'(RightWindow - 1)) ? 5'(RightWindow - 1) : low_edge;
-    high_position = (high_edge == '0) ? 5'd0 : high_edge - 1'b1;
-    for (int window_row = 0; window_row < WindowRows; window_row++) begin
-      padded = (32 * PixelWidth)'(window[window_row]);
-      for (int position = 0; position < RightWindow; position++) begin
-        if (EdgeWidth'(position) < low_edge) begin
-          result[window_row][position] = padded[low_position];
-        end else if (EdgeWidth'(position) >= high_edge) begin
-          result[window_row][position] = padded[high_position];
-        end else begin
-          result[window_row][position] = window[window_row][position];
-        end
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic [WindowRows-1:0][LeftWindow-1:0][PixelWidth-1:0] replicate_left(
-      input logic [WindowRows-1:0][LeftWindow-1:0][PixelWidth-1:0] window,
-      input logic [EdgeWidth-1:0] low_edge, input logic [EdgeWidth-1:0] high_edge);
-    logic [WindowRows-1:0][LeftWindow-1:0][PixelWidth-1:0] result;
-    logic [15:0][PixelWidth-1:0] padded;
-    logic [3:0] low_position;
-    logic [3:0] high_position;
-    low_position  = (low_edge > EdgeWidth'(LeftWindow - 1)) ? 4'(LeftWindow - 1) : 4'(low_edge);
-    high_position = (high_edge == '0) ? 4'd0 : 4'(high_edge - 1'b1);
-    for (int window_row = 0; window_row < WindowRows; window_row++) begin
-      padded = window[window_row];
-      for (int position = 0; position < LeftWindow; position++) begin
-        if (EdgeWidth'(position) < low_edge) begin
-          result[window_row][position] = padded[low_position];
-        end else if (EdgeWidth'(position) >= high_edge) begin
-          result[window_row][position] = padded[high_position];
-        end else begin
-          result[window_row][position] = window[window_row][position];
-        end
-      end
-    end
-    return result;
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Codes
-  // ---------------------------------------------------------------------------
   logic [WindowRows-1:0][RightWindow-1:0][PixelWidth-1:0] right_pixels;
   logic [WindowRows-1:0][ LeftWindow-1:0][PixelWidth-1:0] left_pixels;
   logic [RightCodes-1:0][   CodeBits-1:0]                 right_next;
@@ -121,11 +79,48 @@ module dgv_cost_census
                         job.ad_thresh,
                         job.left_base, job.right_base, job.img_stride};
 
-  assign right_pixels = replicate_right(
-      right_window, item_in.right_low_edge, item_in.right_high_edge
-  );
-  assign left_pixels = replicate_left(left_window, item_in.left_low_edge, item_in.left_high_edge);
+  // Positions left of column 0 take column 0, and positions right of W0 - 1 take
+  // W0 - 1. When the edge column lies outside the window, every copied position
+  // takes the nearest window pixel and feeds only codes that are never used.
+  logic [WindowRows-1:0][PixelWidth-1:0] right_low;
+  logic [WindowRows-1:0][PixelWidth-1:0] right_high;
+  logic [WindowRows-1:0][PixelWidth-1:0] left_low;
+  logic [WindowRows-1:0][PixelWidth-1:0] left_high;
 
+  always_comb begin
+    for (int window_row = 0; window_row < WindowRows; window_row++) begin
+      right_low[window_row] = right_low_full ? right_window[window_row][RightWindow-1]
+                                             : right_low_pixel[window_row];
+      right_high[window_row] = right_high_empty ? right_window[window_row][0]
+                                                : right_high_pixel[window_row];
+      left_low[window_row] = left_low_full ? left_window[window_row][LeftWindow-1]
+                                           : left_low_pixel[window_row];
+      left_high[window_row] = left_high_empty ? left_window[window_row][0]
+                                              : left_high_pixel[window_row];
+      for (int position = 0; position < RightWindow; position++) begin
+        if (right_low_select[position]) begin
+          right_pixels[window_row][position] = right_low[window_row];
+        end else if (right_high_select[position]) begin
+          right_pixels[window_row][position] = right_high[window_row];
+        end else begin
+          right_pixels[window_row][position] = right_window[window_row][position];
+        end
+      end
+      for (int position = 0; position < LeftWindow; position++) begin
+        if (left_low_select[position]) begin
+          left_pixels[window_row][position] = left_low[window_row];
+        end else if (left_high_select[position]) begin
+          left_pixels[window_row][position] = left_high[window_row];
+        end else begin
+          left_pixels[window_row][position] = left_window[window_row][position];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Codes
+  // ---------------------------------------------------------------------------
   always_comb begin
     for (int code = 0; code < RightCodes; code++) begin
       int bit_index;

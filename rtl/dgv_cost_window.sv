@@ -10,30 +10,56 @@ module dgv_cost_window
   import dgv_pkg::*;
   import dgv_cost_pkg::*;
 (
-    input  logic                                                                clk,
-    input  logic                                                                rst_n,
-    input  logic                                                                flush,
-    input  logic                                                                advance,
-    input  cost_item_t                                                          item_in,
-    input  logic       [  RowBanks-1:0][RightWordBanks-1:0][RightWordWidth-1:0] right_data,
-    input  logic       [  RowBanks-1:0][ LeftWordBanks-1:0][ LeftWordWidth-1:0] left_data,
-    output cost_item_t                                                          item_out,
-    output logic       [WindowRows-1:0][   RightWindow-1:0][    PixelWidth-1:0] right_window,
-    output logic       [WindowRows-1:0][    LeftWindow-1:0][    PixelWidth-1:0] left_window
+    input  logic                                                                 clk,
+    input  logic                                                                 rst_n,
+    input  logic                                                                 flush,
+    input  logic                                                                 advance,
+    input  logic       [ BlockShift-1:0]                                         width_low,
+    input  cost_item_t                                                           item_in,
+    input  logic       [   RowBanks-1:0][RightWordBanks-1:0][RightWordWidth-1:0] right_data,
+    input  logic       [   RowBanks-1:0][ LeftWordBanks-1:0][ LeftWordWidth-1:0] left_data,
+    output cost_item_t                                                           item_out,
+    output logic       [ WindowRows-1:0][   RightWindow-1:0][    PixelWidth-1:0] right_window,
+    output logic       [ WindowRows-1:0][    LeftWindow-1:0][    PixelWidth-1:0] left_window,
+    output logic       [ WindowRows-1:0][    PixelWidth-1:0]                     right_low_pixel,
+    output logic       [ WindowRows-1:0][    PixelWidth-1:0]                     right_high_pixel,
+    output logic       [RightWindow-1:0]                                         right_low_select,
+    output logic       [RightWindow-1:0]                                         right_high_select,
+    output logic       [ WindowRows-1:0][    PixelWidth-1:0]                     left_low_pixel,
+    output logic       [ WindowRows-1:0][    PixelWidth-1:0]                     left_high_pixel,
+    output logic       [ LeftWindow-1:0]                                         left_low_select,
+    output logic       [ LeftWindow-1:0]                                         left_high_select,
+    output logic                                                                 right_low_full,
+    output logic                                                                 right_high_empty,
+    output logic                                                                 left_low_full,
+    output logic                                                                 left_high_empty
 );
 
   logic [RowBanks-1:0][BlockBytes-1:0][PixelWidth-1:0] right_block;
   logic [RowBanks-1:0][BlockBytes-1:0][PixelWidth-1:0] left_block;
   logic [WindowRows-1:0][RightWindow-1:0][PixelWidth-1:0] right_next;
   logic [WindowRows-1:0][LeftWindow-1:0][PixelWidth-1:0] left_next;
+  logic [WindowRows-1:0][PixelWidth-1:0] right_low_next;
+  logic [WindowRows-1:0][PixelWidth-1:0] right_high_next;
+  logic [WindowRows-1:0][PixelWidth-1:0] left_low_next;
+  logic [WindowRows-1:0][PixelWidth-1:0] left_high_next;
+  logic [RightWindow-1:0] right_low_select_next;
+  logic [RightWindow-1:0] right_high_select_next;
+  logic [LeftWindow-1:0] left_low_select_next;
+  logic [LeftWindow-1:0] left_high_select_next;
   logic [BlockShift-1:0] right_rotate;
   logic [BlockShift-1:0] left_rotate;
+  logic [BlockShift-1:0] last_byte;
 
   assign right_block  = right_data;
   assign left_block   = left_data;
   assign right_rotate = item_in.right_start[BlockShift-1:0];
   assign left_rotate  = item_in.left_start[BlockShift-1:0];
+  assign last_byte    = width_low - BlockShift'(1);
 
+  // ---------------------------------------------------------------------------
+  // Rotated windows
+  // ---------------------------------------------------------------------------
   always_comb begin
     for (int window_row = 0; window_row < WindowRows; window_row++) begin
       logic [RowBankWidth-1:0] bank;
@@ -49,6 +75,46 @@ module dgv_cost_window
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Edge pixels and copy selects
+  // ---------------------------------------------------------------------------
+  // Column 0 is always in byte 0 of a block and column W0 - 1 in byte
+  // (W0 - 1) mod 32, so the edge pixels need no rotation, and the byte of
+  // W0 - 1 is picked in every bank ahead of the bank mux. A window wholly left
+  // of column 0 (or right of W0 - 1) copies its own last (or first) pixel
+  // instead, which the census stage selects by the flags below.
+  logic [RowBanks-1:0][PixelWidth-1:0] right_last;
+  logic [RowBanks-1:0][PixelWidth-1:0] left_last;
+
+  always_comb begin
+    for (int bank = 0; bank < RowBanks; bank++) begin
+      right_last[bank] = right_block[bank][last_byte];
+      left_last[bank]  = left_block[bank][last_byte];
+    end
+  end
+
+  always_comb begin
+    for (int window_row = 0; window_row < WindowRows; window_row++) begin
+      logic [RowBankWidth-1:0] bank;
+      bank = item_in.row_bank + RowBankWidth'(window_row);
+      right_low_next[window_row] = right_block[bank][0];
+      right_high_next[window_row] = right_last[bank];
+      left_low_next[window_row] = left_block[bank][0];
+      left_high_next[window_row] = left_last[bank];
+    end
+    for (int position = 0; position < RightWindow; position++) begin
+      right_low_select_next[position]  = EdgeWidth'(position) < item_in.right_low_edge;
+      right_high_select_next[position] = EdgeWidth'(position) >= item_in.right_high_edge;
+    end
+    for (int position = 0; position < LeftWindow; position++) begin
+      left_low_select_next[position]  = EdgeWidth'(position) < item_in.left_low_edge;
+      left_high_select_next[position] = EdgeWidth'(position) >= item_in.left_high_edge;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage register
+  // ---------------------------------------------------------------------------
   logic       valid_q;
   cost_item_t item_q;
 
@@ -62,9 +128,21 @@ module dgv_cost_window
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      item_q       <= item_in;
-      right_window <= right_next;
-      left_window  <= left_next;
+      item_q            <= item_in;
+      right_window      <= right_next;
+      left_window       <= left_next;
+      right_low_pixel   <= right_low_next;
+      right_high_pixel  <= right_high_next;
+      right_low_select  <= right_low_select_next;
+      right_high_select <= right_high_select_next;
+      left_low_pixel    <= left_low_next;
+      left_high_pixel   <= left_high_next;
+      left_low_select   <= left_low_select_next;
+      left_high_select  <= left_high_select_next;
+      right_low_full    <= item_in.right_low_edge > EdgeWidth'(RightWindow - 1);
+      right_high_empty  <= item_in.right_high_edge == '0;
+      left_low_full     <= item_in.left_low_edge > EdgeWidth'(LeftWindow - 1);
+      left_high_empty   <= item_in.left_high_edge == '0;
     end
   end
 
