@@ -66,6 +66,7 @@ module dgv_cost_fill
   localparam int BeatShift = 4;
   localparam int RunWidth = 3;
   localparam int HalfAddr = AddrWidth / 2;
+  localparam int RoomCounts = 1 << GroupCountWidth;
 
   fill_state_e                       state;
   logic                              first_group;
@@ -108,6 +109,9 @@ module dgv_cost_fill
   // Group allocation
   // ---------------------------------------------------------------------------
   logic [       RunWidth-1:0] run;
+  logic [ MaxGroupChunks-1:0] ahead;
+  logic [     RoomCounts-1:0] room;
+  logic                       first_room;
   logic [       ChunkWidth:0] chunks_left;
   logic [GroupCountWidth-1:0] want;
   logic                       urgent;
@@ -122,15 +126,29 @@ module dgv_cost_fill
   assign available_view = SlotEntries'(available);
   assign chase_view     = SlotEntries'(chase);
 
+  // Free slots ahead of next_slot, picked by next_slot itself and not by a
+  // wrapped sum, and the runs of free slots as a thermometer
+  always_comb begin
+    ahead = '0;
+    for (int offset = 0; offset < MaxGroupChunks; offset++) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (offset < Slots && next_slot == SlotWidth'(slot)) begin
+          ahead[offset] = available_view[(slot+offset)%Slots];
+        end
+      end
+    end
+    room = '0;
+    room[0] = 1'b1;
+    for (int count = 1; count <= MaxGroupChunks; count++) begin
+      room[count] = room[count-1] && ahead[count-1];
+    end
+  end
+
   always_comb begin
     run = '0;
-    for (int offset = MaxGroupChunks - 1; offset >= 0; offset--) begin
-      if (offset < Slots) begin
-        if (available_view[wrap(next_slot+(SlotWidth+1)'(offset))]) begin
-          run = run + 1'b1;
-        end else begin
-          run = '0;
-        end
+    for (int count = 1; count <= MaxGroupChunks; count++) begin
+      if (room[count]) begin
+        run = RunWidth'(count);
       end
     end
   end
@@ -145,13 +163,18 @@ module dgv_cost_fill
     end
   end
 
+  assign first_room = room[first_group_chunks];
+
   assign urgent = walk_active && walk_ctx == ctx_index && next_chunk <= (ChunkWidth + 1)'(walk_high);
 
-  assign can_alloc = state == FillRun && !group_valid && next_chunk
-                   <= (ChunkWidth + 1)'(chunk_last) && want != '0 && run >= RunWidth'(want)
-                   && (first_group ? want >= first_group_chunks
-                                   : urgent || want > GroupCountWidth'(1)
-                                     || chunks_left == (ChunkWidth + 1)'(1));
+  // Each test on want is split into its tests on chunks_left and on the free
+  // run, so the decision waits only for the thermometer.
+  assign can_alloc = state == FillRun && !group_valid
+                   && next_chunk <= (ChunkWidth + 1)'(chunk_last)
+                   && chunks_left != '0 && room[1]
+                   && (first_group ? chunks_left >= (ChunkWidth + 1)'(first_group_chunks) && first_room
+                                   : urgent || chunks_left == (ChunkWidth + 1)'(1)
+                                     || chunks_left > (ChunkWidth + 1)'(1) && room[2]);
 
   assign alloc_valid = can_alloc;
   assign alloc_slot = next_slot;
@@ -236,8 +259,10 @@ module dgv_cost_fill
   assign start_slot = next_slot;
   assign done       = state == FillDone;
 
+  // The group and row registers load whenever no group is open, so can_alloc
+  // drives only the ring state. Their values are used only while group_valid.
   always_ff @(posedge clk) begin
-    if (can_alloc) begin
+    if (!group_valid) begin
       group_slot  <= next_slot;
       group_count <= want;
       row         <= '0;
@@ -268,7 +293,7 @@ module dgv_cost_fill
   assign step_high = row_high + HalfAddr'(stride[StrideWidth-1:HalfAddr]) + HalfAddr'(row_carry);
 
   always_ff @(posedge clk) begin
-    if (can_alloc) begin
+    if (!group_valid) begin
       row_low   <= group_low[HalfAddr-1:0];
       row_carry <= group_low[HalfAddr];
       row_high  <= tile_high;
