@@ -59,6 +59,7 @@ module tb_cost;
   localparam int ChunkBytes = 64;
   localparam int WindowHalfCols = 4;
   localparam int WindowHalfRows = 3;
+  localparam longint ImageSpacing = 64'h10_0000;
 
   // ---------------------------------------------------------------------------
   // Settings
@@ -90,6 +91,8 @@ module tb_cost;
   int reset_after;
   longint left_base;
   longint right_base;
+  longint image_base;
+  int image_base_given;
   int stride;
 
   initial begin
@@ -123,6 +126,8 @@ module tb_cost;
     if (!$value$plusargs("check_rate=%d", check_rate)) check_rate = 0;
     if (!$value$plusargs("check_reads=%d", check_reads)) check_reads = 0;
     if (!$value$plusargs("reset_after=%d", reset_after)) reset_after = 0;
+    // Left image base in hex, with the right image 1 MB above it
+    image_base_given = $value$plusargs("base=%h", image_base);
   end
 
   // ---------------------------------------------------------------------------
@@ -199,8 +204,19 @@ module tb_cost;
     desc.ad_thresh = PixelWidth'(ad_thresh);
 
     stride = ((width + 15) / 16) * 16 + ((stride_pad / 16) * 16);
-    left_base = 64'h0012_3450_0000 + 64'(16 * $urandom_range(3, 250));
-    right_base = left_base + longint'(stride) * height + 64'(16 * $urandom_range(1, 97)) + 4096;
+    if (image_base_given != 0) begin
+      left_base  = image_base;
+      right_base = image_base + ImageSpacing;
+      if (left_base % 16 != 0 || longint'(stride) * height > ImageSpacing
+          || right_base + ImageSpacing > (64'd1 << AddrWidth)) begin
+        $fatal(1,
+               "base %h is not 16-byte aligned, or the images overlap or leave the address space",
+               image_base);
+      end
+    end else begin
+      left_base  = 64'h0012_3450_0000 + 64'(16 * $urandom_range(3, 250));
+      right_base = left_base + longint'(stride) * height + 64'(16 * $urandom_range(1, 97)) + 4096;
+    end
     desc.left_base = addr_t'(left_base);
     desc.right_base = addr_t'(right_base);
     desc.img_stride = StrideWidth'(stride);
