@@ -351,12 +351,19 @@ row keeps a ring of 64-byte column chunks (seven for the right image, three for 
 macros per channel. The 5x5 and 7x7 codes are formed in the bit positions of the 9x7 window with the outer
 bits cleared. Their Hamming distances equal those of the packed codes of section 2.1.
 
+Window pixels outside the frame are clamped to its edge columns (section 2.1). A row bank returns a 32-byte
+block in which column 0 is always byte 0 and column W0 − 1 is byte (W0 − 1) mod 32, so the window stage reads
+both edge pixels of every window row without the rotation and registers them with the window positions that
+take them. The census stage then picks each pixel from three registered values ahead of its comparators.
+
 A tile command is prepared while the tile before it is walked. Its shape is registered first and its chunk
 ranges a cycle later, and the row offset of its first buffer row is then formed by a shift-and-add multiply
 of one multiplier bit per cycle, before the image bases are added in two 20-bit halves. Each fill unit steps
 its read address by the image stride once per buffer row and can request a row in every cycle. The multiply
 and the stride step keep their sums in two halves, and the carry out of the low half enters the high half
-at the next step, so neither carries through more than 20 bits in a cycle.
+at the next step, so neither carries through more than 20 bits in a cycle. A fill unit allocates a group from
+the run of free slots ahead of its ring position, and its group and row registers load whenever no group is
+open, so the allocation decision drives only the ring state.
 
 4.5 Selection
 -------------
