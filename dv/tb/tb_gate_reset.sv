@@ -6,136 +6,88 @@
 /* verilator lint_off UNUSEDSIGNAL */
 
 module tb_gate_reset;
-  import dgv_pkg::*;
 
   localparam int ResetCycles = 16;
   localparam int IdleCycles = 64;
 
-  logic                       clk;
-  logic                       rst_n;
-  logic                       irq;
-
-  logic [  AxilAddrWidth-1:0] s_axil_awaddr;
-  logic [                2:0] s_axil_awprot;
-  logic                       s_axil_awvalid;
-  logic                       s_axil_awready;
-  logic [  AxilDataWidth-1:0] s_axil_wdata;
-  logic [AxilDataWidth/8-1:0] s_axil_wstrb;
-  logic                       s_axil_wvalid;
-  logic                       s_axil_wready;
-  logic [                1:0] s_axil_bresp;
-  logic                       s_axil_bvalid;
-  logic                       s_axil_bready;
-  logic [  AxilAddrWidth-1:0] s_axil_araddr;
-  logic [                2:0] s_axil_arprot;
-  logic                       s_axil_arvalid;
-  logic                       s_axil_arready;
-  logic [  AxilDataWidth-1:0] s_axil_rdata;
-  logic [                1:0] s_axil_rresp;
-  logic                       s_axil_rvalid;
-  logic                       s_axil_rready;
-
-  logic [     AxiIdWidth-1:0] m_axi_awid;
-  logic [      AddrWidth-1:0] m_axi_awaddr;
-  logic [    AxiLenWidth-1:0] m_axi_awlen;
-  logic [                2:0] m_axi_awsize;
-  logic [                1:0] m_axi_awburst;
-  logic                       m_axi_awlock;
-  logic [                3:0] m_axi_awcache;
-  logic [                2:0] m_axi_awprot;
-  logic                       m_axi_awvalid;
-  logic                       m_axi_awready;
-  logic [   AxiDataWidth-1:0] m_axi_wdata;
-  logic [   AxiStrbWidth-1:0] m_axi_wstrb;
-  logic                       m_axi_wlast;
-  logic                       m_axi_wvalid;
-  logic                       m_axi_wready;
-  logic [     AxiIdWidth-1:0] m_axi_bid;
-  logic [                1:0] m_axi_bresp;
-  logic                       m_axi_bvalid;
-  logic                       m_axi_bready;
-  logic [     AxiIdWidth-1:0] m_axi_arid;
-  logic [      AddrWidth-1:0] m_axi_araddr;
-  logic [    AxiLenWidth-1:0] m_axi_arlen;
-  logic [                2:0] m_axi_arsize;
-  logic [                1:0] m_axi_arburst;
-  logic                       m_axi_arlock;
-  logic [                3:0] m_axi_arcache;
-  logic [                2:0] m_axi_arprot;
-  logic                       m_axi_arvalid;
-  logic                       m_axi_arready;
-  logic [     AxiIdWidth-1:0] m_axi_rid;
-  logic [   AxiDataWidth-1:0] m_axi_rdata;
-  logic [                1:0] m_axi_rresp;
-  logic                       m_axi_rlast;
-  logic                       m_axi_rvalid;
-  logic                       m_axi_rready;
-
-  logic [               10:0] control;
+  logic        clk;
+  logic        rst_n;
+  logic        irq;
+  logic [10:0] control;
 
   initial begin
     clk = 1'b0;
     forever #1.25ns clk = ~clk;
   end
 
+  dgv_tb_axil_if axil (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  dgv_tb_axi_if axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   dgv_top dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .irq           (irq),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awprot (s_axil_awprot),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arprot (s_axil_arprot),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .m_axi_awid    (m_axi_awid),
-      .m_axi_awaddr  (m_axi_awaddr),
-      .m_axi_awlen   (m_axi_awlen),
-      .m_axi_awsize  (m_axi_awsize),
-      .m_axi_awburst (m_axi_awburst),
-      .m_axi_awlock  (m_axi_awlock),
-      .m_axi_awcache (m_axi_awcache),
-      .m_axi_awprot  (m_axi_awprot),
-      .m_axi_awvalid (m_axi_awvalid),
-      .m_axi_awready (m_axi_awready),
-      .m_axi_wdata   (m_axi_wdata),
-      .m_axi_wstrb   (m_axi_wstrb),
-      .m_axi_wlast   (m_axi_wlast),
-      .m_axi_wvalid  (m_axi_wvalid),
-      .m_axi_wready  (m_axi_wready),
-      .m_axi_bid     (m_axi_bid),
-      .m_axi_bresp   (m_axi_bresp),
-      .m_axi_bvalid  (m_axi_bvalid),
-      .m_axi_bready  (m_axi_bready),
-      .m_axi_arid    (m_axi_arid),
-      .m_axi_araddr  (m_axi_araddr),
-      .m_axi_arlen   (m_axi_arlen),
-      .m_axi_arsize  (m_axi_arsize),
-      .m_axi_arburst (m_axi_arburst),
-      .m_axi_arlock  (m_axi_arlock),
-      .m_axi_arcache (m_axi_arcache),
-      .m_axi_arprot  (m_axi_arprot),
-      .m_axi_arvalid (m_axi_arvalid),
-      .m_axi_arready (m_axi_arready),
-      .m_axi_rid     (m_axi_rid),
-      .m_axi_rdata   (m_axi_rdata),
-      .m_axi_rresp   (m_axi_rresp),
-      .m_axi_rlast   (m_axi_rlast),
-      .m_axi_rvalid  (m_axi_rvalid),
-      .m_axi_rready  (m_axi_rready)
+      .s_axil_awaddr (axil.awaddr),
+      .s_axil_awprot (axil.awprot),
+      .s_axil_awvalid(axil.awvalid),
+      .s_axil_awready(axil.awready),
+      .s_axil_wdata  (axil.wdata),
+      .s_axil_wstrb  (axil.wstrb),
+      .s_axil_wvalid (axil.wvalid),
+      .s_axil_wready (axil.wready),
+      .s_axil_bresp  (axil.bresp),
+      .s_axil_bvalid (axil.bvalid),
+      .s_axil_bready (axil.bready),
+      .s_axil_araddr (axil.araddr),
+      .s_axil_arprot (axil.arprot),
+      .s_axil_arvalid(axil.arvalid),
+      .s_axil_arready(axil.arready),
+      .s_axil_rdata  (axil.rdata),
+      .s_axil_rresp  (axil.rresp),
+      .s_axil_rvalid (axil.rvalid),
+      .s_axil_rready (axil.rready),
+      .m_axi_awid    (axi.awid),
+      .m_axi_awaddr  (axi.awaddr),
+      .m_axi_awlen   (axi.awlen),
+      .m_axi_awsize  (axi.awsize),
+      .m_axi_awburst (axi.awburst),
+      .m_axi_awlock  (axi.awlock),
+      .m_axi_awcache (axi.awcache),
+      .m_axi_awprot  (axi.awprot),
+      .m_axi_awvalid (axi.awvalid),
+      .m_axi_awready (axi.awready),
+      .m_axi_wdata   (axi.wdata),
+      .m_axi_wstrb   (axi.wstrb),
+      .m_axi_wlast   (axi.wlast),
+      .m_axi_wvalid  (axi.wvalid),
+      .m_axi_wready  (axi.wready),
+      .m_axi_bid     (axi.bid),
+      .m_axi_bresp   (axi.bresp),
+      .m_axi_bvalid  (axi.bvalid),
+      .m_axi_bready  (axi.bready),
+      .m_axi_arid    (axi.arid),
+      .m_axi_araddr  (axi.araddr),
+      .m_axi_arlen   (axi.arlen),
+      .m_axi_arsize  (axi.arsize),
+      .m_axi_arburst (axi.arburst),
+      .m_axi_arlock  (axi.arlock),
+      .m_axi_arcache (axi.arcache),
+      .m_axi_arprot  (axi.arprot),
+      .m_axi_arvalid (axi.arvalid),
+      .m_axi_arready (axi.arready),
+      .m_axi_rid     (axi.rid),
+      .m_axi_rdata   (axi.rdata),
+      .m_axi_rresp   (axi.rresp),
+      .m_axi_rlast   (axi.rlast),
+      .m_axi_rvalid  (axi.rvalid),
+      .m_axi_rready  (axi.rready)
   );
 
   // ---------------------------------------------------------------------------
@@ -143,28 +95,28 @@ module tb_gate_reset;
   // ---------------------------------------------------------------------------
   assign control = {
     irq,
-    s_axil_awready,
-    s_axil_wready,
-    s_axil_bvalid,
-    s_axil_arready,
-    s_axil_rvalid,
-    m_axi_awvalid,
-    m_axi_wvalid,
-    m_axi_bready,
-    m_axi_arvalid,
-    m_axi_rready
+    axil.awready,
+    axil.wready,
+    axil.bvalid,
+    axil.arready,
+    axil.rvalid,
+    axi.awvalid,
+    axi.wvalid,
+    axi.bready,
+    axi.arvalid,
+    axi.rready
   };
 
   // ---------------------------------------------------------------------------
   // Idle ports
   // ---------------------------------------------------------------------------
   initial begin
-    {s_axil_awaddr, s_axil_awprot, s_axil_awvalid} = '0;
-    {s_axil_wdata, s_axil_wstrb, s_axil_wvalid, s_axil_bready} = '0;
-    {s_axil_araddr, s_axil_arprot, s_axil_arvalid, s_axil_rready} = '0;
-    {m_axi_awready, m_axi_wready, m_axi_arready} = '0;
-    {m_axi_bid, m_axi_bresp, m_axi_bvalid} = '0;
-    {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast, m_axi_rvalid} = '0;
+    {axil.awaddr, axil.awprot, axil.awvalid} = '0;
+    {axil.wdata, axil.wstrb, axil.wvalid, axil.bready} = '0;
+    {axil.araddr, axil.arprot, axil.arvalid, axil.rready} = '0;
+    {axi.awready, axi.wready, axi.arready} = '0;
+    {axi.bid, axi.bresp, axi.bvalid} = '0;
+    {axi.rid, axi.rdata, axi.rresp, axi.rlast, axi.rvalid} = '0;
   end
 
   // ---------------------------------------------------------------------------
