@@ -29,6 +29,8 @@ mkdir -p "$out_dir"
     echo +incdir+dv/tb
     grep -v -e '^\s*#' -e '^\s*$' -e '^-f' -e '^+incdir' dv/tb/tb_top.f
   else
+    echo dv/tb/dgv_tb_axil_if.sv
+    echo dv/tb/dgv_tb_axi_if.sv
     echo "dv/tb/$bench.sv"
   fi
 } > "$out_dir/files.f"
