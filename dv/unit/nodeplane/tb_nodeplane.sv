@@ -10,6 +10,7 @@ module tb_nodeplane;
   import tb_nodeplane_pkg::*;
 
   localparam int WatchdogCycles = 4_000_000;
+  localparam int DrainCycles = 200_000;
 
   logic clk;
   logic rst_n;
@@ -28,6 +29,8 @@ module tb_nodeplane;
   int    disp_range;
   string scenario;
   int    tiles_run;
+  int    export_stall;
+  int    export_hold;
 
   // ---------------------------------------------------------------------------
   // Design, behavioural PE
@@ -77,14 +80,11 @@ module tb_nodeplane;
     bnd_if.seed_valid  = 1'b0;
     bnd_if.seed_col    = '0;
     bnd_if.seed_data   = '0;
-    bnd_if.exp_ready   = 1'b1;
   end
 
   logic unused_boundary;
 
-  assign unused_boundary = ^{bnd_if.vert_ready, bnd_if.horiz_ready, bnd_if.seed_ready,
-                             bnd_if.exp_valid, bnd_if.exp_side, bnd_if.exp_pos, bnd_if.exp_beat,
-                             bnd_if.exp_data, bnd_if.exp_last};
+  assign unused_boundary = bnd_if.seed_ready;
 
   tb_nodeplane_pe u_pe (
       .clk     (clk),
@@ -143,6 +143,218 @@ module tb_nodeplane;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Import records of the SideImport sides, in each stream's tile order
+  // ---------------------------------------------------------------------------
+  task automatic send_record(bit horizontal, tile_t t, int edge_index, int pos);
+    int x;
+    int y;
+    receiver(t, edge_index, pos, x, y);
+    for (int beat = 0; beat < record_beats(t.disp_range); beat++) begin
+      logic [AxiDataWidth-1:0] data;
+      while ($urandom_range(
+          99
+      ) < stall_percent) begin
+        @(negedge clk);
+      end
+      if (stop_costs) begin
+        return;
+      end
+      for (int lane = 0; lane < 8; lane++) begin
+        int index;
+        index = 8 * beat + lane;
+        data[16*lane+:16] = (index <= t.disp_range) ?
+            import_value(x, y, edge_index, index, t.disp_range) : 16'($urandom);
+      end
+      if (horizontal) begin
+        bnd_if.horiz_valid = 1'b1;
+        bnd_if.horiz_side  = (edge_index == 2);
+        bnd_if.horiz_pos   = XWidth'(pos);
+        bnd_if.horiz_beat  = 5'(beat);
+        bnd_if.horiz_data  = data;
+        do begin
+          @(posedge clk);
+        end while (!bnd_if.horiz_ready && !stop_costs);
+        @(negedge clk);
+        bnd_if.horiz_valid = 1'b0;
+      end else begin
+        bnd_if.vert_valid = 1'b1;
+        bnd_if.vert_side  = (edge_index == 1);
+        bnd_if.vert_pos   = RowWidth'(pos);
+        bnd_if.vert_beat  = 5'(beat);
+        bnd_if.vert_data  = data;
+        do begin
+          @(posedge clk);
+        end while (!bnd_if.vert_ready && !stop_costs);
+        @(negedge clk);
+        bnd_if.vert_valid = 1'b0;
+      end
+    end
+  endtask
+
+  // West records, then east, each in row order
+  task automatic stream_vertical(tile_t group[$]);
+    foreach (group[i]) begin
+      for (int k = 0; k < 2; k++) begin
+        int edge_index;
+        edge_index = (k == 0) ? 3 : 1;
+        if (side_e'(group[i].side[edge_index]) != SideImport) begin
+          continue;
+        end
+        for (int pos = 0; pos < group[i].rows; pos++) begin
+          send_record(0, group[i], edge_index, pos);
+          if (stop_costs) begin
+            return;
+          end
+        end
+      end
+    end
+  endtask
+
+  // North and south records of each column in turn
+  task automatic stream_horizontal(tile_t group[$]);
+    foreach (group[i]) begin
+      for (int pos = 0; pos < group[i].cols; pos++) begin
+        for (int edge_index = 0; edge_index <= 2; edge_index += 2) begin
+          if (side_e'(group[i].side[edge_index]) != SideImport) begin
+            continue;
+          end
+          send_record(1, group[i], edge_index, pos);
+          if (stop_costs) begin
+            return;
+          end
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Export records: every beat against the sender's tags, in command order
+  // ---------------------------------------------------------------------------
+  tile_t exporting      [       $];
+  int    export_count   [NumEdges];
+  int    export_beats;
+  int    tiles_exported;
+  int    ready_low;
+  int    hold_left;
+
+  function automatic bit tile_exports(tile_t t);
+    for (int j = 0; j < NumEdges; j++) begin
+      if (side_exports(t.out_kind, t.side[j])) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int export_total(tile_t t, int edge_index);
+    return side_exports(t.out_kind, t.side[edge_index]) ?
+        side_length(t, edge_index) * record_beats(t.disp_range) : 0;
+  endfunction
+
+  function automatic bit exports_complete(tile_t t);
+    for (int j = 0; j < NumEdges; j++) begin
+      if (export_count[j] < export_total(t, j)) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  task automatic check_export_beat();
+    tile_t t;
+    int    j;
+    int    beats;
+    int    count;
+    int    pos;
+    int    beat;
+    j = int'(bnd_if.exp_side);
+    if (exporting.size() == 0) begin
+      fail($sformatf("cycle %0d: export beat on side %0d with no exporting tile", now_cycle, j));
+      return;
+    end
+    t     = exporting[0];
+    beats = record_beats(t.disp_range);
+    count = export_count[j];
+    if (count >= export_total(t, j)) begin
+      fail($sformatf(
+           "cycle %0d: tile %0d side %0d: export beat %0d of %0d",
+           now_cycle,
+           t.id,
+           j,
+           count,
+           export_total(
+               t, j
+           )
+           ));
+      return;
+    end
+    pos  = count / beats;
+    beat = count % beats;
+    if (int'(bnd_if.exp_pos) != pos || int'(bnd_if.exp_beat) != beat
+        || bnd_if.exp_last !== (count == export_total(
+            t, j
+        ) - 1)) begin
+      fail($sformatf(
+           "cycle %0d: tile %0d side %0d: position %0d beat %0d last %b, expected %0d %0d",
+           now_cycle,
+           t.id,
+           j,
+           bnd_if.exp_pos,
+           bnd_if.exp_beat,
+           bnd_if.exp_last,
+           pos,
+           beat
+           ));
+    end
+    for (int lane = 0; lane < 8; lane++) begin
+      logic [MsgWidth-1:0] expected;
+      expected = export_value(t, j, pos, 8 * beat + lane);
+      if (bnd_if.exp_data[16*lane+:16] !== expected) begin
+        fail($sformatf(
+             "cycle %0d: tile %0d side %0d position %0d value %0d: %h, expected %h",
+             now_cycle,
+             t.id,
+             j,
+             pos,
+             8 * beat + lane,
+             bnd_if.exp_data[16*lane+:16],
+             expected
+             ));
+        break;
+      end
+    end
+    export_count[j]++;
+    export_beats++;
+    if (exports_complete(t)) begin
+      void'(exporting.pop_front());
+      export_count = '{default: 0};
+      tiles_exported++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && bnd_if.exp_valid && bnd_if.exp_ready && !tile_if.flush) begin
+      check_export_beat();
+    end
+  end
+
+  // Ready drops at random, with a rare hold of up to export_hold cycles
+  always @(negedge clk) begin
+    if (hold_left > 0) begin
+      hold_left--;
+      bnd_if.exp_ready = 1'b0;
+    end else if (export_hold > 0 && $urandom_range(3999) == 0) begin
+      hold_left        = $urandom_range(export_hold);
+      bnd_if.exp_ready = 1'b0;
+    end else if (export_stall > 0) begin
+      bnd_if.exp_ready = ($urandom_range(99) >= export_stall);
+    end else begin
+      bnd_if.exp_ready = 1'b1;
+    end
+    ready_low += !bnd_if.exp_ready;
+  end
+
+  // ---------------------------------------------------------------------------
   // Tile command, completion and the sweep's update counts
   // ---------------------------------------------------------------------------
   task automatic command(tile_t t);
@@ -156,20 +368,25 @@ module tb_nodeplane;
     tile_if.cmd.core_x1      = XWidth'(t.core_x1);
     tile_if.cmd.core_y0      = YWidth'(t.core_y0);
     tile_if.cmd.core_y1      = YWidth'(t.core_y1);
-    tile_if.cmd.level_width  = XWidth'(t.x0 + t.cols);
-    tile_if.cmd.level_height = YWidth'(t.y0 + t.rows);
-    tile_if.cmd.side         = {NumEdges{SideZero}};
-    tile_if.cmd.outer_iter   = 1;
+    tile_if.cmd.level_width  = XWidth'(t.level_width);
+    tile_if.cmd.level_height = YWidth'(t.level_height);
+    tile_if.cmd.side         = t.side;
+    tile_if.cmd.outer_iter   = OuterWidth'(t.outer_iter);
     tile_if.cmd.out_kind     = t.out_kind;
     tile_if.desc             = '0;
     tile_if.desc.disp_range  = DispCntWidth'(t.disp_range);
     tile_if.desc.iterations  = IterWidth'(t.iterations);
     tile_if.desc.slope       = SlopeWidth'(t.slope);
     tile_if.desc.trunc       = TruncWidth'(t.trunc);
+    tile_if.desc.overlap     = OverlapWidth'(overlap);
+    tile_if.desc.algorithm   = (t.side != '0) ? AlgoTile : AlgoBlock;
     tile_if.cmd_valid        = 1'b1;
     do begin
       @(posedge clk);
     end while (!tile_if.cmd_ready);
+    if (tile_exports(t)) begin
+      exporting.push_back(t);
+    end
     @(negedge clk);
     tile_if.cmd_valid = 1'b0;
   endtask
@@ -252,6 +469,8 @@ module tb_nodeplane;
         checking      = 0;
         stop_costs    = 1;
         tile_if.flush = 1'b1;
+        exporting.delete();
+        export_count = '{default: 0};
         while (!tile_if.idle) begin
           if (tile_if.done) begin
             fail("done pulse during a flush");
@@ -312,6 +531,8 @@ module tb_nodeplane;
     fork
       issue_commands(group);
       stream_costs(group);
+      stream_vertical(group);
+      stream_horizontal(group);
       collect(group);
     join
   endtask
@@ -321,23 +542,60 @@ module tb_nodeplane;
   // ---------------------------------------------------------------------------
   function automatic tile_t make_tile(int id, int level, int x0, int y0, int cols, int rows);
     tile_t t;
-    t.id          = id;
-    t.level       = level;
-    t.x0          = x0;
-    t.y0          = y0;
-    t.cols        = cols;
-    t.rows        = rows;
-    t.core_x0     = x0 + ((cols > 4) ? 2 : 0);
-    t.core_x1     = x0 + cols - 1 - ((cols > 6) ? 1 : 0);
-    t.core_y0     = y0 + ((rows > 4) ? 1 : 0);
-    t.core_y1     = y0 + rows - 1 - ((rows > 8) ? 3 : 0);
-    t.out_kind    = out_kind_e'(2'(id % 4));
-    t.disp_range  = disp_range;
-    t.iterations  = iterations;
-    t.slope       = 13 + id;
-    t.trunc       = 900 + id;
-    t.flush_after = 0;
+    t.id           = id;
+    t.level        = level;
+    t.x0           = x0;
+    t.y0           = y0;
+    t.cols         = cols;
+    t.rows         = rows;
+    t.core_x0      = x0 + ((cols > 4) ? 2 : 0);
+    t.core_x1      = x0 + cols - 1 - ((cols > 6) ? 1 : 0);
+    t.core_y0      = y0 + ((rows > 4) ? 1 : 0);
+    t.core_y1      = y0 + rows - 1 - ((rows > 8) ? 3 : 0);
+    t.out_kind     = out_kind_e'(2'(id % 4));
+    t.disp_range   = disp_range;
+    t.iterations   = iterations;
+    t.slope        = 13 + id;
+    t.trunc        = 900 + id;
+    t.flush_after  = 0;
+    t.side         = '0;
+    t.level_width  = x0 + cols;
+    t.level_height = y0 + rows;
+    t.outer_iter   = 1;
     return t;
+  endfunction
+
+  // A tile of a tile-based job: every side with a neighbour takes the initial
+  // message at the first outer iteration and imports at later ones, and
+  // exports unless the tile writes outputs
+  function automatic tile_t make_exchange_tile(int id, int level, int x0, int y0, int cols,
+                                               int rows, int level_width, int level_height,
+                                               side_e source, out_kind_e out_kind);
+    tile_t t;
+    t              = make_tile(id, level, x0, y0, cols, rows);
+    t.level_width  = level_width;
+    t.level_height = level_height;
+    t.side[0]      = (y0 > 0) ? source : SideZero;
+    t.side[1]      = (x0 + cols < level_width) ? source : SideZero;
+    t.side[2]      = (y0 + rows < level_height) ? source : SideZero;
+    t.side[3]      = (x0 > 0) ? source : SideZero;
+    t.outer_iter   = (source == SideImport) ? 2 : 1;
+    t.out_kind     = out_kind;
+    t.core_x0      = x0 + ((x0 > 0) ? overlap / 2 : 0);
+    t.core_x1      = x0 + cols - 1 - ((x0 + cols < level_width) ? overlap / 2 : 0);
+    t.core_y0      = y0 + ((y0 > 0) ? overlap / 2 : 0);
+    t.core_y1      = y0 + rows - 1 - ((y0 + rows < level_height) ? overlap / 2 : 0);
+    return t;
+  endfunction
+
+  // Overlap rules of a tile: below half of H(l), below half of a tile with
+  // neighbours on both sides of an axis, and below the extent of a last tile
+  function automatic bit overlap_fits(tile_t t);
+    int across;
+    int down;
+    across = (t.side[1] != SideZero && t.side[3] != SideZero) ? 2 * overlap : overlap;
+    down   = (t.side[0] != SideZero && t.side[2] != SideZero) ? 2 * overlap : overlap;
+    return (2 * overlap < TileHeight[t.level]) && (t.cols > across) && (t.rows > down);
   endfunction
 
   tile_t tiles  [$];
@@ -361,6 +619,42 @@ module tb_nodeplane;
       tiles.push_back(t);
       tiles.push_back(make_tile(id++, 1, 5, 3, 9, 21));
       tiles.push_back(make_tile(id++, 0, 30, 7, 2 * iterations + 3, 64));
+    end else if (scenario == "export") begin
+      tile_t candidates[$];
+      int    width;
+      width = 2 * iterations + 7;
+      candidates.push_back(make_exchange_tile(
+                           id++, 0, 96, 64, width, 64, 320, 256, SideInit, OutNone));
+      candidates.push_back(make_exchange_tile(id++, 0, 0, 0, 24, 64, 320, 256, SideImport, OutNone
+                           ));
+      candidates.push_back(make_exchange_tile(
+                           id++, 0, 200, 192, 120, 37, 320, 229, SideInit, OutNone));
+      candidates.push_back(make_exchange_tile(id++, 0, 40, 0, 33, 64, 320, 256, SideImport, OutNone
+                           ));
+      candidates.push_back(make_exchange_tile(id++, 0, 317, 64, 3, 64, 320, 256, SideInit, OutNone
+                           ));
+      candidates.push_back(make_exchange_tile(id++, 0, 64, 64, 20, 64, 320, 256, SideImport, OutMaps
+                           ));
+      candidates.push_back(make_exchange_tile(id++, 1, 7, 13, 9, 64, 160, 128, SideImport, OutNone
+                           ));
+      candidates.push_back(make_exchange_tile(id++, 1, 150, 64, 10, 64, 160, 128, SideInit, OutNone
+                           ));
+      candidates.push_back(make_exchange_tile(id++, 2, 30, 32, 12, 32, 80, 80, SideImport, OutNone
+                           ));
+      candidates.push_back(make_exchange_tile(id++, 2, 0, 32, 200, 32, 200, 96, SideInit, OutNone));
+      candidates.push_back(
+          make_exchange_tile(
+          id++, 3, 0, 16, iterations + 3, 11, iterations + 3, 27, SideImport, OutNone));
+      candidates.push_back(make_exchange_tile(id++, 3, 0, 0, 6, 16, 6, 40, SideInit, OutNone));
+      candidates.push_back(make_exchange_tile(id++, 4, 8, 8, 5, 8, 20, 24, SideImport, OutNone));
+      candidates.push_back(make_exchange_tile(id++, 2, 16, 0, 7, 32, 80, 64, SideImport, OutRaw));
+      candidates.push_back(make_exchange_tile(id++, 0, 160, 64, 2, 64, 162, 256, SideImport, OutNone
+                           ));
+      foreach (candidates[i]) begin
+        if (overlap_fits(candidates[i])) begin
+          tiles.push_back(candidates[i]);
+        end
+      end
     end else if (scenario == "stream") begin
       // Many short tiles of few rows back to back, so that the next tile's
       // pairs complete around every change of tile
@@ -430,6 +724,15 @@ module tb_nodeplane;
     if (!$value$plusargs("stall=%d", stall_percent)) begin
       stall_percent = 0;
     end
+    if (!$value$plusargs("overlap=%d", overlap)) begin
+      overlap = 0;
+    end
+    if (!$value$plusargs("exp_stall=%d", export_stall)) begin
+      export_stall = 0;
+    end
+    if (!$value$plusargs("exp_hold=%d", export_hold)) begin
+      export_hold = 0;
+    end
 
     rst_n             = 1'b0;
     tile_if.cmd_valid = 1'b0;
@@ -470,6 +773,23 @@ module tb_nodeplane;
         fail("too few zigzags to measure the period");
       end
     end
+
+    // The last exports may still wait for ready after the last done
+    for (int cycle = 0; cycle < DrainCycles && exporting.size() != 0; cycle++) begin
+      @(negedge clk);
+    end
+    foreach (exporting[i]) begin
+      fail($sformatf(
+           "tile %0d: exports incomplete, %0d, %0d, %0d and %0d beats of sides 0 to 3",
+           exporting[i].id,
+           (i == 0) ? export_count[0] : 0,
+           (i == 0) ? export_count[1] : 0,
+           (i == 0) ? export_count[2] : 0,
+           (i == 0) ? export_count[3] : 0
+           ));
+    end
+    $display("exports: %0d beats of %0d tiles, ready low in %0d cycles", export_beats,
+             tiles_exported, ready_low);
 
     $display("macros: %0d message, %0d cost, %0d norm, %0d other", message_macros, cost_macros,
              norm_macros, other_macros);

@@ -54,6 +54,18 @@ module tb_nodeplane_pe
         || (ny >= tile.y0 + tile.rows);
   endfunction
 
+  function automatic bit carries_zero(int x, int y, int edge_index);
+    return leaves_tile(x, y, edge_index) && (side_e'(tile.side[edge_index]) == SideZero);
+  endfunction
+
+  // Message or norm (index disp_range) on an edge that crosses the tile border
+  function automatic logic [MsgWidth-1:0] border_value(int x, int y, int edge_index, int index);
+    if (side_e'(tile.side[edge_index]) == SideImport) begin
+      return import_value(x, y, edge_index, index, tile.disp_range);
+    end
+    return '0;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Start of a zigzag
   // ---------------------------------------------------------------------------
@@ -136,7 +148,7 @@ module tb_nodeplane_pe
         fail($sformatf("node (%0d, %0d) updated in iteration %0d", x, y, lane_iter[r]));
       end
       for (int j = 0; j < NumEdges; j++) begin
-        if (pe.edge_zero[r][j] !== leaves_tile(x, y, j)) begin
+        if (pe.edge_zero[r][j] !== carries_zero(x, y, j)) begin
           fail($sformatf("node (%0d, %0d) edge %0d zero %b", x, y, j, pe.edge_zero[r][j]));
         end
       end
@@ -219,7 +231,9 @@ module tb_nodeplane_pe
         if (zero_edge[r][j]) begin
           continue;
         end
-        if (!second) begin
+        if (!second && leaves_tile(lane_x[r], lane_y[r], j)) begin
+          expected = border_value(lane_x[r], lane_y[r], j, d);
+        end else if (!second) begin
           expected = (lane_iter[r] == 1) ? '0 : tag(
               KindFinal,
               lane_x[r] + step_x(
@@ -266,8 +280,24 @@ module tb_nodeplane_pe
         if (zero_edge[r][j]) begin
           continue;
         end
-        expected = (lane_iter[r] == 1) ? '0 : tag(KindNorm, lane_x[r] + step_x(j), lane_y[r] +
-                                                  step_y(j), opposite(j), lane_iter[r] - 1, 0);
+        if (leaves_tile(lane_x[r], lane_y[r], j)) begin
+          expected = border_value(lane_x[r], lane_y[r], j, tile.disp_range);
+        end else begin
+          expected = (lane_iter[r] == 1) ? '0 : tag(
+              KindNorm,
+              lane_x[r] + step_x(
+                  j
+              ),
+              lane_y[r] + step_y(
+                  j
+              ),
+              opposite(
+                  j
+              ),
+              lane_iter[r] - 1,
+              0
+          );
+        end
         if (pe.norm[r][j] !== expected) begin
           fail($sformatf(
                "node (%0d, %0d) iteration %0d edge %0d: norm %h, expected %h",

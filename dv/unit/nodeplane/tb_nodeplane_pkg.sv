@@ -6,6 +6,8 @@
 package tb_nodeplane_pkg;
   import dgv_pkg::*;
 
+  typedef logic [NumEdges-1:0][1:0] side_t;
+
   typedef struct packed {
     int        id;
     int        level;
@@ -23,6 +25,10 @@ package tb_nodeplane_pkg;
     int        slope;
     int        trunc;
     int        flush_after;
+    side_t     side;
+    int        level_width;
+    int        level_height;
+    int        outer_iter;
   } tile_t;
 
   // ---------------------------------------------------------------------------
@@ -83,6 +89,8 @@ package tb_nodeplane_pkg;
   localparam int KindForward = 1;
   localparam int KindFinal = 2;
   localparam int KindNorm = 3;
+  localparam int KindImport = 4;
+  localparam int KindImportNorm = 5;
 
   function automatic int unsigned mix(int unsigned value);
     value = value ^ (value >> 16);
@@ -118,6 +126,74 @@ package tb_nodeplane_pkg;
     value = mix(32'(x) * 32'h85ebca6b ^ mix(32'(y) * 32'hc2b2ae35 ^ 32'(d) * 32'h27d4eb2f));
     return int'(value % 32'(limit));
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Boundary records
+  // ---------------------------------------------------------------------------
+  // Overlap of the job, shared by every tile of a run
+  int overlap;
+
+  function automatic int record_beats(int disp);
+    return (disp + 8) / 8;
+  endfunction
+
+  // Each helper reads a few fields of the whole tile
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int side_length(tile_t t, int edge_index);
+    return (edge_index == 0 || edge_index == 2) ? t.cols : t.rows;
+  endfunction
+
+  // Tile edge node that receives an imported record at one position
+  function automatic void receiver(tile_t t, int edge_index, int pos, output int x, output int y);
+    x = t.x0 + pos;
+    y = t.y0 + pos;
+    case (edge_index)
+      0:       y = t.y0;
+      1:       x = t.x0 + t.cols - 1;
+      2:       y = t.y0 + t.rows - 1;
+      default: x = t.x0;
+    endcase
+  endfunction
+
+  // Node whose last message on the edge is exported at one position
+  function automatic void sender(tile_t t, int edge_index, int pos, output int x, output int y);
+    x = t.x0 + pos;
+    y = t.y0 + pos;
+    case (edge_index)
+      0:       y = t.y0 + overlap;
+      1:       x = t.x0 + t.cols - overlap - 1;
+      2:       y = t.y0 + t.rows - overlap - 1;
+      default: x = t.x0 + overlap;
+    endcase
+  endfunction
+
+  // Values entering a tile edge node across its border; value disp is the norm
+  function automatic logic [MsgWidth-1:0] import_value(int x, int y, int edge_index, int index,
+                                                       int disp);
+    if (index == disp) begin
+      return tag(KindImportNorm, x, y, edge_index, 0, 0);
+    end
+    return tag(KindImport, x, y, edge_index, 0, index);
+  endfunction
+
+  // Value of an export record: the sender's final message at its last
+  // update, then its norm, then zero padding
+  function automatic logic [MsgWidth-1:0] export_value(tile_t t, int edge_index, int pos,
+                                                       int index);
+    int x;
+    int y;
+    int last;
+    if (index > t.disp_range) begin
+      return '0;
+    end
+    sender(t, edge_index, pos, x, y);
+    last = ((x + y) % 2 == 0) ? t.iterations - 1 : t.iterations;
+    if (index == t.disp_range) begin
+      return tag(KindNorm, x, y, edge_index, last, 0);
+    end
+    return tag(KindFinal, x, y, edge_index, last, index);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic int opposite(int edge_index);
     return (edge_index + 2) % 4;
