@@ -588,14 +588,23 @@ module tb_nodeplane;
     return t;
   endfunction
 
-  // Overlap rules of a tile: below half of H(l), below half of a tile with
-  // neighbours on both sides of an axis, and below the extent of a last tile
-  function automatic bit overlap_fits(tile_t t);
-    int across;
-    int down;
-    across = (t.side[1] != SideZero && t.side[3] != SideZero) ? 2 * overlap : overlap;
-    down   = (t.side[0] != SideZero && t.side[2] != SideZero) ? 2 * overlap : overlap;
-    return (2 * overlap < TileHeight[t.level]) && (t.cols > across) && (t.rows > down);
+  // A tile with an east or south neighbour spans a whole tile, TW(l) columns
+  // (even, 16 or more) or H(l) rows, and the overlap stays below half of
+  // both and below the extent of a last tile
+  function automatic bit tile_legal(tile_t t);
+    bit width_ok;
+    bit height_ok;
+    if (side_e'(t.side[1]) != SideZero) begin
+      width_ok = (t.cols % 2 == 0) && (t.cols >= MinTileWidth) && (2 * overlap < t.cols);
+    end else begin
+      width_ok = (t.cols > overlap);
+    end
+    if (side_e'(t.side[2]) != SideZero) begin
+      height_ok = (t.rows == TileHeight[t.level]);
+    end else begin
+      height_ok = (t.rows > overlap);
+    end
+    return width_ok && height_ok && (2 * overlap < TileHeight[t.level]);
   endfunction
 
   tile_t tiles  [$];
@@ -622,36 +631,36 @@ module tb_nodeplane;
     end else if (scenario == "export") begin
       tile_t candidates[$];
       int    width;
-      width = 2 * iterations + 7;
+      width = 2 * iterations + 8;
       candidates.push_back(make_exchange_tile(
                            id++, 0, 96, 64, width, 64, 320, 256, SideInit, OutNone));
       candidates.push_back(make_exchange_tile(id++, 0, 0, 0, 24, 64, 320, 256, SideImport, OutNone
                            ));
       candidates.push_back(make_exchange_tile(
                            id++, 0, 200, 192, 120, 37, 320, 229, SideInit, OutNone));
-      candidates.push_back(make_exchange_tile(id++, 0, 40, 0, 33, 64, 320, 256, SideImport, OutNone
+      candidates.push_back(make_exchange_tile(id++, 0, 40, 0, 34, 64, 320, 256, SideImport, OutNone
                            ));
       candidates.push_back(make_exchange_tile(id++, 0, 317, 64, 3, 64, 320, 256, SideInit, OutNone
                            ));
       candidates.push_back(make_exchange_tile(id++, 0, 64, 64, 20, 64, 320, 256, SideImport, OutMaps
                            ));
-      candidates.push_back(make_exchange_tile(id++, 1, 7, 13, 9, 64, 160, 128, SideImport, OutNone
+      candidates.push_back(make_exchange_tile(id++, 1, 8, 12, 16, 64, 160, 128, SideImport, OutNone
                            ));
       candidates.push_back(make_exchange_tile(id++, 1, 150, 64, 10, 64, 160, 128, SideInit, OutNone
                            ));
-      candidates.push_back(make_exchange_tile(id++, 2, 30, 32, 12, 32, 80, 80, SideImport, OutNone
+      candidates.push_back(make_exchange_tile(id++, 2, 30, 32, 16, 32, 80, 80, SideImport, OutNone
                            ));
       candidates.push_back(make_exchange_tile(id++, 2, 0, 32, 200, 32, 200, 96, SideInit, OutNone));
       candidates.push_back(
           make_exchange_tile(
           id++, 3, 0, 16, iterations + 3, 11, iterations + 3, 27, SideImport, OutNone));
       candidates.push_back(make_exchange_tile(id++, 3, 0, 0, 6, 16, 6, 40, SideInit, OutNone));
-      candidates.push_back(make_exchange_tile(id++, 4, 8, 8, 5, 8, 20, 24, SideImport, OutNone));
-      candidates.push_back(make_exchange_tile(id++, 2, 16, 0, 7, 32, 80, 64, SideImport, OutRaw));
+      candidates.push_back(make_exchange_tile(id++, 4, 8, 8, 16, 8, 40, 24, SideImport, OutNone));
+      candidates.push_back(make_exchange_tile(id++, 2, 16, 0, 16, 32, 80, 64, SideImport, OutRaw));
       candidates.push_back(make_exchange_tile(id++, 0, 160, 64, 2, 64, 162, 256, SideImport, OutNone
                            ));
       foreach (candidates[i]) begin
-        if (overlap_fits(candidates[i])) begin
+        if (tile_legal(candidates[i])) begin
           tiles.push_back(candidates[i]);
         end
       end
