@@ -31,6 +31,7 @@ module tb_nodeplane;
   int    tiles_run;
   int    export_stall;
   int    export_hold;
+  bit    trace_exports;
 
   // ---------------------------------------------------------------------------
   // Design, behavioural PE
@@ -268,6 +269,10 @@ module tb_nodeplane;
     int    pos;
     int    beat;
     j = int'(bnd_if.exp_side);
+    if (trace_exports) begin
+      $display("export: cycle %0d side %0d position %0d beat %0d last %b", now_cycle, j,
+               bnd_if.exp_pos, bnd_if.exp_beat, bnd_if.exp_last);
+    end
     if (exporting.size() == 0) begin
       fail($sformatf("cycle %0d: export beat on side %0d with no exporting tile", now_cycle, j));
       return;
@@ -742,6 +747,7 @@ module tb_nodeplane;
     if (!$value$plusargs("exp_hold=%d", export_hold)) begin
       export_hold = 0;
     end
+    trace_exports     = $test$plusargs("trace_exports");
 
     rst_n             = 1'b0;
     tile_if.cmd_valid = 1'b0;
