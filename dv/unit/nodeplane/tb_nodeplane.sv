@@ -31,6 +31,7 @@ module tb_nodeplane;
   int    tiles_run;
   int    export_stall;
   int    export_hold;
+  int    done_hold;
   bit    trace_exports;
 
   // ---------------------------------------------------------------------------
@@ -519,6 +520,12 @@ module tb_nodeplane;
       end
       check_tile(group[i]);
       tiles_run++;
+
+      // A hold from the done on keeps this tile's last records in the store
+      // while the next tile reaches its final levels
+      if (done_hold > 0 && tile_exports(group[i])) begin
+        hold_left = (hold_left > done_hold) ? hold_left : done_hold;
+      end
       $display("tile %0d: level %0d at (%0d, %0d), %0d x %0d, T %0d, L %0d, %0d updates, %s%s",
                group[i].id, group[i].level, group[i].x0, group[i].y0, group[i].cols, group[i].rows,
                group[i].iterations, group[i].disp_range, update_total, (i > 0) ? $sformatf
@@ -746,6 +753,9 @@ module tb_nodeplane;
     end
     if (!$value$plusargs("exp_hold=%d", export_hold)) begin
       export_hold = 0;
+    end
+    if (!$value$plusargs("done_hold=%d", done_hold)) begin
+      done_hold = 0;
     end
     trace_exports     = $test$plusargs("trace_exports");
 
