@@ -136,7 +136,9 @@ select     dv/unit/select               written maps against the model's selecti
                                         against credits, a write port that takes 10 % of cycles
 nodeplane  dv/unit/nodeplane            access order against textbook bipartite order, with the
                                         slot-liveness checker, which also requires every bank write
-                                        mask to equal the slots that the zigzag writes
+                                        mask to equal the slots that the zigzag writes, and tiles
+                                        with neighbours, their imports and every export beat under
+                                        a dropped export ready (section 4.2)
 engine     dv/unit/engine               store, PEs and selection against the model's tile sweep,
                                         bit-exact, and the zigzag period; tiles with imports, exports
                                         and seeds against the model's tile trace (OV = 0 and 4, edge
@@ -175,6 +177,47 @@ top_held_exports          tile-based, 128x96, TW = 48, OV = 4,       every scrat
 The job of top_held_exports has no post-pass, so every scratch write is a boundary export. Write
 responses return in order, so a held export also holds every write behind it. A job that stops making
 progress ends at the watchdog of its completion record.
+
+4.2 Node-plane boundary exchange
+--------------------------------
+
+The export scenario of the nodeplane testbench (+scenario=export) runs tiles of a tile-based job that have
+neighbours. It holds inner tiles, tiles on the edges and corners of their level, tiles of levels 0 to 4, last
+tiles of two and three columns, a 200-column tile with north and south records only, and two tiles that write
+outputs and therefore import without exporting. A tile at the first outer iteration takes SideInit on every
+side with a neighbour, and a tile at a later one takes SideImport, as the scheduler gives them. A tile that
+breaks the tile width, tile height or overlap rules (interface, section 4.2) is left out of the run, so a
+large overlap runs fewer tiles.
+
+Every value that enters a tile across its border is a tag of its receiver, edge and disparity, and the
+behavioural PE checks it in the first pass of every update of a border node, on an edge that must not be
+marked zero. The testbench takes the export beats in command order and checks each one against the sender of
+the design specification's section 2.5: the final message of its last update (iteration T − 1 or T by its
+colour), its norm, zero padding, the position, the beat index and the last flag. The cost and import streams
+pause before a given share of their beats. The export ready is low in a given share of cycles, and in one cycle
+in 4000 a hold of up to a given length begins. With +done_hold the ready is also held low for a given number of
+cycles from the done of every exporting tile, so that the next tile reaches its final levels while records of
+the tile before are still unsent. +trace_exports prints the cycle of every export beat. The tests are listed
+below.
+
+=============================  ====  ====  ====  ======  =========  ============  ============
+test                           T     L     OV    pauses  ready low  hold up to    done hold
+=============================  ====  ====  ====  ======  =========  ============  ============
+nodeplane_export_t8_l64        8     64    0     10 %    30 %       2000 cycles   none
+nodeplane_export_t4_l128       4     128   4     0       50 %       400 cycles    none
+nodeplane_export_t32_l16       32    16    2     20 %    20 %       5000 cycles   none
+nodeplane_export_t6_l85        6     85    2     30 %    70 %       none          none
+nodeplane_export_t16_l32       16    32    6     0       10 %       1000 cycles   none
+nodeplane_export_t30_l17       30    17    4     5 %     90 %       none          none
+nodeplane_export_t10_l51       10    51    0     0       0          10000 cycles  none
+nodeplane_export_hold_t32_l16  32    16    0     0       0          5000 cycles   none
+nodeplane_export_hold_t16_l32  16    32    2     0       20 %       3000 cycles   none
+nodeplane_export_done_t8_l64   8     64    2     0       20 %       none          3000 cycles
+nodeplane_export_done_t4_l16   4     16    0     0       0          none          2000 cycles
+=============================  ====  ====  ====  ======  =========  ============  ============
+
+The scenario has no seeded tile and no flush while exports are pending. The engine suite checks seeded tiles
+against the model.
 
 5 Targets and measurements
 ==========================
@@ -441,17 +484,19 @@ dma        dgv_wdma                                    3     3       0       0  
 cost       dgv_pyramid, dgv_cost_slots, dgv_cost_tile  10    9       1       0       0         0      yes
 post       dgv_postfilter*, dgv_median9,               9     7       1       0       0         1      yes
            dgv_upsample*
-nodeplane  dgv_nodeplane, dgv_np_*                     4     2       0       0       2         0      no
+nodeplane  dgv_nodeplane, dgv_np_*                     4     3       0       0       1         0      no
 pe         dgv_pe, dgv_msg_array                       6     4       0       0       0         2      yes
 select     dgv_select*                                 7     2       1       0       0         4      yes
 boundary   dgv_boundary*                               5     4       0       0       0         1      yes
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 
-Rows 32 and 33 of the node-plane store survive every nodeplane test. They change the launch gate and the
-normalization capture of the north and south exports, and the nodeplane testbench gives every tile side
-SideZero and holds the export ready high, so no such record is formed. The exports are checked against the
-model in the engine and top-level suites, and the nodeplane rows stay out of CI until a nodeplane test kills
-them.
+Rows 32 and 33 change the launch gate and the normalization capture of the north and south exports of the
+store. Both need a tile with neighbours and a held export ready, which only the export tests of section 4.2
+give. Row 32 is killed by nodeplane_export_hold_t32_l16 and nodeplane_export_hold_t16_l32, in which the store
+checker flags a north or south export captured into a slot that is still to be sent, and survives the other
+export tests. Row 33 survives every nodeplane test. Against the unchanged store it changed neither the checks nor the
+end time of the eleven export tests, nor of eight further runs at T = 4 to 32, L = 16 to 128, OV = 0 to 6 and
+holds of up to 5000 cycles. No proof has been made for it, so the nodeplane rows stay out of CI.
 
 Most rows that do not build take the constant operator to the bound of a part-select or the width of a cast.
 Four of the five datapath rows of selection are such rows, so its datapath is tested by row 53 alone, which
