@@ -197,8 +197,10 @@ colour), its norm, zero padding, the position, the beat index and the last flag.
 pause before a given share of their beats. The export ready is low in a given share of cycles, and in one cycle
 in 4000 a hold of up to a given length begins. With +done_hold the ready is also held low for a given number of
 cycles from the done of every exporting tile, so that the next tile reaches its final levels while records of
-the tile before are still unsent. +trace_exports prints the cycle of every export beat. The tests are listed
-below.
+the tile before are still unsent. With +flush_export two flushes run ahead of the other tiles, one 3000 cycles
+after the command of a tile that imports and one 30000 cycles after that of a short tile, which at T = 4 and
+in the hold of a slow ready finds the tile done and its records unsent. Nothing of a flushed tile may leave
+the store after the flush. +trace_exports prints the cycle of every export beat. The tests are listed below.
 
 =============================  ====  ====  ====  ======  =========  ============  ============
 test                           T     L     OV    pauses  ready low  hold up to    done hold
@@ -214,10 +216,11 @@ nodeplane_export_hold_t32_l16  32    16    0     0       0          5000 cycles 
 nodeplane_export_hold_t16_l32  16    32    2     0       20 %       3000 cycles   none
 nodeplane_export_done_t8_l64   8     64    2     0       20 %       none          3000 cycles
 nodeplane_export_done_t4_l16   4     16    0     0       0          none          2000 cycles
+nodeplane_export_flush_t8_l64  8     64    0     0       90 %       none          none
+nodeplane_export_flush_t4_l16  4     16    2     10 %    0          none          3000 cycles
 =============================  ====  ====  ====  ======  =========  ============  ============
 
-The scenario has no seeded tile and no flush while exports are pending. The engine suite checks seeded tiles
-against the model.
+The scenario has no seeded tile. The engine suite checks seeded tiles against the model.
 
 5 Targets and measurements
 ==========================

@@ -671,6 +671,21 @@ module tb_nodeplane;
       candidates.push_back(make_exchange_tile(id++, 2, 16, 0, 16, 32, 80, 64, SideImport, OutRaw));
       candidates.push_back(make_exchange_tile(id++, 0, 160, 64, 2, 64, 162, 256, SideImport, OutNone
                            ));
+
+      // Flushes ahead of the run: one in the sweep of a tile that imports,
+      // one late enough to find a short tile done with records still unsent
+      if ($test$plusargs("flush_export")) begin
+        tile_t t;
+        t             = candidates[1];
+        t.id          = id++;
+        t.flush_after = 3000;
+        tiles.push_back(t);
+        t             = candidates[11];
+        t.id          = id++;
+        t.flush_after = 30000;
+        tiles.push_back(t);
+      end
+
       foreach (candidates[i]) begin
         if (tile_legal(candidates[i])) begin
           tiles.push_back(candidates[i]);
