@@ -497,9 +497,9 @@ Rows 32 and 33 change the launch gate and the normalization capture of the north
 store. Both need a tile with neighbours and a held export ready, which only the export tests of section 4.2
 give. Row 32 is killed by nodeplane_export_hold_t32_l16 and nodeplane_export_hold_t16_l32, in which the store
 checker flags a north or south export captured into a slot that is still to be sent, and survives the other
-export tests. Row 33 survives every nodeplane test. Against the unchanged store it changed neither the checks nor the
-end time of the thirteen export tests, nor of eight further runs at T = 4 to 32, L = 16 to 128, OV = 0 to 6 and
-holds of up to 5000 cycles. No proof has been made for it, so the nodeplane rows stay out of CI.
+export tests. Row 33 survives every nodeplane test. Against the unchanged store it changed neither the checks
+nor the end time of the thirteen export tests, nor of eight further runs at T = 4 to 32, L = 16 to 128, OV = 0
+to 6 and holds of up to 5000 cycles. No proof has been made for it, so the nodeplane rows stay out of CI.
 
 Most rows that do not build take the constant operator to the bound of a part-select or the width of a cast.
 Four of the five datapath rows of selection are such rows, so its datapath is tested by row 53 alone, which
