@@ -8,6 +8,7 @@ import concurrent.futures
 import hashlib
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -39,6 +40,14 @@ COMPILE_OPT_DEFAULT = "-O2"
 # which builds the top level and engine testbenches about four times faster.
 VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user", "-CFLAGS", "-O0"]
 
+# The generated C++ is compiled through ccache when it is installed. Paths in
+# the tree are hashed relative to the object folder, which lies at the same
+# depth in a mutant's copy of the tree, so the copy's unchanged files reuse
+# the objects of the plain build. The generated headers and precompiled
+# header are written just before their users compile, so the cache judges
+# them by content and not by time stamp.
+OBJECT_CACHE_SLOPPINESS = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+
 
 def parse_args():
     parser = argparse.ArgumentParser()
@@ -53,6 +62,7 @@ def parse_args():
     parser.add_argument("--build-root", default="")
     parser.add_argument("--select", default="")
     parser.add_argument("--list", default="")
+    parser.add_argument("--object-cache", default="")
     return parser.parse_args()
 
 
@@ -229,8 +239,9 @@ def run_counted(command, cwd, log, environment):
 # -----------------------------------------------------------------------------
 
 class Build:
-    def __init__(self, root, sim, key, folder, coverage):
+    def __init__(self, root, sim, key, folder, coverage, cache=None):
         self.root = root
+        self.cache = cache
         self.sim = sim
         self.top, self.filelist, self.csources = key
         self.folder = folder
@@ -259,6 +270,8 @@ class Build:
                                   "-Mdir", str(obj), "-o", "../sim"]
             make = ["make", "-C", str(obj), "-f", f"V{self.top}.mk",
                     f"OPT_FAST={self.opt()}", "OPT_SLOW=-O0", "OPT_GLOBAL=-O2"]
+            if self.cache:
+                make.append("OBJCACHE=ccache")
             return [command, make]
         command = ["poppy", "sim", "--lint-only", "--cache", str(self.folder / "cache"),
                    "--build-threads", str(threads), "-f", self.filelist, *self.csources,
@@ -281,6 +294,13 @@ class Build:
                  "-c", source, "-o", str(self.c_object(source))]
                 for source in self.csources if source.endswith(".c")]
 
+    def environment(self, slots):
+        environment = slots.environment()
+        if self.cache:
+            environment.update(CCACHE_DIR=str(self.cache), CCACHE_BASEDIR=str(self.root.resolve()),
+                               CCACHE_NOHASHDIR="1", CCACHE_SLOPPINESS=OBJECT_CACHE_SLOPPINESS)
+        return environment
+
     def run(self, threads, slots):
         self.folder.mkdir(parents=True, exist_ok=True)
         (self.folder / "c").mkdir(exist_ok=True)
@@ -293,7 +313,7 @@ class Build:
                 for command in commands:
                     log.write(" ".join(command) + "\n")
                     log.flush()
-                    code, cpu = run_counted(command, self.root, log, slots.environment())
+                    code, cpu = run_counted(command, self.root, log, self.environment(slots))
                     self.cpu_seconds += cpu
                     if code != 0:
                         break
@@ -377,6 +397,9 @@ def main():
     tests, known = load_tests(root, args.suite, args.test, args.select, args.list)
     build_base = Path(args.build_root).resolve() if args.build_root else root / "build"
     build_root = build_base / ("coverage" if args.coverage else args.sim)
+    cache = None
+    if args.sim == "verilator" and shutil.which("ccache"):
+        cache = Path(args.object_cache).resolve() if args.object_cache else build_base / "ccache"
 
     # One build for every distinct top, file list and C sources
     builds = {}
@@ -388,7 +411,7 @@ def main():
                 digest = hashlib.sha1(repr(test.key()).encode()).hexdigest()[:8]
                 folder = build_root / f"{test.top}-{digest}"
             folders.add(folder)
-            builds[test.key()] = Build(root, args.sim, test.key(), folder, args.coverage)
+            builds[test.key()] = Build(root, args.sim, test.key(), folder, args.coverage, cache)
         test.build = builds[test.key()]
 
     # The largest builds start first, and each build's tests are queued as soon
