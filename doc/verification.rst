@@ -662,7 +662,22 @@ OPT_FAST (generated code)                 -O1 for tb_engine, -O2 for the other  
                                           testbenches
 OPT_SLOW (constructors, initial values)   -O0                                    runs once
 OPT_GLOBAL (simulator run-time library)   -O2                                    small, runs all the time
+OBJCACHE                                  ccache, cache in build/ccache          a mutant's copy compiles only the
+                                                                                 files that its fault changes
 ========================================  =====================================  ===================================
+
+Every C++ compile of a Verilator build goes through ccache when it is installed, and .ci/run installs it.
+Paths below the tree are hashed relative to the object folder (CCACHE_BASEDIR is the tree), and the copy of a
+mutant places its object folder at the same depth, so a copy's compile of an unchanged file is a hit on the
+object of the test build. The generated headers and the precompiled header are written just before they are
+used, so the cache is set to compare them by content rather than by time stamp. Without ccache the runner
+compiles as before, and a missing or empty cache folder only costs the misses.
+
+The generated C++ of a mutant's copy was compared with that of the tree for row 2 (dgv_sched). Only the
+root file that holds the changed statement and the generated makefile, which names the absolute include
+folders of the copy, differ. A mutant that changes the signals of its module, or lets Verilator remove one,
+can also change the root header and the precompiled header, and then every file of that testbench is
+compiled again.
 
 The optimization level was chosen per testbench from the figures below, which are CPU seconds of one process.
 -O1 compiles the generated code in about 0.6 times the CPU time of -O2, and the tests run 1.5 to 1.7 times
@@ -756,10 +771,100 @@ elab           pass    9
 formal         pass    741
 =============  ======  =========
 
-A run restricted to two cores was not made. The processor time divided by two gives 68 minutes, and the
-longest single jobs (the top-level testbench's build and its slowest tests) fit within it, so a two-core
-machine is expected to take about 70 minutes.
+A run restricted to two cores (taskset -c 0,1, with the other six cores loaded by other work) was made on
+2026-12-21 on the tree before the object cache and the shortened tests of sections 8.3 and 8.4. It passed
+in 104 minutes, and its steps took the times below. The test step's builds ended after 30 minutes, and its
+top-level tests took 3,736 s between them.
+
+=============  ======  =========
+step           result  wall, s
+=============  ======  =========
+test           pass    3933
+test-team-sim  pass    297
+coverage       pass    728
+mutants        pass    1283
+lint           pass    116
+elab           pass    12
+formal         pass    4111
+=============  ======  =========
 
 An earlier run of the same day, with the machine shared with other work, took 30 min 51 s. It failed on
 coverage (the request mux was in no unit, and two cover points were missed) and on formal (sched_cover ran
 past its 1200 s limit while simulating its trace), which the tree above corrects.
+
+8.3 Mutant builds
+-----------------
+
+Each mutant row verilates and compiles its unit testbench in a fresh copy of the tree. With the object
+cache of section 8, the copy takes every object that its fault does not change from the builds of the test
+step. make mutants-ci MUTANT_JOBS=2 was timed with /usr/bin/time under taskset -c 6,7 on the shared machine,
+after a make test build of the eight unit testbenches that the rows of dv/mutants/ci_units.list use had
+filled the cache, as the test step does in CI. The run before the change was made with CCACHE_DISABLE=1, which compiles exactly
+as the runner did without the cache. The load of the machine fell during the second run, so the processor
+time is the figure to compare.
+
+==========  ========  ==========  ======  ============  =============================
+run         wall      CPU, s      rows    load average  compiles taken from the cache
+==========  ========  ==========  ======  ============  =============================
+before      44:25     2,460       37      17 to 19      none
+after       7:45      644         37      4 to 10       1,025 of 1,201
+==========  ========  ==========  ======  ============  =============================
+
+Every row was killed in both runs. After the change the row builds took 584 s of processor time between
+them. A row still compiles much when its fault changes the root header, which every file includes through
+the precompiled header (row 3 of dgv_regs, 49 s), or lies in a module that Verilator keeps as a class of its
+own and splits over many files, all of which change (rows 51 and 52 of dgv_pe, 40 s each).
+
+In the two-core run of section 8.2 the step took 1,283 s, and the same share of its processor time gives
+about 340 s. With the shortened tests of section 8.4 a two-core run is expected to take about 85 minutes.
+That figure is an estimate, because the whole of .ci/run was not run again.
+
+8.4 Shortened top-level tests
+-----------------------------
+
+Four of the slowest top-level tests were shortened for CI, as listed below. Each keeps its frame, its levels,
+its outer iterations and its memory settings, and still compares every pixel and every boundary record with
+the model. The random tests run the first jobs of the same random sequence, so their jobs are a subset of
+the longer runs. The tests whose figures the README quotes (top_util_hier, top_util_hier_l16_t32 and
+top_accuracy_hier) were left at their frames.
+
+=========================  ===============================================================================
+test                       change
+=========================  ===============================================================================
+top_random_block           4 jobs instead of 8, which are its first queued group of four
+top_random_post            6 jobs instead of 8, which keep its group of four post-pass jobs in the queue
+top_hier_k2_three_levels   T = 4 instead of 8, with three levels, K = 2 and OV = 2
+top_slow_export_responses  T = 4 instead of 8, with two levels, K = 3 and scratch write responses after
+                           3000 cycles
+=========================  ===============================================================================
+
+The old and new lines were run together by tools/run_tests.py --jobs 2 on the tb_top build of make test
+SUITE=top, on the shared machine at a load of about 19. The simulated cycles and the processor time of the
+simulator are the figures to compare. All eight runs passed.
+
+=========================  ================  ================  ================  ================
+test                       cycles, before    cycles, after     CPU, s, before    CPU, s, after
+=========================  ================  ================  ================  ================
+top_random_block           506,827           175,705           191.1             55.4
+top_random_post            440,398           373,182           161.0             127.6
+top_hier_k2_three_levels   364,257           217,332           129.9             70.1
+top_slow_export_responses  529,131           434,613           178.8             138.9
+total                                                          660.8             391.9
+=========================  ================  ================  ================  ================
+
+top_slow_export_responses gains least, because most of its cycles wait for the slow scratch write responses.
+The figures of section 8.1 were measured with the longer tests.
+
+8.5 Coverage step
+-----------------
+
+The coverage step builds its thirteen testbenches again with coverage counters and without optimization.
+Its generated C++ and the run-time library (built with VM_COVERAGE=1) differ from those of the test step
+in every file, so none of its compiles hit the object cache. A coverage build of tb_sched after the test
+step's builds had filled the cache made 31 compiles and 31 misses. The selection names each of its 42 tests
+once (40 from the unit lists and top_regs and top_tile_128x32), and each testbench is built once, so
+nothing in it runs twice. Every test of the selection also runs in the test step, but there without
+coverage counters, so those runs cannot stand in for it. The step was left unchanged.
+
+In the two-core run of section 8.2 the coverage step took 728 s. Its builds took 1,016 s of processor time
+between them (tb_top 322 s, tb_engine 189 s) and ended after 589 s, and its tests took 369 s.
