@@ -771,7 +771,11 @@ elab           pass    9
 formal         pass    741
 =============  ======  =========
 
-A run restricted to two cores (taskset -c 0,1, with the other six cores loaded by other work) was made on
+An earlier run of the same day, with the machine shared with other work, took 30 min 51 s. It failed on
+coverage (the request mux was in no unit, and two cover points were missed) and on formal (sched_cover ran
+past its 1200 s limit while simulating its trace), which the tree above corrects.
+
+A run of .ci/run restricted to two cores (taskset -c 0,1, the other six cores loaded by other work) was made on
 2026-12-21 on the tree before the object cache and the shortened tests of sections 8.3 and 8.4. It passed
 in 104 minutes, and its steps took the times below. The test step's builds ended after 30 minutes, and its
 top-level tests took 3,736 s between them.
@@ -787,10 +791,6 @@ lint           pass    116
 elab           pass    12
 formal         pass    4111
 =============  ======  =========
-
-An earlier run of the same day, with the machine shared with other work, took 30 min 51 s. It failed on
-coverage (the request mux was in no unit, and two cover points were missed) and on formal (sched_cover ran
-past its 1200 s limit while simulating its trace), which the tree above corrects.
 
 8.3 Mutant builds
 -----------------
