@@ -23,6 +23,7 @@ rtl/dgv_np_seed.sv
 rtl/dgv_np_seq.sv
 rtl/dgv_nodeplane.sv
 rtl/dgv_np_seq_checker.sv
+rtl/dgv_np_hexp_checker.sv
 rtl/dgv_nodeplane_checker.sv
 rtl/dgv_recip_rom.sv
 rtl/dgv_pe.sv

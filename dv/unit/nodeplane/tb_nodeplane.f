@@ -1,6 +1,7 @@
 -f rtl/mem_models.f
 -f dv/unit/nodeplane/nodeplane_rtl.f
 rtl/dgv_np_seq_checker.sv
+rtl/dgv_np_hexp_checker.sv
 rtl/dgv_nodeplane_checker.sv
 dv/unit/nodeplane/tb_nodeplane_pkg.sv
 dv/unit/nodeplane/tb_nodeplane_macro.sv
