@@ -474,8 +474,9 @@ is. A unit's rows join CI (dv/mutants/ci_units.list) once every one of them that
 equivalent, and make mutants-ci then runs the killed rows of those units and fails unless each is killed
 again.
 
-The table below gives the state of each unit after make mutants and make prove. Row 15 is waived as
-equivalent without a proof, because update_count is cleared in the idle state before any job can start.
+The table below gives the state of each unit after make mutants and make prove. Rows 15 and 33 are waived as
+equivalent without a proof. In row 15, update_count is cleared in the idle state before any job can start.
+Row 33 is described below.
 
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 unit       RTL files                                   rows  killed  proved  waived  survived  no     in CI
@@ -487,7 +488,7 @@ dma        dgv_wdma                                    3     3       0       0  
 cost       dgv_pyramid, dgv_cost_slots, dgv_cost_tile  10    9       1       0       0         0      yes
 post       dgv_postfilter*, dgv_median9,               9     7       1       0       0         1      yes
            dgv_upsample*
-nodeplane  dgv_nodeplane, dgv_np_*                     4     3       0       0       1         0      no
+nodeplane  dgv_nodeplane, dgv_np_*                     4     3       0       1       0         0      yes
 pe         dgv_pe, dgv_msg_array                       6     4       0       0       0         2      yes
 select     dgv_select*                                 7     2       1       0       0         4      yes
 boundary   dgv_boundary*                               5     4       0       0       0         1      yes
@@ -499,7 +500,13 @@ give. Row 32 is killed by nodeplane_export_hold_t32_l16 and nodeplane_export_hol
 checker flags a north or south export captured into a slot that is still to be sent, and survives the other
 export tests. Row 33 survives every nodeplane test. Against the unchanged store it changed neither the checks
 nor the end time of the thirteen export tests, nor of eight further runs at T = 4 to 32, L = 16 to 128, OV = 0
-to 6 and holds of up to 5000 cycles. No proof has been made for it, so the nodeplane rows stay out of CI.
+to 6 and holds of up to 5000 cycles.
+
+Row 33 takes the norm slot and the sending sides on every write beat and on every cycle in which the sequencer
+still holds the last flag of a finished zigzag, where the store takes them at the last beat only. The two
+agree as long as the slot and sides seen at the last beat hold until the zigzag's norms arrive. The assertion
+a_norm_target_held (dgv_np_hexp_checker) checks exactly that in every nodeplane, engine and top-level run, so
+the row is waived as equivalent under that check, without a proof, and the store's other rows run in CI.
 
 Most rows that do not build take the constant operator to the bound of a part-select or the width of a cast.
 Four of the five datapath rows of selection are such rows, so its datapath is tested by row 53 alone, which
