@@ -492,11 +492,18 @@ module dgv_boundary_layout
     beat_base_q <= record_base_q;
   end
 
-  // Stage 4: beat offset
-  logic                  offset_valid_q;
-  logic  [PassWidth-1:0] offset_pass_q;
-  logic  [AddrWidth-1:0] offset_beats_q;
-  addr_t                 offset_base_q;
+  // Stage 4: low address half
+  // The base and both beat partials are summed in one step, low half here and
+  // high half in stage 5, to avoid a full-width carry chain in either stage.
+  localparam int AddrSplit = 20;
+  localparam int HighWidth = AddrWidth - AddrSplit;
+
+  logic                 offset_valid_q;
+  logic [PassWidth-1:0] offset_pass_q;
+  logic [AddrSplit-1:0] offset_low_q;
+  logic [          1:0] offset_carry_q;
+  logic [HighWidth-1:0] offset_beats_q;
+  logic [HighWidth-1:0] offset_base_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -507,20 +514,33 @@ module dgv_boundary_layout
   end
 
   always_ff @(posedge clk) begin
+    addr_t                 low_bytes;
+    addr_t                 high_bytes;
+    logic  [AddrSplit+1:0] low_sum;
+    low_bytes = addr_t'(beat_low_q) << BeatBits;
+    high_bytes = addr_t'(beat_high_q) << (LengthSplit + BeatBits);
+    low_sum    = (AddrSplit + 2)'(beat_base_q[AddrSplit-1:0])
+               + (AddrSplit + 2)'(low_bytes[AddrSplit-1:0])
+               + (AddrSplit + 2)'(high_bytes[AddrSplit-1:0]);
     offset_pass_q  <= beat_pass_q;
-    offset_beats_q <= AddrWidth'(beat_low_q) + (AddrWidth'(beat_high_q) << LengthSplit);
-    offset_base_q  <= beat_base_q;
+    offset_low_q   <= low_sum[AddrSplit-1:0];
+    offset_carry_q <= low_sum[AddrSplit+1:AddrSplit];
+    offset_beats_q <= low_bytes[AddrWidth-1:AddrSplit] + high_bytes[AddrWidth-1:AddrSplit];
+    offset_base_q  <= beat_base_q[AddrWidth-1:AddrSplit];
   end
 
   // Stage 5: address
+  addr_t side_addr;
+
+  assign side_addr  = {offset_base_q + offset_beats_q + HighWidth'(offset_carry_q), offset_low_q};
   assign sides_done = offset_valid_q && (offset_pass_q == PassWidth'(Passes - 1));
 
   always_ff @(posedge clk) begin
     if (offset_valid_q) begin
       if (offset_pass_q[PassWidth-1]) begin
-        export_addr[offset_pass_q[1:0]] <= offset_base_q + (offset_beats_q << BeatBits);
+        export_addr[offset_pass_q[1:0]] <= side_addr;
       end else begin
-        import_addr[offset_pass_q[1:0]] <= offset_base_q + (offset_beats_q << BeatBits);
+        import_addr[offset_pass_q[1:0]] <= side_addr;
       end
     end
   end
