@@ -108,36 +108,62 @@ module dgv_select_layout
   // R = 16 * ceil((L + 1) / 8) bytes per boundary record
   assign record_units = 5'(({1'b0, disp_range} + 9'd8) >> 3);
 
-  always_comb begin
-    logic [XWidth:0] width_round;
-    logic [YWidth:0] height_round;
-    width_round  = {1'b0, frame_width} + (XWidth + 1)'((1 << level_q) - 1);
-    height_round = {1'b0, frame_height} + (YWidth + 1)'((1 << level_q) - 1);
-    level_width  = XWidth'(width_round >> level_q);
-    level_height = YWidth'(height_round >> level_q);
-    tile_width   = '0;
+  // The level terms are registered from level_q, so they lag it by a cycle.
+  // The sequence holds for that cycle after every level change (level_wait_q)
+  // so that the divider and multiplier operands start from registers.
+  typedef struct packed {
+    logic [XWidth-1:0] level_width;
+    logic [YWidth-1:0] level_height;
+    logic [XWidth-1:0] tile_width;
+    logic [XWidth-1:0] tile_height;
+    logic [2:0]        height_shift;
+  } geometry_t;
+
+  geometry_t geometry_q;
+  logic      level_wait_q;
+
+  function automatic geometry_t level_geometry(logic [LevelWidth-1:0] at_level);
+    geometry_t            terms;
+    logic      [XWidth:0] width_round;
+    logic      [YWidth:0] height_round;
+    width_round        = {1'b0, frame_width} + (XWidth + 1)'((1 << at_level) - 1);
+    height_round       = {1'b0, frame_height} + (YWidth + 1)'((1 << at_level) - 1);
+    terms.level_width  = XWidth'(width_round >> at_level);
+    terms.level_height = YWidth'(height_round >> at_level);
+    terms.tile_width   = '0;
     for (int index = 0; index < NumLevels; index++) begin
-      if (level_q == LevelWidth'(index)) tile_width = tile_widths[index];
+      if (at_level == LevelWidth'(index)) terms.tile_width = tile_widths[index];
     end
-    case (level_q)
+    case (at_level)
       3'd0, 3'd1: begin
-        tile_height  = XWidth'(TileHeight[0]);
-        height_shift = 3'd7;
+        terms.tile_height  = XWidth'(TileHeight[0]);
+        terms.height_shift = 3'd7;
       end
       3'd2: begin
-        tile_height  = XWidth'(TileHeight[2]);
-        height_shift = 3'd6;
+        terms.tile_height  = XWidth'(TileHeight[2]);
+        terms.height_shift = 3'd6;
       end
       3'd3: begin
-        tile_height  = XWidth'(TileHeight[3]);
-        height_shift = 3'd5;
+        terms.tile_height  = XWidth'(TileHeight[3]);
+        terms.height_shift = 3'd5;
       end
       default: begin
-        tile_height  = XWidth'(TileHeight[4]);
-        height_shift = 3'd4;
+        terms.tile_height  = XWidth'(TileHeight[4]);
+        terms.height_shift = 3'd4;
       end
     endcase
+    return terms;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    geometry_q <= level_geometry(level_q);
   end
+
+  assign level_width  = geometry_q.level_width;
+  assign level_height = geometry_q.level_height;
+  assign tile_width   = geometry_q.tile_width;
+  assign tile_height  = geometry_q.tile_height;
+  assign height_shift = geometry_q.height_shift;
 
   // ---------------------------------------------------------------------------
   // Multiplier and divider
@@ -248,7 +274,7 @@ module dgv_select_layout
   assign fits_y = XWidth'(level_height) <= tile_height;
   assign pitch_x = DivWidth'(tile_width) - DivWidth'(overlap);
   assign pitch_y = DivWidth'(tile_height) - DivWidth'(overlap);
-  assign busy = mul_busy || div_busy;
+  assign busy = mul_busy || div_busy || level_wait_q;
 
   // The row address is added in two halves over two cycles
   assign row_high = base_q[AddrWidth-1:RowSplit] + product_q[AddrWidth-1:RowSplit]
@@ -332,15 +358,18 @@ module dgv_select_layout
   // A state starts its operation as it is left, and the next state waits for
   // the result
   always_ff @(posedge clk) begin
+    logic [LevelWidth-1:0] next_level;
+    next_level = level_q;
     if (!rst_n || flush) begin
       state_q <= StateIdle;
+      if (!rst_n) next_level = '0;
     end else if (start) begin
       if (out_kind == OutMaps || cache_hit) begin
         state_q <= StateDispRow;
       end else begin
         state_q <= exchange ? StateLevel : StateSeedFirst;
       end
-      level_q <= (out_kind == OutSeed && cache_hit) ? level : LevelWidth'(finest);
+      next_level = (out_kind == OutSeed && cache_hit) ? level : LevelWidth'(finest);
       total_q <= '0;
     end else if (!busy) begin
       unique case (state_q)
@@ -383,14 +412,14 @@ module dgv_select_layout
             state_q <= StateSeedFirst;
           end else begin
             state_q <= StateLevel;
-            level_q <= level_q + 1'b1;
+            next_level = level_q + 1'b1;
           end
         end
         StateSeedFirst: begin
-          level_q <= LevelWidth'(finest) + 1'b1;
+          next_level = LevelWidth'(finest) + 1'b1;
           if (last_level == LevelWidth'(finest)) begin
             state_q <= StateRaw;
-            level_q <= LevelWidth'(finest);
+            next_level = LevelWidth'(finest);
           end else begin
             state_q <= StateSeed;
           end
@@ -403,10 +432,10 @@ module dgv_select_layout
           total_q                <= total_q + round_page(product_q);
           if (level_q != last_level) begin
             state_q <= StateSeed;
-            level_q <= level_q + 1'b1;
+            next_level = level_q + 1'b1;
           end else begin
             state_q <= StateRaw;
-            level_q <= LevelWidth'(finest);
+            next_level = LevelWidth'(finest);
           end
         end
         StateRaw: begin
@@ -416,7 +445,7 @@ module dgv_select_layout
         StateRawAdd: begin
           state_q           <= StateDispRow;
           raw_conf_offset_q <= total_q + round_page(product_q);
-          if (out_kind == OutSeed) level_q <= level;
+          if (out_kind == OutSeed) next_level = level;
         end
         StateDispRow: begin
           state_q <= StateDispLow;
@@ -440,6 +469,9 @@ module dgv_select_layout
         end
       endcase
     end
+
+    level_q      <= next_level;
+    level_wait_q <= rst_n && (next_level != level_q);
   end
 
   // The offsets are complete once the raw maps are placed
