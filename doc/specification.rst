@@ -399,6 +399,13 @@ its final_node flags will be set. An assertion in the selection checker flags a 
 a zigzag, and one in the sequencer's checker flags a credit returned that was never lent. A flush empties the
 slots and gives every credit back to the sequencer.
 
+The address of a tile's first output row comes from a layout block that the scheduler also uses for the base
+of the raw maps. It places the scratch regions of a job with one shift-and-add multiplier and one restoring
+divider, each taking a bit per cycle, and keeps the offsets until a tile comes with other job fields, so only
+the first tile of a job waits for them. The level terms that feed the multiplier and the divider (level size,
+tile size and tile height shift) are registered from the level, and the sequence waits one cycle after every
+change of level for them.
+
 A credit is out from the launch of its zigzag until the last of its nodes leaves the queue. That spans the
 L first-pass beats, the pipeline of the store, the PEs and the trackers, and one cycle per final node, at
 most 64. The levels T − 1 and T carry final nodes, so at T = 4 every second zigzag does, and at L = 16 a slot
@@ -428,6 +435,15 @@ of a block-based tile.
 Every export beat of a tile leaves the store before the first export beat of the next tile on the same
 engine, because the boundary unit addresses the beats from the tile commands in order. A zigzag at a final
 level of a tile that exports waits while beats of an earlier tile are unsent.
+
+The scratch regions of a job are placed once, from the job fields, and kept until a tile comes with other
+fields. The eight side addresses of each tile (the four imports, then the four exports) are then formed by
+a pipeline of five stages, one side per cycle, from the record position given in section 6.3 of the
+interface specification. Stage 1 picks the border, the tile along it and the region base. Stage 2 forms the
+record index and stage 3 multiplies it by the record length as two partial products. Stages 4 and 5 add the
+region base and both partial products, the low 20 bits at stage 4 and the high 20 bits with the registered
+carry at stage 5, to keep every carry chain of the pipeline within 20 bits. The unit is ready in the cycle
+in which the last export address is registered.
 
 The boundary unit reads west and east records and north and south records into two rings of 128 beats, and
 issues a read only when its ring has room for every beat. It reads the seed window in 16-byte row chunks into
