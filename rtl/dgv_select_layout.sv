@@ -267,7 +267,8 @@ module dgv_select_layout
   addr_t                          disp_base;
   addr_t                          conf_base;
   addr_t                          base_q;
-  logic  [            RowSplit:0] low_sum_q;
+  addr_t                          scratch_addend;
+  logic  [          RowSplit+1:0] low_sum_q;
   logic  [AddrWidth-RowSplit-1:0] row_high;
 
   assign fits_x = level_width <= tile_width;
@@ -278,7 +279,8 @@ module dgv_select_layout
 
   // The row address is added in two halves over two cycles
   assign row_high = base_q[AddrWidth-1:RowSplit] + product_q[AddrWidth-1:RowSplit]
-                  + (AddrWidth - RowSplit)'(low_sum_q[RowSplit]);
+                  + scratch_addend[AddrWidth-1:RowSplit]
+                  + (AddrWidth - RowSplit)'(low_sum_q[RowSplit+1:RowSplit]);
   assign tiles_y_now = fits_y ? CountWidth8'(1) : CountWidth8'(quotient_q);
 
   // Job fields the offsets depend on
@@ -453,7 +455,8 @@ module dgv_select_layout
         end
         StateDispLow, StateConfLow: begin
           state_q <= (state_q == StateDispLow) ? StateDispHigh : StateConfHigh;
-          low_sum_q <= (RowSplit + 1)'(base_q[RowSplit-1:0]) + (RowSplit + 1)'(product_q[RowSplit-1:0]);
+          low_sum_q <= (RowSplit + 2)'(base_q[RowSplit-1:0]) + (RowSplit + 2)'(product_q[RowSplit-1:0])
+                     + (RowSplit + 2)'(scratch_addend[RowSplit-1:0]);
         end
         StateDispHigh: begin
           state_q  <= StateConfLow;
@@ -500,25 +503,30 @@ module dgv_select_layout
 
   // Rows of the scratch maps are padded to 16 bytes. The level size above is
   // that of level_q, which rests at the map's level once the offsets are known.
+  // The scratch base is added with the row offset rather than here, to keep a
+  // 40-bit carry chain out of the path to base_q.
   always_comb begin
     unique case (out_kind)
       OutRaw: begin
-        disp_base   = scratch_base + raw_offset_q;
-        disp_stride = StrideWidth'(pad_row(addr_t'(level_width) << 1));
-        conf_base   = scratch_base + raw_conf_offset_q;
-        conf_stride = StrideWidth'(pad_row(addr_t'(level_width)));
+        disp_base      = raw_offset_q;
+        disp_stride    = StrideWidth'(pad_row(addr_t'(level_width) << 1));
+        conf_base      = raw_conf_offset_q;
+        conf_stride    = StrideWidth'(pad_row(addr_t'(level_width)));
+        scratch_addend = scratch_base;
       end
       OutSeed: begin
-        disp_base   = scratch_base + seed_offset;
-        disp_stride = StrideWidth'(pad_row(addr_t'(level_width)));
-        conf_base   = disp_base;
-        conf_stride = disp_stride;
+        disp_base      = seed_offset;
+        disp_stride    = StrideWidth'(pad_row(addr_t'(level_width)));
+        conf_base      = disp_base;
+        conf_stride    = disp_stride;
+        scratch_addend = scratch_base;
       end
       default: begin
-        disp_base   = map_disp_base;
-        disp_stride = map_disp_stride;
-        conf_base   = map_conf_base;
-        conf_stride = map_conf_stride;
+        disp_base      = map_disp_base;
+        disp_stride    = map_disp_stride;
+        conf_base      = map_conf_base;
+        conf_stride    = map_conf_stride;
+        scratch_addend = '0;
       end
     endcase
   end
