@@ -399,13 +399,6 @@ its final_node flags will be set. An assertion in the selection checker flags a 
 a zigzag, and one in the sequencer's checker flags a credit returned that was never lent. A flush empties the
 slots and gives every credit back to the sequencer.
 
-The address of a tile's first output row comes from a layout block that the scheduler also uses for the base
-of the raw maps. It places the scratch regions of a job with one shift-and-add multiplier and one restoring
-divider, each taking a bit per cycle, and keeps the offsets until a tile comes with other job fields, so only
-the first tile of a job waits for them. The level terms that feed the multiplier and the divider (level size,
-tile size and tile height shift) are registered from the level, and the sequence waits one cycle after every
-change of level for them.
-
 A credit is out from the launch of its zigzag until the last of its nodes leaves the queue. That spans the
 L first-pass beats, the pipeline of the store, the PEs and the trackers, and one cycle per final node, at
 most 64. The levels T − 1 and T carry final nodes, so at T = 4 every second zigzag does, and at L = 16 a slot
@@ -413,6 +406,14 @@ of 64 nodes drains in 64 cycles against a zigzag period of 37. With four credits
 every request and beat, every zigzag of that case keeps the period of 2L + 5 (make test SUITE=engine
 TEST=engine_t4_l16). With a port that takes 10 % of them the longest period grows to about 1200 cycles and
 every node still arrives bit-exact (engine_slow_writes and select_writes_10pc).
+
+The address of a tile's first output row comes from a layout block that the scheduler also uses for the base
+of the raw maps. It places the scratch regions of a job with one shift-and-add multiplier and one restoring
+divider, each taking a bit per cycle, and keeps the offsets until a tile comes with other job fields, so only
+the first tile of a job waits for them. The level terms that feed the multiplier and the divider (level size,
+tile size and tile height shift) are registered from the level, and the sequence waits one cycle after every
+change of level for them. The row address is the sum of the map base (for a scratch map, the scratch base and
+the map's offset) and the row offset, added in two 20-bit halves over two cycles.
 
 4.6 Boundary exchange and seeds
 -------------------------------
