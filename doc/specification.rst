@@ -407,6 +407,14 @@ every request and beat, every zigzag of that case keeps the period of 2L + 5 (ma
 TEST=engine_t4_l16). With a port that takes 10 % of them the longest period grows to about 1200 cycles and
 every node still arrives bit-exact (engine_slow_writes and select_writes_10pc).
 
+The address of a tile's first output row comes from a layout block that the scheduler also uses for the base
+of the raw maps. It places the scratch regions of a job with one shift-and-add multiplier and one restoring
+divider, each taking a bit per cycle, and keeps the offsets until a tile comes with other job fields, so only
+the first tile of a job waits for them. The level terms that feed the multiplier and the divider (level size,
+tile size and tile height shift) are registered from the level, and the sequence waits one cycle after every
+change of level for them. The row address is the sum of the map base (for a scratch map, the scratch base and
+the map's offset) and the row offset, added in two 20-bit halves over two cycles.
+
 4.6 Boundary exchange and seeds
 -------------------------------
 
@@ -428,6 +436,15 @@ of a block-based tile.
 Every export beat of a tile leaves the store before the first export beat of the next tile on the same
 engine, because the boundary unit addresses the beats from the tile commands in order. A zigzag at a final
 level of a tile that exports waits while beats of an earlier tile are unsent.
+
+The scratch regions of a job are placed once, from the job fields, and kept until a tile comes with other
+fields. The eight side addresses of each tile (the four imports, then the four exports) are then formed by
+a pipeline of five stages, one side per cycle, from the record position given in section 6.3 of the
+interface specification. Stage 1 picks the border, the tile along it and the region base. Stage 2 forms the
+record index and stage 3 multiplies it by the record length as two partial products. Stages 4 and 5 add the
+region base and both partial products, the low 20 bits at stage 4 and the high 20 bits with the registered
+carry at stage 5, to keep every carry chain of the pipeline within 20 bits. The unit is ready in the cycle
+in which the last export address is registered.
 
 The boundary unit reads west and east records and north and south records into two rings of 128 beats, and
 issues a read only when its ring has room for every beat. It reads the seed window in 16-byte row chunks into
