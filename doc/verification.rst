@@ -832,7 +832,8 @@ past its 1200 s limit while simulating its trace), which the tree above corrects
 
 A run of .ci/run restricted to two cores (taskset -c 0,1, the other six cores loaded by other work) was made on
 2026-12-21 on the tree before the object cache and the shortened tests of sections 8.3 and 8.4. It passed
-in 104 minutes, and its steps took the times below. The test step's builds ended after 30 minutes, and its
+in 1 h 44 min 1 s of wall-clock time with 12,331 s of processor time (11,914 s user, 417 s system), so it
+missed the aim of well under 100 minutes, and its steps took the times below. The test step's builds ended after 30 minutes, and its
 top-level tests took 3,736 s between them.
 
 =============  ======  =========
