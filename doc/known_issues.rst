@@ -27,14 +27,16 @@ there at present.
        routed netlists therefore covers five units only (dgv_pe, dgv_regs_flat, dgv_sched_flat,
        dgv_dma_flat, dgv_pyramid_flat), and the read DMA in dgv_dma_flat was laid out before its per-client
        queues were added.
-   * - The whole design misses 400 MHz by 77 ps in the layout estimate of synthesis, and by 990 ps before
-       buffering.
-     - make synth (2,244,161 cells, 1,164 macros). The latest path of the estimate runs from the cost
-       channel's job register to the 40-bit row address of its right-image fill (u_cost.u_right_fill). The
-       worst path before buffering runs from the upsampler's high_valid_q through a fan-out of 90 and a
-       14-stage ripple carry into the write data of the window RAM macros. Neither has been pipelined yet.
-       An earlier run on the tree before the scheduler and boundary changes met the estimate by 6 ps, so the
-       estimate varies by about 80 ps between netlists.
+   * - The whole design meets 400 MHz in the layout estimate of synthesis by 10 ps only, and misses it by 80 ps
+       before buffering.
+     - make synth (2,260,694 cells, 1,164 macros), the second of two attempts in this release cycle. The
+       first attempt pipelined the cost channel's row address and the upsampler's line buffer writes (10 ps
+       short), the second kept each PE's own copy of the zigzag parameters, registered the store's norm
+       selects and split the boundary and layout address sums. The latest path of the estimate runs from a
+       PE's sum_start into its sums. Before buffering, the worst path runs in selection's slot tracker
+       (u_select.u_track.read_slot_q) through a fan-out of 130 and a 14-stage chain of AND-OR gates, which
+       has not been shortened. Layouts part from the estimate by up to 3 %, so a layout of the whole design
+       may still miss.
    * - The cost channel misses its rate at L = 16 on levels 1 and 2.
      - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
        each need a fresh fill bound by read latency (cost_rate_l16). At T = 32 it costs no utilization
@@ -48,15 +50,11 @@ there at present.
        every write that they read has its response, so a hold does not occur in normal runs.
    * - The last burst of a post-pass region can be shorter than four beats.
      - Raw-map tails, guide-row tails and 4 KB splits.
-   * - Mutant 15 (scheduler) is waived as equivalent without a proof.
-     - update_count is cleared in the idle state before any job can start. Rows 8, 14, 24, 43 and 53 are
-       proved equivalent by make prove MUTANT=8, 14, 24, 43 and 53.
-   * - Mutants 32 and 33 of the node-plane store survive every nodeplane test, so the store's rows are not in
-       CI.
-     - They change the launch gate and the normalization capture of the north and south exports. The
-       nodeplane testbench gives every tile side SideZero and holds the export ready high, so no such record
-       is formed there (make mutants MUTANT=32 and 33). The exports are checked against the model in the
-       engine and top-level suites.
+   * - Mutants 15 (scheduler) and 33 (store) are waived as equivalent without a proof.
+     - In row 15, update_count is cleared in the idle state before any job can start. Row 33 also takes the
+       export norm slot while the sequencer holds a finished zigzag's last flag, which changes nothing while
+       the slot and sides hold until the norms arrive, and the assertion a_norm_target_held checks that in
+       every run. Rows 8, 14, 24, 43 and 53 are proved equivalent by make prove MUTANT=8, 14, 24, 43 and 53.
    * - Eight mutant rows do not build, and selection's datapath is tested by one row, which is equivalent.
      - The constant operator of the draw hits part-select bounds and cast widths, which the simulator's width
        check refuses (rows 37, 40, 44, 45, 46, 48, 54 and 57). Replacement rows were drawn for the other

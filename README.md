@@ -91,15 +91,15 @@ report before buffering, with the layout estimate of synthesis where the two dif
 
 | unit | worst slack | measured by |
 |---|---|---|
-| whole design (2,244,161 cells, 425,152 flops, 635,704 µm², 1,164 macros) | −990 ps before buffering, −77 ps in the layout estimate (missed, see doc/known_issues.rst) | `make synth` |
-| register block / scheduler | +256 ps / +150 ps | `make synth TOP=dgv_regs_flat` / `TOP=dgv_sched_flat` |
+| whole design (2,260,694 cells, 432,976 flops, 639,300 µm², 1,164 macros) | +10 ps in the layout estimate, −80 ps before buffering (see doc/known_issues.rst) | `make synth` |
+| register block / scheduler | +256 ps / +166 ps, +250 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` / `TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
 | both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
-| cost channel / pyramid | +146 ps / +83 ps | `make synth TOP=dgv_cost_flat` / `TOP=dgv_pyramid_flat` |
-| node-plane store (64 rows, 450 macros, 44,518 flops) | +81 ps, +55 ps in the layout estimate | `make synth TOP=dgv_nodeplane_flat FILELIST=dv/unit/nodeplane/nodeplane_flat.f` |
-| message array (64 PEs) | +141 ps | `make synth TOP=dgv_msg_array_flat` |
-| selection | +102 ps, +175 ps in the layout estimate | `make synth TOP=dgv_select_flat` |
-| boundary unit | +52 ps | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
-| post-filter / upsampler | +213 ps / +223 ps | `make synth TOP=dgv_postfilter_flat` / `TOP=dgv_upsample_flat` |
+| cost channel / pyramid | +154 ps, +257 ps in the layout estimate / +83 ps | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
+| node-plane store (64 rows, 450 macros, 45,166 flops) | +110 ps, +11 ps in the layout estimate | `make synth TOP=dgv_nodeplane_flat FILELIST=dv/unit/nodeplane/nodeplane_flat.f` |
+| message array (64 PEs) | −306 ps before buffering, +24 ps in the layout estimate | `make synth TOP=dgv_msg_array_flat FILELIST=dv/unit/pe/pe_flat.f` |
+| selection | +62 ps, +45 ps in the layout estimate | `make synth TOP=dgv_select_flat FILELIST=dv/unit/select/select_flat.f` |
+| boundary unit | +85 ps, +217 ps in the layout estimate | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
+| post-filter / upsampler | +213 ps / +261 ps, +347 ps in the layout estimate | `make synth TOP=dgv_postfilter_flat FILELIST=dv/unit/post/post_flat.f` / `TOP=dgv_upsample_flat FILELIST=dv/unit/post/post_flat.f` |
 
 The layout runs unit by unit, because the design is far past 40,000 cells (syn/pnr_units.txt; the message
 array is laid out as one PE). The units below reached every net routed with no DRC violation and no negative
