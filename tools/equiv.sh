@@ -43,8 +43,10 @@ for lib in $libs; do
   lib_list="$lib_list${lib_list:+, }'in/$name'"
 done
 
-# Reference of the RTL
+# Reference of the RTL, with the hard blocks of the unit as black boxes at
+# their pins in both designs
 gatesyn ref --top "$top" $(for lib in $libs; do echo --lib "$work/in/$(basename "$lib" .gz)"; done) \
+  $(for block in ${EQUIV_BLOCKS:-}; do echo --blackbox "$block"; done) \
   -o "$work/in/ref.v" --findings "$work/ref_findings.txt" $sources > "$work/ref.log" 2>&1 \
   || { tail -20 "$work/ref.log"; fail "reference not written, see $work/ref.log"; }
 

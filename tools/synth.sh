@@ -17,7 +17,7 @@ root=$(pwd)
 
 source tools/synth_files.sh
 sources=$(synth_sources "$filelist" "$root")
-libs=$(synth_libs "$platform")
+libs="$(synth_libs "$platform") ${SYNTH_BLOCK_LIBS:-}"
 lefs=$(synth_lefs "$platform")
 
 rm -rf "$out_dir"

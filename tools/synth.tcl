@@ -27,7 +27,13 @@ if {[info exists env(SYNTH_KEEP)] && $env(SYNTH_KEEP) ne ""} {
   set_keep_hierarchy -ports {*}$env(SYNTH_KEEP)
 }
 
+# Hard blocks stay instances, timed by the model written from their own layout
 set read_args [list -top $top]
+if {[info exists env(SYNTH_BLOCKS)]} {
+  foreach block $env(SYNTH_BLOCKS) {
+    lappend read_args -blackbox $block
+  }
+}
 foreach param $params {
   lappend read_args -parameter [string range $param 2 end]
 }

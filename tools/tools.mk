@@ -53,19 +53,25 @@ SYNTH_THREADS ?= 3
 # The whole design does not fit in memory flat, so each engine is built once
 SYNTH_KEEP_dgv_top := dgv_engine
 
+# Hard blocks of a unit stay black boxes, timed by the slow corner model of
+# their own layout
+SYNTH_BLOCKS ?=
+BLOCK_RESULTS = $(CURDIR)/build/pnr/$(1)/results/asap7/$(1)/base
+
 synth:
-	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_KEEP="$(SYNTH_KEEP_$(TOP))" \
+	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_KEEP="$(SYNTH_KEEP_$(TOP))" SYNTH_BLOCKS="$(SYNTH_BLOCKS)" \
+	  SYNTH_BLOCK_LIBS="$(foreach block,$(SYNTH_BLOCKS),$(call BLOCK_RESULTS,$(block))/$(block)_WC.lib)" \
 	  tools/synth.sh $(TOP) $(FILELIST) build/synth/$(TOP) $(SYNTH_PARAMS)
 
 # -----------------------------------------------------------------------------
 # Place and route
 # -----------------------------------------------------------------------------
 
-# Units of syn/pnr_units.txt, or UNIT alone
+# Units of syn/pnr_units.txt, or UNIT alone, as top:file list:hard blocks
 PNR_UNIT_FILE := syn/pnr_units.txt
 UNIT          ?=
 NUM_CORES     ?= 2
-PNR_UNITS      = $(shell awk '!/^\s*(\#|$$)/ && ("$(UNIT)" == "" || $$1 == "$(UNIT)") { print $$1 ":" $$2 }' $(PNR_UNIT_FILE))
+PNR_UNITS      = $(shell awk '!/^\s*(\#|$$)/ && ("$(UNIT)" == "" || $$1 == "$(UNIT)") { print $$1 ":" $$2 ":" $$3 }' $(PNR_UNIT_FILE))
 
 PNR_DIR     := build/pnr/$(TOP)
 PNR_RESULTS := $(CURDIR)/$(PNR_DIR)/results/asap7/$(TOP)/base
@@ -77,16 +83,17 @@ PNR_CURRENT = $(shell test -f $(PNR_RESULTS)/1_2_yosys.v \
   && ! test syn/dgv_top.sdc -nt $(PNR_RESULTS)/1_2_yosys.sdc && echo yes)
 PNR_KEEP = $(if $(PNR_CURRENT),-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc)
 
-.PHONY: pnr pnr-unit pnr-table equiv gate-sim gate-reset
+.PHONY: pnr pnr-unit pnr-table pnr-abstract equiv gate-sim gate-reset
 
 # Synthesis and layout of each unit, then the table of results
 pnr:
 	@test -n "$(PNR_UNITS)" || { echo "pnr: FAILED, no unit $(UNIT) in $(PNR_UNIT_FILE)"; exit 1; }
 	@mkdir -p build/pnr; status=0; \
 	for unit in $(PNR_UNITS); do \
-	  top=$${unit%%:*}; filelist=$${unit#*:}; log=build/pnr/$$top.log; \
+	  IFS=: read -r top filelist blocks <<< "$$unit"; blocks=$${blocks//,/ }; log=build/pnr/$$top.log; \
 	  echo "pnr: $$top ($$log)"; \
-	  { $(MAKE) --no-print-directory synth TOP=$$top FILELIST=$$filelist \
+	  { (for block in $$blocks; do $(MAKE) --no-print-directory pnr-abstract TOP=$$block || exit 1; done) \
+	    && $(MAKE) --no-print-directory synth TOP=$$top FILELIST=$$filelist SYNTH_BLOCKS="$$blocks" \
 	    && $(MAKE) --no-print-directory pnr-unit TOP=$$top FILELIST=$$filelist; } > $$log 2>&1 \
 	    || { echo "pnr: FAILED $$top"; tail -5 $$log; status=1; }; \
 	done; \
@@ -108,6 +115,23 @@ pnr-unit:
 	  OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(NUM_CORES) FLOW_HOME=$(FLOW_HOME) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/build/synth/$(TOP)/$(TOP).v
 
+# Abstract view and timing models of a finished layout, for a unit that takes
+# it as a hard block; made again whenever the layout is newer
+PNR_FINAL = $(PNR_RESULTS)/6_final.odb
+
+pnr-abstract:
+	@test -f $(PNR_FINAL) || { echo "pnr: FAILED, no layout of $(TOP), run make pnr UNIT=$(TOP) first"; exit 1; }
+	@if [ -f $(PNR_RESULTS)/$(TOP).lef ] && [ ! $(PNR_FINAL) -nt $(PNR_RESULTS)/$(TOP).lef ]; then \
+	  echo "pnr: abstract of $(TOP) is current"; \
+	else \
+	  $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	    WORK_HOME=$(CURDIR)/$(PNR_DIR) PROJECT_ROOT=$(CURDIR) DESIGN_NAME=$(TOP) \
+	    OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(NUM_CORES) FLOW_HOME=$(FLOW_HOME) do-generate_abstract; \
+	fi
+	@for corner in WC BC; do \
+	  test -f $(PNR_RESULTS)/$(TOP)_$$corner.lib || { echo "pnr: FAILED, no $$corner model of $(TOP)"; exit 1; }; \
+	done
+
 # -----------------------------------------------------------------------------
 # Equivalence
 # -----------------------------------------------------------------------------
@@ -117,8 +141,9 @@ equiv:
 	@test -n "$(PNR_UNITS)" || { echo "equiv: FAILED, no unit $(UNIT) in $(PNR_UNIT_FILE)"; exit 1; }
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
-	  top=$${unit%%:*}; filelist=$${unit#*:}; \
-	  tools/equiv.sh $$top $$filelist build/pnr/$$top/results/asap7/$$top/base/6_final.v || status=1; \
+	  IFS=: read -r top filelist blocks <<< "$$unit"; \
+	  EQUIV_BLOCKS="$${blocks//,/ }" \
+	    tools/equiv.sh $$top $$filelist build/pnr/$$top/results/asap7/$$top/base/6_final.v || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "equiv: FAILED"; exit 1; fi; echo "equiv: passed"
 
