@@ -54,6 +54,34 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 endif
 
 # -----------------------------------------------------------------------------
+# Message array
+# -----------------------------------------------------------------------------
+
+# The PE is also the hard block of the array, so it routes no higher than M5
+# and carries its supply on M5, which leaves M6 and M7 over it to the array's
+# grid and its wires
+ifeq ($(DESIGN_NAME),dgv_pe)
+export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
+# The array places the abstract of the PE layout 64 times on a fixed grid
+ifeq ($(DESIGN_NAME),dgv_msg_array_flat)
+PE_RESULTS = $(PROJECT_ROOT)/build/pnr/dgv_pe/results/$(PLATFORM)/dgv_pe/base
+
+export ADDITIONAL_LEFS     += $(PE_RESULTS)/dgv_pe.lef
+export ADDITIONAL_GDS       = $(PE_RESULTS)/6_final.gds
+export WC_LIB_FILES        += $(PE_RESULTS)/dgv_pe_WC.lib
+export BC_LIB_FILES        += $(PE_RESULTS)/dgv_pe_BC.lib
+export PDN_TCL              = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export MACRO_PLACEMENT_TCL  = $(PROJECT_ROOT)/syn/msg_array_macros.tcl
+export MACRO_PLACE_HALO     = 4 4
+export DIE_AREA             = 0 0 600 600
+export CORE_AREA            = 10 10 590 590
+export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
+endif
+
+# -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
 
