@@ -54,13 +54,13 @@ SYNTH_THREADS ?= 3
 SYNTH_KEEP_dgv_top := dgv_engine
 
 # Hard blocks of a unit stay black boxes, timed by the slow corner model of
-# their own layout
+# their own layout where one exists
 SYNTH_BLOCKS ?=
 BLOCK_RESULTS = $(CURDIR)/build/pnr/$(1)/results/asap7/$(1)/base
 
 synth:
 	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_KEEP="$(SYNTH_KEEP_$(TOP))" SYNTH_BLOCKS="$(SYNTH_BLOCKS)" \
-	  SYNTH_BLOCK_LIBS="$(foreach block,$(SYNTH_BLOCKS),$(call BLOCK_RESULTS,$(block))/$(block)_WC.lib)" \
+	  SYNTH_BLOCK_LIBS="$(wildcard $(foreach block,$(SYNTH_BLOCKS),$(call BLOCK_RESULTS,$(block))/$(block)_WC.lib))" \
 	  tools/synth.sh $(TOP) $(FILELIST) build/synth/$(TOP) $(SYNTH_PARAMS)
 
 # -----------------------------------------------------------------------------
