@@ -76,6 +76,7 @@ export BC_LIB_FILES        += $(PE_RESULTS)/dgv_pe_BC.lib
 export PDN_TCL              = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 export MACRO_PLACEMENT_TCL  = $(PROJECT_ROOT)/syn/msg_array_macros.tcl
 export MACRO_PLACE_HALO     = 4 4
+export CORE_UTILIZATION     =
 export DIE_AREA             = 0 0 560 560
 export CORE_AREA            = 10 10 550 550
 export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
