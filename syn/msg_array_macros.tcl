@@ -22,7 +22,7 @@ foreach inst [$block getInsts] {
   if {[[$inst getMaster] getName] ne "dgv_pe"} {
     continue
   }
-  if {![regexp {g_lane\[([0-9]+)\]} [$inst getName] -> lane]} {
+  if {![regexp {g_lane\\?\[([0-9]+)\\?\]} [$inst getName] -> lane]} {
     error "msg_array_macros: no lane in [$inst getName]"
   }
   dict set lanes $lane $inst
