@@ -57,7 +57,7 @@ dict for {lane inst} $lanes {
   set y [expr {[$core yMin] + (($y - [$core yMin]) / $step_y) * $step_y}]
   $inst setOrient R0
   $inst setLocation $x $y
-  $inst setPlacementStatus FIXED
+  $inst setPlacementStatus FIRM
 }
 
 puts [format "msg_array_macros: %d PEs of %.2f x %.2f um, channels %.2f x %.2f um" \
