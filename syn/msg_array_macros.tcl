@@ -11,7 +11,6 @@ set rows    8
 set block [ord::get_db_block]
 set dbu   [$block getDbUnitsPerMicron]
 set core  [$block getCoreArea]
-set site  [[lindex [$block getRows] 0] getSite]
 
 # -----------------------------------------------------------------------------
 # PEs by lane
@@ -44,19 +43,15 @@ if {$gap_x < 0 || $gap_y < 0} {
   error "msg_array_macros: the core is too small for $columns x $rows PEs"
 }
 
-# Corners on the site and row grid, so the rows beside each PE line up
-set step_x [$site getWidth]
-set step_y [$site getHeight]
-
+# The router leaves the pins of a block unreachable unless they fall on its
+# own tracks, so place_macro moves each corner onto the track grid
 dict for {lane inst} $lanes {
   set column [expr {$lane % $columns}]
   set row    [expr {$lane / $columns}]
   set x [expr {[$core xMin] + $gap_x / 2 + $column * ($width + $gap_x)}]
   set y [expr {[$core yMin] + $gap_y / 2 + $row * ($height + $gap_y)}]
-  set x [expr {[$core xMin] + (($x - [$core xMin]) / $step_x) * $step_x}]
-  set y [expr {[$core yMin] + (($y - [$core yMin]) / $step_y) * $step_y}]
-  $inst setOrient R0
-  $inst setLocation $x $y
+  place_macro -macro_name [$inst getName] -location [list [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]] \
+    -orientation R0
   $inst setPlacementStatus FIRM
 }
 
