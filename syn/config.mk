@@ -80,6 +80,7 @@ export CORE_UTILIZATION     =
 export DIE_AREA             = 0 0 560 560
 export CORE_AREA            = 10 10 550 550
 export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
+export IO_CONSTRAINTS       = $(PROJECT_ROOT)/syn/clock_pin.tcl
 endif
 
 # -----------------------------------------------------------------------------
