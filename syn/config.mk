@@ -54,6 +54,18 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 endif
 
 # -----------------------------------------------------------------------------
+# Node-plane store
+# -----------------------------------------------------------------------------
+
+# The register files fill a third of the store's core at the common density,
+# and its clock tree then reached 1.08 ns from a port in a corner. A denser
+# core and a clock port at the middle of an edge shorten the tree.
+ifeq ($(DESIGN_NAME),dgv_nodeplane_flat)
+export CORE_UTILIZATION  = 55
+export IO_CONSTRAINTS    = $(PROJECT_ROOT)/syn/clock_pin.tcl
+endif
+
+# -----------------------------------------------------------------------------
 # Message array
 # -----------------------------------------------------------------------------
 
