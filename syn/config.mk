@@ -59,10 +59,12 @@ endif
 
 # The register files fill a third of the store's core at the common density,
 # and its clock tree then reached 1.08 ns from a port in a corner. A denser
-# core and a clock port at the middle of an edge shorten the tree.
+# core and a clock port at the middle of an edge shorten the tree. M5 is
+# blocked over the macros' pin columns, as for the boundary unit.
 ifeq ($(DESIGN_NAME),dgv_nodeplane_flat)
 export CORE_UTILIZATION  = 55
 export IO_CONSTRAINTS    = $(PROJECT_ROOT)/syn/clock_pin.tcl
+export POST_PDN_TCL      = $(PROJECT_ROOT)/syn/macro_pin_keepout.tcl
 endif
 
 # -----------------------------------------------------------------------------
