@@ -229,6 +229,12 @@ confidence     that of the centre level-1 pixel, 0 for an invalid output
 
 The upsampler produces one full-resolution pixel per cycle with a pipelined divider.
 
+Level-1 rows and their guide means are held in four line buffer slots, row j in slot j mod 4. Every slot
+has its own write register, and the guide means are registered once more after their adders, so a map group
+reaches its slot one cycle after it is taken and a guide mean two cycles after its sum is formed. The window
+reads a level-1 row only after its last map and mean writes are in the slot, and row j is written only after
+the last read of row j − 4.
+
 3 Units
 =======
 
@@ -333,8 +339,12 @@ pass, so the PE holds no L-deep buffer. The store's read of a value written a fe
 stale, so the PE uses its own copies for the first few second-pass beats.
 
 The next zigzag reads the norms that this one forms, so the zigzag period must be held to 2L + 6 cycles or
-less. It is 2L + 5. The store alternates the pass direction at every zigzag, so that the first values a zigzag reads were
-written longest ago.
+less. It is 2L + 5. The PE takes a zigzag's norms with its first beat, and the store forms them without a
+register from its capture register, its norm ring and the imported norms. The source of each lane's norm on
+every edge is decoded at stage 4 of the store's beat pipeline, a cycle before the first beat, and held in a
+register of that lane. The PE's norm input is therefore one gate from registers, and no tile or zigzag field
+fans out across the lanes on the way to its subtractor. The store alternates the pass direction at every
+zigzag, so that the first values a zigzag reads were written longest ago.
 
 4.4 Costs
 ---------
@@ -351,6 +361,20 @@ row keeps a ring of 64-byte column chunks (seven for the right image, three for 
 macros per channel. The 5x5 and 7x7 codes are formed in the bit positions of the 9x7 window with the outer
 bits cleared. Their Hamming distances equal those of the packed codes of section 2.1.
 
+Window pixels outside the frame are clamped to its edge columns (section 2.1). A row bank returns a 32-byte
+block in which column 0 is always byte 0 and column W0 − 1 is byte (W0 − 1) mod 32, so the window stage reads
+both edge pixels of every window row without the rotation and registers them with the window positions that
+take them. The census stage then picks each pixel from three registered values ahead of its comparators.
+
+A tile command is prepared while the tile before it is walked. Its shape is registered first and its chunk
+ranges a cycle later, and the row offset of its first buffer row is then formed by a shift-and-add multiply
+of one multiplier bit per cycle, before the image bases are added in two 20-bit halves. Each fill unit steps
+its read address by the image stride once per buffer row and can request a row in every cycle. The multiply
+and the stride step keep their sums in two halves, and the carry out of the low half enters the high half
+at the next step, so neither carries through more than 20 bits in a cycle. A fill unit allocates a group from
+the run of free slots ahead of its ring position, and its group and row registers load whenever no group is
+open, so the allocation decision drives only the ring state.
+
 4.5 Selection
 -------------
 
@@ -364,10 +388,16 @@ end. The queue has four slots, and selection lends each one to the store's seque
 dgv_belief_if. The sequencer launches a zigzag whose final_node flags are not all clear only while it holds a
 credit, and takes one at the launch. Selection pulses credit for one cycle each time a slot has handed out
 its last node. A write port that takes few requests therefore stretches the zigzag period, and no node
-result is lost. The sequencer predicts the flags at launch from the zigzag's columns and the tile's core
-rows, by the rule that forms final_node at stage 4. An assertion in the selection checker flags a full queue
-at the end of such a zigzag, and one in the sequencer's checker flags a credit returned that was never lent.
-A flush empties the slots and gives every credit back to the sequencer.
+result is lost.
+
+A row is final when it lies in the tile and between the tile's first and last core rows, and the tile writes
+outputs. At stage 4 the sequencer sets final_node for a lane whose row is final, whose column is a core column
+of the zigzag and whose level is a final level. The same row rule, ORed over the rows of each column parity,
+is registered a cycle after the tile is taken and before its first launch. A zigzag needs a credit when it is
+at a final level and one of its core columns has a parity that holds a final row, which is exactly when one of
+its final_node flags will be set. An assertion in the selection checker flags a full queue at the end of such
+a zigzag, and one in the sequencer's checker flags a credit returned that was never lent. A flush empties the
+slots and gives every credit back to the sequencer.
 
 A credit is out from the launch of its zigzag until the last of its nodes leaves the queue. That spans the
 L first-pass beats, the pipeline of the store, the PEs and the trackers, and one cycle per final node, at
@@ -376,6 +406,14 @@ of 64 nodes drains in 64 cycles against a zigzag period of 37. With four credits
 every request and beat, every zigzag of that case keeps the period of 2L + 5 (make test SUITE=engine
 TEST=engine_t4_l16). With a port that takes 10 % of them the longest period grows to about 1200 cycles and
 every node still arrives bit-exact (engine_slow_writes and select_writes_10pc).
+
+The address of a tile's first output row comes from a layout block that the scheduler also uses for the base
+of the raw maps. It places the scratch regions of a job with one shift-and-add multiplier and one restoring
+divider, each taking a bit per cycle, and keeps the offsets until a tile comes with other job fields, so only
+the first tile of a job waits for them. The level terms that feed the multiplier and the divider (level size,
+tile size and tile height shift) are registered from the level, and the sequence waits one cycle after every
+change of level for them. The row address is the sum of the map base (for a scratch map, the scratch base and
+the map's offset) and the row offset, added in two 20-bit halves over two cycles.
 
 4.6 Boundary exchange and seeds
 -------------------------------
@@ -398,6 +436,15 @@ of a block-based tile.
 Every export beat of a tile leaves the store before the first export beat of the next tile on the same
 engine, because the boundary unit addresses the beats from the tile commands in order. A zigzag at a final
 level of a tile that exports waits while beats of an earlier tile are unsent.
+
+The scratch regions of a job are placed once, from the job fields, and kept until a tile comes with other
+fields. The eight side addresses of each tile (the four imports, then the four exports) are then formed by
+a pipeline of five stages, one side per cycle, from the record position given in section 6.3 of the
+interface specification. Stage 1 picks the border, the tile along it and the region base. Stage 2 forms the
+record index and stage 3 multiplies it by the record length as two partial products. Stages 4 and 5 add the
+region base and both partial products, the low 20 bits at stage 4 and the high 20 bits with the registered
+carry at stage 5, to keep every carry chain of the pipeline within 20 bits. The unit is ready in the cycle
+in which the last export address is registered.
 
 The boundary unit reads west and east records and north and south records into two rings of 128 beats, and
 issues a read only when its ring has room for every beat. It reads the seed window in 16-byte row chunks into

@@ -136,7 +136,9 @@ select     dv/unit/select               written maps against the model's selecti
                                         against credits, a write port that takes 10 % of cycles
 nodeplane  dv/unit/nodeplane            access order against textbook bipartite order, with the
                                         slot-liveness checker, which also requires every bank write
-                                        mask to equal the slots that the zigzag writes
+                                        mask to equal the slots that the zigzag writes, and tiles
+                                        with neighbours, their imports and every export beat under
+                                        a dropped export ready (section 4.2)
 engine     dv/unit/engine               store, PEs and selection against the model's tile sweep,
                                         bit-exact, and the zigzag period; tiles with imports, exports
                                         and seeds against the model's tile trace (OV = 0 and 4, edge
@@ -175,6 +177,50 @@ top_held_exports          tile-based, 128x96, TW = 48, OV = 4,       every scrat
 The job of top_held_exports has no post-pass, so every scratch write is a boundary export. Write
 responses return in order, so a held export also holds every write behind it. A job that stops making
 progress ends at the watchdog of its completion record.
+
+4.2 Node-plane boundary exchange
+--------------------------------
+
+The export scenario of the nodeplane testbench (+scenario=export) runs tiles of a tile-based job that have
+neighbours. It holds inner tiles, tiles on the edges and corners of their level, tiles of levels 0 to 4, last
+tiles of two and three columns, a 200-column tile with north and south records only, and two tiles that write
+outputs and therefore import without exporting. A tile at the first outer iteration takes SideInit on every
+side with a neighbour, and a tile at a later one takes SideImport, as the scheduler gives them. A tile that
+breaks the tile width, tile height or overlap rules (interface, section 4.2) is left out of the run, so a
+large overlap runs fewer tiles.
+
+Every value that enters a tile across its border is a tag of its receiver, edge and disparity, and the
+behavioural PE checks it in the first pass of every update of a border node, on an edge that must not be
+marked zero. The testbench takes the export beats in command order and checks each one against the sender of
+the design specification's section 2.5: the final message of its last update (iteration T − 1 or T by its
+colour), its norm, zero padding, the position, the beat index and the last flag. The cost and import streams
+pause before a given share of their beats. The export ready is low in a given share of cycles, and in one cycle
+in 4000 a hold of up to a given length begins. With +done_hold the ready is also held low for a given number of
+cycles from the done of every exporting tile, so that the next tile reaches its final levels while records of
+the tile before are still unsent. With +flush_export two flushes run ahead of the other tiles, one 3000 cycles
+after the command of a tile that imports and one 30000 cycles after that of a short tile, which at T = 4 and
+in the hold of a slow ready finds the tile done and its records unsent. Nothing of a flushed tile may leave
+the store after the flush. +trace_exports prints the cycle of every export beat. The tests are listed below.
+
+=============================  ====  ====  ====  ======  =========  ============  ============
+test                           T     L     OV    pauses  ready low  hold up to    done hold
+=============================  ====  ====  ====  ======  =========  ============  ============
+nodeplane_export_t8_l64        8     64    0     10 %    30 %       2000 cycles   none
+nodeplane_export_t4_l128       4     128   4     0       50 %       400 cycles    none
+nodeplane_export_t32_l16       32    16    2     20 %    20 %       5000 cycles   none
+nodeplane_export_t6_l85        6     85    2     30 %    70 %       none          none
+nodeplane_export_t16_l32       16    32    6     0       10 %       1000 cycles   none
+nodeplane_export_t30_l17       30    17    4     5 %     90 %       none          none
+nodeplane_export_t10_l51       10    51    0     0       0          10000 cycles  none
+nodeplane_export_hold_t32_l16  32    16    0     0       0          5000 cycles   none
+nodeplane_export_hold_t16_l32  16    32    2     0       20 %       3000 cycles   none
+nodeplane_export_done_t8_l64   8     64    2     0       20 %       none          3000 cycles
+nodeplane_export_done_t4_l16   4     16    0     0       0          none          2000 cycles
+nodeplane_export_flush_t8_l64  8     64    0     0       90 %       none          none
+nodeplane_export_flush_t4_l16  4     16    2     10 %    0          none          3000 cycles
+=============================  ====  ====  ====  ======  =========  ============  ============
+
+The scenario has no seeded tile. The engine suite checks seeded tiles against the model.
 
 5 Targets and measurements
 ==========================
@@ -428,8 +474,9 @@ is. A unit's rows join CI (dv/mutants/ci_units.list) once every one of them that
 equivalent, and make mutants-ci then runs the killed rows of those units and fails unless each is killed
 again.
 
-The table below gives the state of each unit after make mutants and make prove. Row 15 is waived as
-equivalent without a proof, because update_count is cleared in the idle state before any job can start.
+The table below gives the state of each unit after make mutants and make prove. Rows 15 and 33 are waived as
+equivalent without a proof. In row 15, update_count is cleared in the idle state before any job can start.
+Row 33 is described below.
 
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 unit       RTL files                                   rows  killed  proved  waived  survived  no     in CI
@@ -441,17 +488,25 @@ dma        dgv_wdma                                    3     3       0       0  
 cost       dgv_pyramid, dgv_cost_slots, dgv_cost_tile  10    9       1       0       0         0      yes
 post       dgv_postfilter*, dgv_median9,               9     7       1       0       0         1      yes
            dgv_upsample*
-nodeplane  dgv_nodeplane, dgv_np_*                     4     2       0       0       2         0      no
+nodeplane  dgv_nodeplane, dgv_np_*                     4     3       0       1       0         0      yes
 pe         dgv_pe, dgv_msg_array                       6     4       0       0       0         2      yes
 select     dgv_select*                                 7     2       1       0       0         4      yes
 boundary   dgv_boundary*                               5     4       0       0       0         1      yes
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 
-Rows 32 and 33 of the node-plane store survive every nodeplane test. They change the launch gate and the
-normalization capture of the north and south exports, and the nodeplane testbench gives every tile side
-SideZero and holds the export ready high, so no such record is formed. The exports are checked against the
-model in the engine and top-level suites, and the nodeplane rows stay out of CI until a nodeplane test kills
-them.
+Rows 32 and 33 change the launch gate and the normalization capture of the north and south exports of the
+store. Both need a tile with neighbours and a held export ready, which only the export tests of section 4.2
+give. Row 32 is killed by nodeplane_export_hold_t32_l16 and nodeplane_export_hold_t16_l32, in which the store
+checker flags a north or south export captured into a slot that is still to be sent, and survives the other
+export tests. Row 33 survives every nodeplane test. Against the unchanged store it changed neither the checks
+nor the end time of the thirteen export tests, nor of eight further runs at T = 4 to 32, L = 16 to 128, OV = 0
+to 6 and holds of up to 5000 cycles.
+
+Row 33 takes the norm slot and the sending sides on every write beat and on every cycle in which the sequencer
+still holds the last flag of a finished zigzag, where the store takes them at the last beat only. The two
+agree as long as the slot and sides seen at the last beat hold until the zigzag's norms arrive. The assertion
+a_norm_target_held (dgv_np_hexp_checker) checks exactly that in every nodeplane, engine and top-level run, so
+the row is waived as equivalent under that check, without a proof, and the store's other rows run in CI.
 
 Most rows that do not build take the constant operator to the bound of a part-select or the width of a cast.
 Four of the five datapath rows of selection are such rows, so its datapath is tested by row 53 alone, which
@@ -662,7 +717,22 @@ OPT_FAST (generated code)                 -O1 for tb_engine, -O2 for the other  
                                           testbenches
 OPT_SLOW (constructors, initial values)   -O0                                    runs once
 OPT_GLOBAL (simulator run-time library)   -O2                                    small, runs all the time
+OBJCACHE                                  ccache, cache in build/ccache          a mutant's copy compiles only the
+                                                                                 files that its fault changes
 ========================================  =====================================  ===================================
+
+Every C++ compile of a Verilator build goes through ccache when it is installed, and .ci/run installs it.
+Paths below the tree are hashed relative to the object folder (CCACHE_BASEDIR is the tree), and the copy of a
+mutant places its object folder at the same depth, so a copy's compile of an unchanged file is a hit on the
+object of the test build. The generated headers and the precompiled header are written just before they are
+used, so the cache is set to compare them by content rather than by time stamp. Without ccache the runner
+compiles as before, and a missing or empty cache folder only costs the misses.
+
+The generated C++ of a mutant's copy was compared with that of the tree for row 2 (dgv_sched). Only the
+root file that holds the changed statement and the generated makefile, which names the absolute include
+folders of the copy, differ. A mutant that changes the signals of its module, or lets Verilator remove one,
+can also change the root header and the precompiled header, and then every file of that testbench is
+compiled again.
 
 The optimization level was chosen per testbench from the figures below, which are CPU seconds of one process.
 -O1 compiles the generated code in about 0.6 times the CPU time of -O2, and the tests run 1.5 to 1.7 times
@@ -756,10 +826,101 @@ elab           pass    9
 formal         pass    741
 =============  ======  =========
 
-A run restricted to two cores was not made. The processor time divided by two gives 68 minutes, and the
-longest single jobs (the top-level testbench's build and its slowest tests) fit within it, so a two-core
-machine is expected to take about 70 minutes.
-
 An earlier run of the same day, with the machine shared with other work, took 30 min 51 s. It failed on
 coverage (the request mux was in no unit, and two cover points were missed) and on formal (sched_cover ran
 past its 1200 s limit while simulating its trace), which the tree above corrects.
+
+A run of .ci/run restricted to two cores (taskset -c 0,1, the other six cores loaded by other work) was made on
+2026-12-21 on the tree before the object cache and the shortened tests of sections 8.3 and 8.4. It passed
+in 1 h 44 min 1 s of wall-clock time with 12,331 s of processor time (11,914 s user, 417 s system), so it
+missed the aim of well under 100 minutes, and its steps took the times below. The test step's builds ended after 30 minutes, and its
+top-level tests took 3,736 s between them.
+
+=============  ======  =========
+step           result  wall, s
+=============  ======  =========
+test           pass    3933
+test-team-sim  pass    297
+coverage       pass    728
+mutants        pass    1283
+lint           pass    116
+elab           pass    12
+formal         pass    4111
+=============  ======  =========
+
+8.3 Mutant builds
+-----------------
+
+Each mutant row verilates and compiles its unit testbench in a fresh copy of the tree. With the object
+cache of section 8, the copy takes every object that its fault does not change from the builds of the test
+step. make mutants-ci MUTANT_JOBS=2 was timed with /usr/bin/time under taskset -c 6,7 on the shared machine,
+after a make test build of the eight unit testbenches that the rows of dv/mutants/ci_units.list use had
+filled the cache, as the test step does in CI. The run before the change was made with CCACHE_DISABLE=1, which compiles exactly
+as the runner did without the cache. The load of the machine fell during the second run, so the processor
+time is the figure to compare.
+
+==========  ========  ==========  ======  ============  =============================
+run         wall      CPU, s      rows    load average  compiles taken from the cache
+==========  ========  ==========  ======  ============  =============================
+before      44:25     2,460       37      17 to 19      none
+after       7:45      644         37      4 to 10       1,025 of 1,201
+==========  ========  ==========  ======  ============  =============================
+
+Every row was killed in both runs. After the change the row builds took 584 s of processor time between
+them. A row still compiles much when its fault changes the root header, which every file includes through
+the precompiled header (row 3 of dgv_regs, 49 s), or lies in a module that Verilator keeps as a class of its
+own and splits over many files, all of which change (rows 51 and 52 of dgv_pe, 40 s each).
+
+In the two-core run of section 8.2 the step took 1,283 s, and the same share of its processor time gives
+about 340 s. With the shortened tests of section 8.4 a two-core run is expected to take about 85 minutes.
+That figure is an estimate, because the whole of .ci/run was not run again.
+
+8.4 Shortened top-level tests
+-----------------------------
+
+Four of the slowest top-level tests were shortened for CI, as listed below. Each keeps its frame, its levels,
+its outer iterations and its memory settings, and still compares every pixel and every boundary record with
+the model. The random tests run the first jobs of the same random sequence, so their jobs are a subset of
+the longer runs. The tests whose figures the README quotes (top_util_hier, top_util_hier_l16_t32 and
+top_accuracy_hier) were left at their frames.
+
+=========================  ===============================================================================
+test                       change
+=========================  ===============================================================================
+top_random_block           4 jobs instead of 8, which are its first queued group of four
+top_random_post            6 jobs instead of 8, which keep its group of four post-pass jobs in the queue
+top_hier_k2_three_levels   T = 4 instead of 8, with three levels, K = 2 and OV = 2
+top_slow_export_responses  T = 4 instead of 8, with two levels, K = 3 and scratch write responses after
+                           3000 cycles
+=========================  ===============================================================================
+
+The old and new lines were run together by tools/run_tests.py --jobs 2 on the tb_top build of make test
+SUITE=top, on the shared machine at a load of about 19. The simulated cycles and the processor time of the
+simulator are the figures to compare. All eight runs passed.
+
+=========================  ================  ================  ================  ================
+test                       cycles, before    cycles, after     CPU, s, before    CPU, s, after
+=========================  ================  ================  ================  ================
+top_random_block           506,827           175,705           191.1             55.4
+top_random_post            440,398           373,182           161.0             127.6
+top_hier_k2_three_levels   364,257           217,332           129.9             70.1
+top_slow_export_responses  529,131           434,613           178.8             138.9
+total                                                          660.8             391.9
+=========================  ================  ================  ================  ================
+
+top_slow_export_responses gains least, because most of its cycles wait for the slow scratch write responses.
+The figures of section 8.1 were measured with the longer tests.
+
+8.5 Coverage step
+-----------------
+
+The coverage step builds its thirteen testbenches again with coverage counters and without optimization.
+Its generated C++ and the run-time library (built with VM_COVERAGE=1) differ from those of the test step
+in every file, so none of its compiles hit the object cache. A coverage build of tb_sched after the test
+step's builds had filled the cache made 31 compiles and 31 misses. The selection names each of its 42 tests
+once (40 from the unit lists and top_regs and top_tile_128x32), and each testbench is built once, so
+nothing in it runs twice. Every test of the selection also runs in the test step, but there without
+coverage counters, so those runs cannot stand in for it. The step was left unchanged.
+
+In the two-core run of section 8.2 the coverage step took 728 s. Its builds took 1,016 s of processor time
+between them (tb_top 322 s, tb_engine 189 s) and ended after 589 s, and its tests took 369 s.
