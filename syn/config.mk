@@ -25,8 +25,12 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS  = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 # Every pin of a register-file macro lies on M4 along one edge, and a 2 um halo
 # left channels too narrow to reach them between facing macros
-export MACRO_PLACE_HALO = 6 6
-export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO     = 6 6
+export GDS_ALLOW_EMPTY      = fake.*
+
+# The access via of a register-file pin fits inside the pin only on the M5
+# track at the macro edge, so each macro is moved onto that track
+export POST_MACRO_PLACE_TCL = $(PROJECT_ROOT)/syn/macro_align.tcl
 
 # -----------------------------------------------------------------------------
 # Corners

@@ -1,0 +1,85 @@
+# =============================================================================
+# macro_align.tcl  Register-file pin edges on the routing grid
+# =============================================================================
+
+# The register files have 24 nm pins on M4 along one edge, 24 nm from the wide
+# supply pins inside. The router reaches a pin with a V4 via on an M5 track,
+# and the 46 nm M4 cover of that via stays inside the pin only when the via
+# sits on the macro's edge. A track a few nm further in gives a cover that
+# reaches past the pin towards the supply pins and the obstruction, which no
+# later round can repair. Each such macro is therefore moved by less than half
+# a track so that its pin edge lies on an M5 track and its pins on M4 tracks.
+# The next track inwards then no longer touches the pin.
+
+set align_masters {fakeregfile_*}
+set align_probe   {rdata_out[0]}
+
+# -----------------------------------------------------------------------------
+# Track grids
+# -----------------------------------------------------------------------------
+
+proc align_grid {block layer_name axis} {
+  set layer [[ord::get_db_tech] findLayer $layer_name]
+  set grid  [$block findTrackGrid $layer]
+  if {$grid eq "NULL"} {
+    error "macro_align: no track grid on $layer_name"
+  }
+  if {$axis eq "x"} {
+    set lines [$grid getGridX]
+  } else {
+    set lines [$grid getGridY]
+  }
+  return [list [lindex $lines 0] [expr {[lindex $lines 1] - [lindex $lines 0]}]]
+}
+
+# Shift in (-pitch/2, pitch/2] that puts position at origin + phase modulo pitch
+proc align_shift {position origin pitch phase} {
+  set shift [expr {($phase - ($position - $origin)) % $pitch}]
+  if {$shift > $pitch / 2} {
+    set shift [expr {$shift - $pitch}]
+  }
+  return $shift
+}
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
+
+set block [ord::get_db_block]
+lassign [align_grid $block M5 x] via_origin via_pitch
+lassign [align_grid $block M4 y] wire_origin wire_pitch
+
+set aligned 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {![$master isBlock] || ![string match $align_masters [$master getName]]} {
+    continue
+  }
+  set probe [$inst findITerm $align_probe]
+  if {$probe eq "NULL"} {
+    error "macro_align: [$inst getName] has no pin $align_probe"
+  }
+
+  set pin     [$probe getBBox]
+  set box     [$inst getBBox]
+  if {[$pin xMin] + [$pin xMax] < [$box xMin] + [$box xMax]} {
+    set edge [$box xMin]
+  } else {
+    set edge [$box xMax]
+  }
+  set centre_y [expr {([$pin yMin] + [$pin yMax]) / 2}]
+  set shift_x  [align_shift $edge $via_origin $via_pitch 0]
+  set shift_y  [align_shift $centre_y $wire_origin $wire_pitch 0]
+
+  if {$shift_x != 0 || $shift_y != 0} {
+    set status [$inst getPlacementStatus]
+    lassign [$inst getLocation] x y
+    $inst setPlacementStatus PLACED
+    $inst setLocation [expr {$x + $shift_x}] [expr {$y + $shift_y}]
+    $inst setPlacementStatus $status
+  }
+
+  puts [format "macro_align: %s %s moved by %d %d dbu" [$inst getName] [$inst getOrient] $shift_x $shift_y]
+  incr aligned
+}
+puts "macro_align: $aligned register-file macros aligned"
