@@ -32,6 +32,11 @@ export GDS_ALLOW_EMPTY      = fake.*
 # track at the macro edge, so each macro is moved onto that track
 export POST_MACRO_PLACE_TCL = $(PROJECT_ROOT)/syn/macro_align.tcl
 
+# M5 and M6 supply straps stop short of those pin edges, where the pins
+# beneath them had no free track to leave by
+export PRE_PDN_TCL          = $(PROJECT_ROOT)/syn/pdn_keepout.tcl
+export POST_PDN_TCL         = $(PROJECT_ROOT)/syn/pdn_release.tcl
+
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------

@@ -11,16 +11,15 @@
 # a track so that its pin edge lies on an M5 track and its pins on M4 tracks.
 # The next track inwards then no longer touches the pin.
 
-set align_masters {fakeregfile_*}
-set align_probe   {rdata_out[0]}
+source [file join [file dirname [info script]] macro_edges.tcl]
 
 # -----------------------------------------------------------------------------
 # Track grids
 # -----------------------------------------------------------------------------
 
-proc align_grid {block layer_name axis} {
+proc align_grid {layer_name axis} {
   set layer [[ord::get_db_tech] findLayer $layer_name]
-  set grid  [$block findTrackGrid $layer]
+  set grid  [[ord::get_db_block] findTrackGrid $layer]
   if {$grid eq "NULL"} {
     error "macro_align: no track grid on $layer_name"
   }
@@ -32,9 +31,9 @@ proc align_grid {block layer_name axis} {
   return [list [lindex $lines 0] [expr {[lindex $lines 1] - [lindex $lines 0]}]]
 }
 
-# Shift in (-pitch/2, pitch/2] that puts position at origin + phase modulo pitch
-proc align_shift {position origin pitch phase} {
-  set shift [expr {($phase - ($position - $origin)) % $pitch}]
+# Shift in (-pitch/2, pitch/2] that puts position on a track
+proc align_shift {position origin pitch} {
+  set shift [expr {($origin - $position) % $pitch}]
   if {$shift > $pitch / 2} {
     set shift [expr {$shift - $pitch}]
   }
@@ -45,31 +44,16 @@ proc align_shift {position origin pitch phase} {
 # Macros
 # -----------------------------------------------------------------------------
 
-set block [ord::get_db_block]
-lassign [align_grid $block M5 x] via_origin via_pitch
-lassign [align_grid $block M4 y] wire_origin wire_pitch
+lassign [align_grid M5 x] via_origin via_pitch
+lassign [align_grid M4 y] wire_origin wire_pitch
 
 set aligned 0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if {![$master isBlock] || ![string match $align_masters [$master getName]]} {
-    continue
-  }
-  set probe [$inst findITerm $align_probe]
-  if {$probe eq "NULL"} {
-    error "macro_align: [$inst getName] has no pin $align_probe"
-  }
-
-  set pin     [$probe getBBox]
-  set box     [$inst getBBox]
-  if {[$pin xMin] + [$pin xMax] < [$box xMin] + [$box xMax]} {
-    set edge [$box xMin]
-  } else {
-    set edge [$box xMax]
-  }
+foreach inst [macro_edge_insts] {
+  set edge     [expr {abs([macro_edge_x $inst])}]
+  set pin      [[$inst findITerm $::macro_edge_probe] getBBox]
   set centre_y [expr {([$pin yMin] + [$pin yMax]) / 2}]
-  set shift_x  [align_shift $edge $via_origin $via_pitch 0]
-  set shift_y  [align_shift $centre_y $wire_origin $wire_pitch 0]
+  set shift_x  [align_shift $edge $via_origin $via_pitch]
+  set shift_y  [align_shift $centre_y $wire_origin $wire_pitch]
 
   if {$shift_x != 0 || $shift_y != 0} {
     set status [$inst getPlacementStatus]
