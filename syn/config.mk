@@ -23,8 +23,9 @@ RAM_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-# Every pin of a register-file macro lies on M4 along one edge, and a 2 um halo
-# left channels too narrow to reach them between facing macros
+
+# Every pin of a register-file macro lies on M4 along one edge, and the halo
+# keeps cells 6 um clear of that edge
 export MACRO_PLACE_HALO     = 6 6
 export GDS_ALLOW_EMPTY      = fake.*
 

@@ -2,14 +2,13 @@
 # macro_align.tcl  Register-file pin edges on the routing grid
 # =============================================================================
 
-# The register files have 24 nm pins on M4 along one edge, 24 nm from the wide
-# supply pins inside. The router reaches a pin with a V4 via on an M5 track,
-# and the 46 nm M4 cover of that via stays inside the pin only when the via
-# sits on the macro's edge. A track a few nm further in gives a cover that
-# reaches past the pin towards the supply pins and the obstruction, which no
-# later round can repair. Each such macro is therefore moved by less than half
-# a track so that its pin edge lies on an M5 track and its pins on M4 tracks.
-# The next track inwards then no longer touches the pin.
+# The register files have 24 nm pins on M4 along one edge, 24 nm from wide
+# supply pins inside. A V4 via on such a pin has a 46 nm M4 cover, which stays
+# inside the pin only when the via sits on the M5 track at the macro edge. On a
+# track a few nm further in, the cover reaches towards the supply pins and the
+# obstruction, and no later routing round repairs it. Each macro is therefore
+# moved by less than half a track so that its pin edge lies on an M5 track and
+# its pins on M4 tracks.
 
 source [file join [file dirname [info script]] macro_edges.tcl]
 
