@@ -23,10 +23,20 @@ RAM_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-# Every pin of a register-file macro lies on M4 along one edge, and a 2 um halo
-# left channels too narrow to reach them between facing macros
-export MACRO_PLACE_HALO = 6 6
-export GDS_ALLOW_EMPTY  = fake.*
+
+# Every pin of a register-file macro lies on M4 along one edge, and the halo
+# keeps cells 6 um clear of that edge
+export MACRO_PLACE_HALO     = 6 6
+export GDS_ALLOW_EMPTY      = fake.*
+
+# The access via of a register-file pin fits inside the pin only on the M5
+# track at the macro edge, so each macro is moved onto that track
+export POST_MACRO_PLACE_TCL = $(PROJECT_ROOT)/syn/macro_align.tcl
+
+# M5 and M6 supply straps stop short of those pin edges, where the pins
+# beneath them had no free track to leave by
+export PRE_PDN_TCL          = $(PROJECT_ROOT)/syn/pdn_keepout.tcl
+export POST_PDN_TCL         = $(PROJECT_ROOT)/syn/pdn_release.tcl
 
 # -----------------------------------------------------------------------------
 # Corners
