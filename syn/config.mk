@@ -63,21 +63,15 @@ export CORE_UTILIZATION  = 20
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 endif
 
-# One register-file macro of the boundary unit had most of its pins reached by
-# vias from M5, whose M4 patches ran into the macro's own supply stripes (290
-# violations), so M5 is blocked over every pin column
-ifeq ($(DESIGN_NAME),dgv_boundary_flat)
-export POST_PDN_TCL      = $(PROJECT_ROOT)/syn/macro_pin_keepout.tcl
-endif
-
 # -----------------------------------------------------------------------------
 # Node-plane store
 # -----------------------------------------------------------------------------
 
 # The register files fill a third of the store's core at the common density,
 # and its clock tree then reached 1.08 ns from a port in a corner. A denser
-# core and a clock port at the middle of an edge shorten the tree. M5 is
-# blocked over the macros' pin columns, as for the boundary unit.
+# core and a clock port at the middle of an edge shorten the tree. Its two
+# layouts blocked M5 over the macros' pin columns in place of the common
+# alignment and strap keep-out.
 ifeq ($(DESIGN_NAME),dgv_nodeplane_flat)
 export CORE_UTILIZATION  = 55
 export IO_CONSTRAINTS    = $(PROJECT_ROOT)/syn/clock_pin.tcl
