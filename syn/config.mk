@@ -75,6 +75,8 @@ endif
 ifeq ($(DESIGN_NAME),dgv_nodeplane_flat)
 export CORE_UTILIZATION  = 55
 export IO_CONSTRAINTS    = $(PROJECT_ROOT)/syn/clock_pin.tcl
+export POST_MACRO_PLACE_TCL =
+export PRE_PDN_TCL       =
 export POST_PDN_TCL      = $(PROJECT_ROOT)/syn/macro_pin_keepout.tcl
 endif
 
