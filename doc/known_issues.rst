@@ -15,18 +15,40 @@ there at present.
 
    * - issue
      - reason
-   * - The layouts of the cost channel, the post-filter and the upsampler fail the router's DRC.
-     - After two attempts (macro halo 2 µm, then 6 µm) the post-filter keeps 765 violations and the
-       upsampler 369, on M4 at the pin edges of the 128x64 register-file macros, and extraction then refuses
-       the layout, so no sign-off timing exists for them (make pnr UNIT=dgv_postfilter_flat and
-       UNIT=dgv_upsample_flat). The cost channel, with 96 macros, kept 8,204 violations and unrouted nets
-       after one attempt (make pnr UNIT=dgv_cost_flat).
-   * - Selection, the boundary unit and the node-plane store have not been laid out, and no layout unit
-       covers the message array's beat decode, dgv_recip_rom, dgv_engine or the glue of dgv_top.
-     - Their RTL changed in this release cycle and the layouts were not rerun. The equivalence check of
-       routed netlists therefore covers five units only (dgv_pe, dgv_regs_flat, dgv_sched_flat,
-       dgv_dma_flat, dgv_pyramid_flat), and the read DMA in dgv_dma_flat was laid out before its per-client
-       queues were added.
+   * - The message array's layout stops at global routing.
+     - Two attempts (make pnr UNIT=dgv_msg_array_flat), each with the 64 dgv_pe layouts as hard blocks of
+       54.6 µm on an 8 by 8 grid in a 560 µm die with 12.9 µm channels. In the first, 4,544 block pins lay off
+       the routing tracks (DRT-0073). In the second the blocks sat on the tracks, but the overflow rose from
+       2,899 to 23,101 after design repair, up to 148 % of capacity in the middle horizontal channel beside
+       the left and right edges (GRT-0232). The array's netlist after clock tree synthesis was proved equal to
+       its RTL with the PEs as black boxes, but no routed netlist exists for make equiv. Wider channels or a
+       larger die are the next step. The array's own logic (beat decode, dgv_recip_rom) is therefore in no
+       routed unit.
+   * - The node-plane store's layout stops at global routing.
+     - Two attempts (make pnr UNIT=dgv_nodeplane_flat). The first, at 40 % utilization, was stopped in hold
+       repair after clock tree synthesis (32,347 hold misses, worst −1,007 ps). The second, at 55 % with the
+       clock port at the middle of an edge and M5 blocked over the macro pin columns, ended global routing
+       with 110,565 tracks of overflow, 91,577 of them on M6, over 12 % of the die (GRT-0116). The 438
+       register files block M1 to M4, which leaves M6 as the only horizontal layer over them. The common
+       pin-edge alignment and strap keep-out that routed the cost channel, post-filter and upsampler came
+       too late for these attempts.
+   * - The large units miss hold at their inputs by 0.7 to 0.9 ns after clock tree synthesis.
+     - syn/dgv_top.sdc times every port against an ideal clock (500 ps maximum and 50 ps minimum delay),
+       while the store's clock tree takes 439 to 813 ps and the array's 472 to 973 ps. The store showed
+       21,286 hold misses after clock tree synthesis (worst −714 ps) and the array −910 ps of hold and
+       −733 ps of setup. Unit ports would have to be timed against a virtual clock that follows the unit's
+       tree. The units that met have trees short enough that the ideal port timing holds.
+   * - dgv_engine and dgv_top have not been laid out.
+     - dgv_engine's own logic (unit command queues, the read and write request multiplexers, the write-order
+       FIFO and completion counters) is 6,297 cells, 1,730 of them registers and 912 µm², measured with its
+       six units as black boxes (make synth TOP=dgv_engine SYNTH_BLOCKS="dgv_cost dgv_pyramid dgv_nodeplane
+       dgv_boundary dgv_msg_array dgv_select"). Its layout would place the cost channel,
+       pyramid, store, boundary unit, message array and selection as hard blocks around that logic, and
+       dgv_top, which has no logic of its own, would be a floorplan of the register block, scheduler, both
+       DMAs, two engines, post-filter and upsampler. Neither can be built while the store and the array do
+       not route.
+   * - Hold slack at the fast corner is 10 to 28 ps in every routed unit.
+     - make pnr-table. No unit misses, but the margin is thin.
    * - The whole design meets 400 MHz in the layout estimate of synthesis by 10 ps only, and misses it by 80 ps
        before buffering.
      - make synth (2,260,694 cells, 1,164 macros), the second of two attempts in this release cycle. The
