@@ -114,7 +114,7 @@ routed netlist was proved equal to its RTL (`make equiv`). Slacks are in ps.
 | dgv_cost_flat | 135,722 | 96 | 43,756 | 42.1 % | +679 | +63 | +1,231 | +10 | 0 | 0 |
 | dgv_pyramid_flat | 42,903 | 0 | 5,642 | 44.7 % | +494 | +50 | +1,286 | +25 | 0 | 0 |
 | dgv_select_flat | 224,788 | 0 | 32,757 | 44.4 % | +400 | +41 | +1,214 | +17 | 0 | 0 |
-| dgv_boundary_flat | BOUNDARY_ROW |
+| dgv_boundary_flat | 49,801 | 8 | 8,755 | 46.8 % | +339 | +27 | +1,203 | +14 | 0 | 0 |
 | dgv_postfilter_flat | 33,640 | 22 | 9,487 | 43.1 % | +591 | +38 | +1,262 | +17 | 0 | 0 |
 | dgv_upsample_flat | 57,780 | 34 | 15,973 | 43.1 % | +474 | +35 | +1,333 | +14 | 0 | 0 |
 
