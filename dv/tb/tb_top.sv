@@ -95,6 +95,8 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Loss account of each engine
   // ---------------------------------------------------------------------------
+  // The monitor reads RTL state that a gate netlist does not keep
+`ifndef DGV_GATE_NETLIST
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_loss
     dgv_tb_loss #(
         .Engine(engine)
@@ -126,6 +128,7 @@ module tb_top;
         .export_order_ok (dut.g_engine[engine].u_engine.u_nodeplane.export_order_ok)
     );
   end
+`endif
 
   // ---------------------------------------------------------------------------
   // Ports in reset
