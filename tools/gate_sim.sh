@@ -26,6 +26,7 @@ mkdir -p "$out_dir"
   grep -v -e '^\s*#' -e '^\s*$' rtl/mem_models.f
   for cell in "${cells[@]}"; do echo "-v $cell"; done
   if [ "$bench" = tb_top ]; then
+    echo +define+DGV_GATE_NETLIST
     echo +incdir+dv/tb
     grep -v -e '^\s*#' -e '^\s*$' -e '^-f' -e '^+incdir' dv/tb/tb_top.f
   else
