@@ -833,8 +833,8 @@ past its 1200 s limit while simulating its trace), which the tree above corrects
 A run of .ci/run restricted to two cores (taskset -c 0,1, the other six cores loaded by other work) was made on
 2026-12-21 on the tree before the object cache and the shortened tests of sections 8.3 and 8.4. It passed
 in 1 h 44 min 1 s of wall-clock time with 12,331 s of processor time (11,914 s user, 417 s system), so it
-missed the aim of well under 100 minutes, and its steps took the times below. The test step's builds ended after 30 minutes, and its
-top-level tests took 3,736 s between them.
+missed the aim of well under 100 minutes, and its steps took the times below. The test step's builds ended
+after 30 minutes, and its top-level tests took 3,736 s between them.
 
 =============  ======  =========
 step           result  wall, s
@@ -846,6 +846,25 @@ mutants        pass    1283
 lint           pass    116
 elab           pass    12
 formal         pass    4111
+=============  ======  =========
+
+The object cache and the shortened tests cut the two-core time. A second run restricted to two cores
+(taskset -c 0,1, the other six cores again loaded by other work) was made on 2026-12-21 on commit f567882,
+which holds the RTL of this release. It took 1 h 12 min 33 s of wall-clock time with 8,655 s of processor time
+(8,350 s user, 305 s system). Every step passed but the mutants, where row 41 was reported stale because the
+kept registers of the PE had moved its line to one of two identical lines. The row now names its line, and
+make mutants MUTANT=41 kills it. The mutant step's time above leaves that one row out.
+
+=============  ======  =========
+step           result  wall, s
+=============  ======  =========
+test           pass    3271
+test-team-sim  pass    145
+coverage       pass    550
+mutants        fail    388
+lint           pass    124
+elab           pass    14
+formal         pass    3268
 =============  ======  =========
 
 8.3 Mutant builds
