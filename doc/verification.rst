@@ -322,8 +322,8 @@ None is waived at present.
 6.1.2 Results
 .............
 
-The figures below were measured by make coverage JOBS=8 in the CI run of section 8.2 (its second coverage
-step), which passed. Excluded lines and branches are not part of the totals.
+The figures below were measured by make coverage JOBS=2 in the second two-core CI run of section 8.2, on the
+RTL of this release, where the step passed. Excluded lines and branches are not part of the totals.
 
 ==========  ======  =======  ========  ==========  ========  ==========
 unit        lines   lines    branches  branches    excluded  excluded
@@ -334,19 +334,19 @@ regs        410     99.8 %   171       99.4 %      3         4
 sched       337     100 %    105       98.1 %      2         2
 rdma        67      100 %    26        100 %       0         0
 wdma        124     100 %    42        100 %       0         0
-cost        732     99.6 %   256       99.6 %      0         0
+cost        790     99.6 %   262       99.6 %      0         0
 pyramid     193     97.9 %   57        98.2 %      0         0
-store       1280    99.7 %   466       99.6 %      0         0
+store       1291    99.7 %   443       99.5 %      0         0
 msg_array   259     100 %    154       100 %       0         0
-select      541     100 %    187       100 %       6         3
-boundary    618     99.4 %   263       98.5 %      2         1
+select      554     100 %    189       100 %       6         3
+boundary    628     99.4 %   263       98.5 %      2         1
 postfilter  390     100 %    183       100 %       3         3
-upsample    346     100 %    162       100 %       1         2
+upsample    396     100 %    170       100 %       1         2
 top         48      100 %    24        100 %       0         0
-all units   5420    99.6 %   2134      99.4 %      17        15
+all units   5562    99.7 %   2127      99.4 %      17        15
 ==========  ======  =======  ========  ==========  ========  ==========
 
-The points still missed are listed below.
+The points still missed are listed below (build/coverage/missed.txt).
 
 ==============================  ======================================================================
 file and lines                  missed
@@ -355,9 +355,12 @@ dgv_pkg 295 to 298              the clamps of sat16, a function that returns fro
 dgv_cost_walk 302 to 305        the clamps of a function that returns from its branches
 dgv_boundary_layout 115 to 118  tile_height_shift, a function that returns from its case items
 dgv_regs_check 381 to 382       a multiply operand with bits above the product width
-dgv_np_seq 285 to 286           flush_q in StateWait
+dgv_np_seq 291 to 292           flush_q in StateWait
 dgv_np_hexp 119 to 120          load while an export side has not drained
 dgv_np_vimp 143 to 144          take_last with no vertical record open
+dgv_pyramid 213 to 216          the pass pattern of level 4, which no test of the coverage selection builds
+dgv_sched 286                   a level turn in the cycle that a tile tag moves down its queue
+dgv_sched 694                   the last outer iteration above the finest level, which level_turn takes first
 ==============================  ======================================================================
 
 Verilator 5.052 may leave the points of a function that returns from its branches at 0 although they run, so
