@@ -81,10 +81,13 @@ there at present.
      - The constant operator of the draw hits part-select bounds and cast widths, which the simulator's width
        check refuses (rows 37, 40, 44, 45, 46, 48, 54 and 57). Replacement rows were drawn for the other
        units.
-   * - CI has not been timed on two cores.
-     - .ci/run passed in 17 min 54 s on eight cores with 8,102 s of processor time (doc/verification.rst,
-       section 8.2). A run restricted to two cores was not made, and about 70 minutes is a projection from
-       the processor time.
+   * - The final tree has not been run through CI on two cores.
+     - A two-core run (taskset -c 0,1, the other six cores loaded) of f567882, which holds the RTL of this
+       release, took 1 h 12 min 33 s with 8,655 s of processor time and failed only on mutant row 41, whose
+       line the PE's kept registers had moved onto one of two identical lines. The row was corrected and
+       make mutants MUTANT=41 kills it, and the corrected tree passed .ci/run on eight cores in 26 min 49 s
+       (doc/verification.rst, section 8.2). An earlier two-core run, before the object cache, took 1 h 44
+       min.
    * - The hazard, DMA, register and scheduler proofs are bounded at 12 to 64 cycles.
      - PDR did not close on the hazard and scheduler proofs within 15 minutes, and k-induction of the
        register proof fails at depth 6 (make formal). Only the FIFO and arbiter proofs are unbounded.

@@ -870,6 +870,25 @@ elab           pass    14
 formal         pass    3268
 =============  ======  =========
 
+The whole of .ci/run was then timed on 2026-12-21 on eight cores, on commit 12d27f8 with the corrected row,
+while one core ran the 1280x800 job of make framerate-team-sim. It passed in 26 min 49 s of wall-clock time
+with 10,709 s of processor time (10,299 s user, 411 s system). mutants-ci killed all 40 rows of the units in
+CI, nodeplane included.
+
+=============  ======  =========
+step           result  wall, s
+=============  ======  =========
+test           pass    1090
+test-team-sim  pass    101
+coverage       pass    255
+mutants        pass    163
+lint           pass    128
+elab           pass    16
+formal         pass    1323
+=============  ======  =========
+
+A two-core run of that commit was not made.
+
 8.3 Mutant builds
 -----------------
 

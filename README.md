@@ -63,8 +63,10 @@ of the units that have joined CI. Outside CI, `make synth`, `make pnr`, `make pn
 check, the gate-level checks, the 1280x800 job and the mutant proofs (`make help` lists every target). The
 tools behind each step are described in tools/README.rst. Synthesis and layout take the unit wrappers in syn/.
 
-.ci/run passed in 17 min 54 s on an eight-core machine with 8,102 s of processor time (doc/verification.rst,
-section 8.2). It has not been run on two cores.
+.ci/run passed on this tree in 26 min 49 s on an eight-core machine with 10,709 s of processor time. On two
+cores (the other cores loaded) it took 1 h 12 min 33 s with 8,655 s of processor time on the RTL of this
+release, where it failed only on a mutant row whose line had moved, since corrected (doc/verification.rst,
+section 8.2).
 
 ## Measured results
 
@@ -75,7 +77,7 @@ Verilator runs of the CI run recorded in doc/verification.rst unless a simulator
 |---|---|---|---|
 | PE utilization, 256x128 hierarchical job, L = 64, T = 8, three levels, 200 cycles read latency | 88.03 % | at least 85 % | `make test SUITE=top TEST=top_util_hier` |
 | PE utilization, same frame as a block-based job | 94.82 % | | `make test SUITE=top TEST=top_util_block` |
-| 1280x800 hierarchical job, L = 64, T = 8, three levels of eight full-plane iterations, 200 cycles read latency, maps checked | 12,458,661 cycles, 32.11 frames/s at 400 MHz (89.00 % utilization), in the second simulator | 30 frames/s | `make framerate-team-sim` |
+| 1280x800 hierarchical job, L = 64, T = 8, three levels of eight full-plane iterations, 200 cycles read latency, maps checked | 12,458,447 cycles, 32.11 frames/s at 400 MHz (89.00 % utilization), in the second simulator | 30 frames/s | `make framerate-team-sim` |
 | non-occluded valid pixels within one disparity, 256x128, L = 64 (model) | 99.67 to 99.91 % block, 99.66 to 99.91 % tile, 99.72 to 99.86 % hierarchical | at least 95 % | `make -C dv/model accuracy` |
 | fixed point more than one disparity from double precision (model) | 0 % | at most 1 % | `make -C dv/model accuracy` |
 | non-occluded valid pixels within one disparity, 256x128 block / hierarchical job, L = 64 (RTL) | 99.8 % / 99.9 % | at least 95 % | `make test SUITE=top TEST=top_accuracy_block` / `TEST=top_accuracy_hier` |
