@@ -105,6 +105,15 @@ there at present.
      - Verilator 5.052 does not substitute a hierarchical block with a parameter port (dgv_pe has
        BypassBeats), and its wrapper closes a false combinational loop through the PE interface. Every
        instance is compiled, so the engine testbench is built at -O1 to keep its build short.
+   * - The store's export records are not checked to stay stable while the export ready is low.
+     - The store's export port does not specify it, so the nodeplane export tests check each beat when it is
+       taken.
+   * - Three repeats in the code are not merged.
+     - dgv_np_norm decodes at stage 4 which edges of a lane are inner, the complement of the leaves that
+       dgv_np_seq decodes at the same stage, where one function of dgv_np_pkg could serve both.
+       dgv_cost_window and dgv_cost_census pass twelve edge signals port by port, where a packed struct per
+       image would do. tb_top and tb_gate_reset wire dgv_top to the testbench interfaces with the same
+       lines, where one testbench wrapper could serve both.
    * - The simulator warns that write_line (dgv_np_seq) and rem_q and quotient_q (dgv_select_div) have
        element 0 driven continuously and the others procedurally.
      - Writing different elements of an unpacked array from different processes is legal. The warnings were
