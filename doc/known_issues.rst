@@ -108,12 +108,14 @@ there at present.
    * - The store's export records are not checked to stay stable while the export ready is low.
      - The store's export port does not specify it, so the nodeplane export tests check each beat when it is
        taken.
-   * - Three repeats in the code are not merged.
+   * - Four repeats in the code are not merged.
      - dgv_np_norm decodes at stage 4 which edges of a lane are inner, the complement of the leaves that
        dgv_np_seq decodes at the same stage, where one function of dgv_np_pkg could serve both.
        dgv_cost_window and dgv_cost_census pass twelve edge signals port by port, where a packed struct per
        image would do. tb_top and tb_gate_reset wire dgv_top to the testbench interfaces with the same
-       lines, where one testbench wrapper could serve both.
+       lines, where one testbench wrapper could serve both. The nodeplane testbench drives its horizontal
+       and vertical import records with two copies of one handshake, where one task per port could serve
+       both.
    * - The simulator warns that write_line (dgv_np_seq) and rem_q and quotient_q (dgv_select_div) have
        element 0 driven continuously and the others procedurally.
      - Writing different elements of an unpacked array from different processes is legal. The warnings were
