@@ -63,6 +63,8 @@ def parse_args():
     parser.add_argument("--select", default="")
     parser.add_argument("--list", default="")
     parser.add_argument("--object-cache", default="")
+    parser.add_argument("--prune", action="store_true",
+                        help="delete each build's objects and executable after its last test")
     return parser.parse_args()
 
 
@@ -250,6 +252,13 @@ class Build:
         self.seconds = 0.0
         self.cpu_seconds = 0.0
         self.log = folder / "build.log"
+        self.pending = 0
+
+    def prune(self):
+        """Keeps the logs and coverage data, which is all a finished build leaves to read."""
+        for name in ("obj", "c", "cache"):
+            shutil.rmtree(self.folder / name, ignore_errors=True)
+        (self.folder / "sim").unlink(missing_ok=True)
 
     def c_includes(self):
         return sorted({str(Path(c).parent) for c in self.csources})
@@ -413,6 +422,7 @@ def main():
             folders.add(folder)
             builds[test.key()] = Build(root, args.sim, test.key(), folder, args.coverage, cache)
         test.build = builds[test.key()]
+        test.build.pending += 1
 
     # The largest builds start first, and each build's tests are queued as soon
     # as it is done, so small testbenches run while the top level compiles.
@@ -436,6 +446,9 @@ def main():
             for run in concurrent.futures.as_completed(runs):
                 test = run.result()
                 print(f"{test.status:12} {test.name:28} {test.seconds:6.1f} s", flush=True)
+                test.build.pending -= 1
+                if args.prune and test.build.pending == 0:
+                    test.build.prune()
     finally:
         slots.close()
 
