@@ -12,6 +12,7 @@ SUITE        ?=
 TEST         ?=
 BUILD_DIR    ?=
 SELECT       ?=
+PRUNE        ?=
 TEST_TIMEOUT ?= 300
 COVERAGE_MIN ?= 90
 LINT_BUILDS  ?=
@@ -24,7 +25,8 @@ MEM_MODELS   := $(shell grep -v '^\s*\#' rtl/mem_models.f)
 RTL_SOURCES   = $(shell find rtl syn dv -name '*.sv' -o -name '*.svh' | sort)
 RUNNER_ARGS   = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
                 $(if $(SUITE),--suite $(SUITE)) $(if $(TEST),--test $(TEST)) \
-                $(if $(BUILD_DIR),--build-root $(BUILD_DIR)) $(if $(SELECT),--select $(SELECT))
+                $(if $(BUILD_DIR),--build-root $(BUILD_DIR)) $(if $(SELECT),--select $(SELECT)) \
+                $(if $(PRUNE),--prune)
 
 # Team tool commands and the elab, synth and pnr targets
 include tools/tools.mk
@@ -35,6 +37,7 @@ help:
 	@echo "make lint                      Verilator and slang lint of every lint build"
 	@echo "make test [SUITE=s] [TEST=t]   run the test lists (SIM=verilator or SIM=$(TEAM_SIM), BUILD_DIR=folder)"
 	@echo "make test [SELECT=file]        run only the tests named in a selection file"
+	@echo "make test [PRUNE=1]            delete each build's objects after its last test (CI)"
 	@echo "make test-team-sim             the tests of dv/tests/team_sim.select in the team simulator"
 	@echo "make elab                      synthesis lint of every build in rtl/lint_builds.txt"
 	@echo "make synth [TOP=t FILELIST=f]  synthesis at the slow corner into build/synth/TOP"

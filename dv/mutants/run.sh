@@ -46,9 +46,10 @@ run_one() {
   NEW="$indent$new" perl -i -pe 'if ($. == '"$number"') { $_ = "$ENV{NEW}\n" }' "$copy/$file"
 
   # The copy compiles through the object cache of the tree, so its unchanged
-  # files reuse the objects of the test builds
+  # files reuse the objects of the test builds. Its objects are deleted after
+  # the run, because the whole table would otherwise fill several gigabytes.
   "$python" tools/run_tests.py --root "$copy" --sim "$sim" --test "$test_name" --jobs 2 \
-    --timeout "$timeout" --summary "$copy/summary.txt" --object-cache "$root/build/ccache" \
+    --timeout "$timeout" --summary "$copy/summary.txt" --object-cache "$root/build/ccache" --prune \
     > "$copy/run.log" 2>&1 || true
   status=$(awk -v name="$test_name" '$2 == name { print $5 }' "$copy/summary.txt" 2>/dev/null || true)
   case $status in
