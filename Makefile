@@ -13,6 +13,7 @@ TEST         ?=
 BUILD_DIR    ?=
 SELECT       ?=
 PRUNE        ?=
+OBJECT_CACHE ?=
 TEST_TIMEOUT ?= 300
 COVERAGE_MIN ?= 90
 LINT_BUILDS  ?=
@@ -26,7 +27,7 @@ RTL_SOURCES   = $(shell find rtl syn dv -name '*.sv' -o -name '*.svh' | sort)
 RUNNER_ARGS   = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
                 $(if $(SUITE),--suite $(SUITE)) $(if $(TEST),--test $(TEST)) \
                 $(if $(BUILD_DIR),--build-root $(BUILD_DIR)) $(if $(SELECT),--select $(SELECT)) \
-                $(if $(PRUNE),--prune)
+                $(if $(PRUNE),--prune) $(if $(OBJECT_CACHE),--object-cache $(OBJECT_CACHE))
 
 # Team tool commands and the elab, synth and pnr targets
 include tools/tools.mk
@@ -38,6 +39,7 @@ help:
 	@echo "make test [SUITE=s] [TEST=t]   run the test lists (SIM=verilator or SIM=$(TEAM_SIM), BUILD_DIR=folder)"
 	@echo "make test [SELECT=file]        run only the tests named in a selection file"
 	@echo "make test [PRUNE=1]            delete each build's objects after its last test (CI)"
+	@echo "make test [OBJECT_CACHE=dir]   compile through an object cache shared with other trees"
 	@echo "make test-team-sim             the tests of dv/tests/team_sim.select in the team simulator"
 	@echo "make elab                      synthesis lint of every build in rtl/lint_builds.txt"
 	@echo "make synth [TOP=t FILELIST=f]  synthesis at the slow corner into build/synth/TOP"
