@@ -16,6 +16,8 @@ test_name=${GATE_TEST:-top_block_64x32}
 
 [ -f "$netlist" ] || { echo "gate: FAILED, netlist $netlist does not exist"; exit 1; }
 [ ${#cells[@]} -gt 1 ] || { echo "gate: FAILED, no cell models"; exit 1; }
+bench_list=dv/tb/$bench.f
+[ -f "$bench_list" ] || { echo "gate: FAILED, file list $bench_list does not exist"; exit 1; }
 mkdir -p "$out_dir"
 
 # Netlist, macro and cell models, then the testbench; the bound checkers and
@@ -25,15 +27,9 @@ mkdir -p "$out_dir"
   echo "$netlist"
   grep -v -e '^\s*#' -e '^\s*$' rtl/mem_models.f
   for cell in "${cells[@]}"; do echo "-v $cell"; done
-  if [ "$bench" = tb_top ]; then
-    echo +define+DGV_GATE_NETLIST
-    echo +incdir+dv/tb
-    grep -v -e '^\s*#' -e '^\s*$' -e '^-f' -e '^+incdir' dv/tb/tb_top.f
-  else
-    echo dv/tb/dgv_tb_axil_if.sv
-    echo dv/tb/dgv_tb_axi_if.sv
-    echo "dv/tb/$bench.sv"
-  fi
+  echo +define+DGV_GATE_NETLIST
+  echo +incdir+dv/tb
+  grep -v -e '^\s*#' -e '^\s*$' -e '^-f' -e '^+incdir' "$bench_list"
 } > "$out_dir/files.f"
 
 c_sources=()
