@@ -93,9 +93,10 @@ AXI4 memory              sparse memory with random latency (mean settable, 200 c
                          runs), random ready and valid on every channel, a ready rate of its own for AW
                          and W, write responses to the scratch area held for a set range of cycles,
                          reordering across IDs, SLVERR and DECERR injection by address window or
-                         transaction count, protocol assertions, a scoreboard that checks every scratch
-                         read against the last write of that line, and a flag on every read that
-                         overlaps a write whose B response has not been sent
+                         transaction count, every write response held on a test's request, protocol
+                         assertions, a scoreboard that checks every scratch read against the last write
+                         of that line, and a flag on every read that overlaps a write whose B response
+                         has not been sent
 boundary scoreboard      at the end of a tile-based or hierarchical job, compares every boundary record
                          in the scratch area with the model's and prints the first that differ by level,
                          parity, border, tile, direction, position and value index
@@ -103,6 +104,10 @@ AXI4-Lite driver         register reads and writes with strobes and response che
 map scoreboard           compares every pixel of both maps with the model and prints the first mismatches,
                          and checks guard bytes around the maps
 watchdog                 a cycle bound per job derived from its size
+tile command count       the tile commands that each engine has taken, read from the engines' tile
+                         interfaces inside dgv_top (RTL runs only)
+top wrapper              dgv_tb_top_wrap, dgv_top wired to the AXI4 and AXI4-Lite interfaces, shared by
+                         tb_top and the gate-level reset bench tb_gate_reset
 =======================  ==================================================================================
 
 4 Test suites
@@ -152,7 +157,8 @@ post       dv/unit/post                 post-filter and upsampler against the mo
 model      dv/model                     the model's DPI functions under the simulator
 top        dv/tb                        whole jobs bit-exact against the model, errors, abort, queue,
                                         rejections, reset, accuracy and utilization, a slow write
-                                        port and held export write responses (section 4.1)
+                                        port and held export write responses (section 4.1), an error
+                                        or abort while both engines hold tiles (section 4.3)
 =========  ===========================  =============================================================
 
 4.1 Write-port stress
@@ -221,6 +227,39 @@ nodeplane_export_flush_t4_l16  4     16    2     10 %    0          none        
 =============================  ====  ====  ====  ======  =========  ============  ============
 
 The scenario has no seeded tile. The engine suite checks seeded tiles against the model.
+
+4.3 Errors and aborts with both engines holding tiles
+-----------------------------------------------------
+
+In these top-level tests the AXI4 memory holds every write response from the submit on, so no tile of the
+job can finish (design specification, section 5). The testbench waits until each engine has taken two tile
+commands, the most that an engine holds, and until writes of the job wait for their responses. Each engine
+then holds two unfinished tiles, and in the tile-based job the tiles of the second outer iteration are not
+yet released. The error or the abort comes at that point, and the write responses are released after a
+random wait of up to 500 cycles after an error and of 100 to 2000 cycles after an abort. The tests are
+listed below. Every job is 32 rows high with L = 16 and T = 4, and a second job of the same kind is queued
+behind the first, on the same scratch area where the job has one.
+
+=====================  ====================================  ==================================================
+test                   job                                   event
+=====================  ====================================  ==================================================
+top_held_export_error  tile-based, 64x32, TW = 32, K = 2     SLVERR on the first write into the scratch area,
+                                                             a boundary export
+top_held_map_error     block-based, 128x32, TW = 32          DECERR on the first write into the disparity map
+top_held_abort         tile-based, 64x32, TW = 32, K = 2     CTRL.ABORT
+=====================  ====================================  ==================================================
+
+The failed job must end with WRITE_ERROR or ABORTED in its record, with INT_STATUS.DONE and ERROR set and the
+interrupt high while they are enabled, and low once they are cleared. While the responses of an aborted job
+are held, STATUS must show the abort in progress, an empty queue and no record, ABORT_DONE must stay clear,
+and a SUBMIT is rejected with ABORTING. At ABORT_DONE no read or write may be outstanding, and no burst may
+follow in the next 1000 cycles. The memory flags every byte written outside the maps and scratch area of
+the jobs still pending, from the abort on outside those of the aborted job alone, and the guard bytes around
+the failed job's maps must be unwritten. The queued job after an error, and a new job after the abort, must
+then run bit-exact against the model, boundary records included. The specification gives no cycle bound for
+the drain (section 6), so it ends within the job's watchdog bound, and each test prints the cycles from the
+release of the responses to the record or to ABORT_DONE. The tile command count reads signals inside
+dgv_top, so these tests run on the RTL only.
 
 5 Targets and measurements
 ==========================

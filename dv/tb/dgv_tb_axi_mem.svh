@@ -65,6 +65,7 @@ class dgv_tb_axi_mem;
   int unsigned                             scratch_hold_max;
   bit                                      interleave;
   bit                                      hold_requests;
+  bit                                      hold_write_responses;
 
   // ---------------------------------------------------------------------------
   // Storage, regions and transactions
@@ -98,6 +99,7 @@ class dgv_tb_axi_mem;
   logic                 [             1:0] write_error_resp;
   int                                      read_errors_injected;
   int                                      write_errors_injected;
+  int unsigned                             write_responses;
 
   // ---------------------------------------------------------------------------
   // Statistics
@@ -134,6 +136,8 @@ class dgv_tb_axi_mem;
     if (!$value$plusargs("MEM_HOLD_MIN=%d", scratch_hold_min)) scratch_hold_min = 0;
     if (!$value$plusargs("MEM_HOLD_MAX=%d", scratch_hold_max)) scratch_hold_max = 0;
     hold_requests         = 0;
+    hold_write_responses  = 0;
+    write_responses       = 0;
     watch_low             = 0;
     watch_high            = 0;
     watch_reads           = 0;
@@ -738,12 +742,13 @@ class dgv_tb_axi_mem;
 
     // Write responses, in order
     if (vif.bvalid && vif.bready) begin
+      write_responses++;
       finish_write(writes[0]);
       void'(writes.pop_front());
     end
     if (!vif.bvalid || vif.bready) begin
       if (writes.size() > 0 && writes[0].beats > {1'b0, writes[0].len} && writes[0].due <= cycle
-          && !writes[0].responded && chance(
+          && !writes[0].responded && !hold_write_responses && chance(
               valid_percent
           )) begin
         commit_write(writes[0]);

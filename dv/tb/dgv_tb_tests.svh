@@ -1223,6 +1223,7 @@ class dgv_tb_tests extends dgv_tb_env;
   endtask
 
   `include "dgv_tb_tests_stress.svh"
+  `include "dgv_tb_tests_held.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1262,6 +1263,8 @@ class dgv_tb_tests extends dgv_tb_env;
       "boundary_scoreboard": test_boundary_scoreboard();
       "write_pressure":      test_write_pressure();
       "held_exports":        test_held_exports();
+      "held_error":          test_held_error();
+      "held_abort":          test_held_abort();
       "reject":              test_reject();
       "reset":               test_reset();
       "regs":                test_regs();

@@ -79,6 +79,18 @@ module tb_top;
 `endif
 
   // ---------------------------------------------------------------------------
+  // Tile commands of each engine
+  // ---------------------------------------------------------------------------
+`ifndef DGV_GATE_NETLIST
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_tile_taken
+    assign ctrl.tile_taken[engine] = dut.u_top.engine_tile[engine].cmd_valid &&
+        dut.u_top.engine_tile[engine].cmd_ready;
+  end
+`else
+  assign ctrl.tile_taken = '0;
+`endif
+
+  // ---------------------------------------------------------------------------
   // Ports in reset
   // ---------------------------------------------------------------------------
   // The block resets synchronously, so its outputs are checked from the second reset edge
