@@ -6,4 +6,5 @@ rtl/dgv_nodeplane_checker.sv
 dv/unit/nodeplane/tb_nodeplane_pkg.sv
 dv/unit/nodeplane/tb_nodeplane_macro.sv
 dv/unit/nodeplane/tb_nodeplane_pe.sv
+dv/unit/nodeplane/tb_nodeplane_import_if.sv
 dv/unit/nodeplane/tb_nodeplane.sv

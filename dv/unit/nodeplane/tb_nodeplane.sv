@@ -68,20 +68,29 @@ module tb_nodeplane;
   assign unused_beliefs = ^{belief_if.valid, belief_if.first, belief_if.last, belief_if.descending,
                             belief_if.d, belief_if.belief, belief_if.info};
 
+  // Import record ports
+  tb_nodeplane_import_if #(.PosWidth(RowWidth)) vert_import (.clk(clk));
+  tb_nodeplane_import_if #(.PosWidth(XWidth)) horiz_import (.clk(clk));
+
+  assign bnd_if.vert_valid  = vert_import.valid;
+  assign bnd_if.vert_side   = vert_import.side;
+  assign bnd_if.vert_pos    = vert_import.pos;
+  assign bnd_if.vert_beat   = vert_import.beat;
+  assign bnd_if.vert_data   = vert_import.data;
+  assign vert_import.ready  = bnd_if.vert_ready;
+  assign vert_import.stop   = stop_costs;
+  assign bnd_if.horiz_valid = horiz_import.valid;
+  assign bnd_if.horiz_side  = horiz_import.side;
+  assign bnd_if.horiz_pos   = horiz_import.pos;
+  assign bnd_if.horiz_beat  = horiz_import.beat;
+  assign bnd_if.horiz_data  = horiz_import.data;
+  assign horiz_import.ready = bnd_if.horiz_ready;
+  assign horiz_import.stop  = stop_costs;
+
   initial begin
-    bnd_if.vert_valid  = 1'b0;
-    bnd_if.vert_side   = 1'b0;
-    bnd_if.vert_pos    = '0;
-    bnd_if.vert_beat   = '0;
-    bnd_if.vert_data   = '0;
-    bnd_if.horiz_valid = 1'b0;
-    bnd_if.horiz_side  = 1'b0;
-    bnd_if.horiz_pos   = '0;
-    bnd_if.horiz_beat  = '0;
-    bnd_if.horiz_data  = '0;
-    bnd_if.seed_valid  = 1'b0;
-    bnd_if.seed_col    = '0;
-    bnd_if.seed_data   = '0;
+    bnd_if.seed_valid = 1'b0;
+    bnd_if.seed_col   = '0;
+    bnd_if.seed_data  = '0;
   end
 
   logic unused_boundary;
@@ -167,29 +176,8 @@ module tb_nodeplane;
         data[16*lane+:16] = (index <= t.disp_range) ?
             import_value(x, y, edge_index, index, t.disp_range) : 16'($urandom);
       end
-      if (horizontal) begin
-        bnd_if.horiz_valid = 1'b1;
-        bnd_if.horiz_side  = (edge_index == 2);
-        bnd_if.horiz_pos   = XWidth'(pos);
-        bnd_if.horiz_beat  = 5'(beat);
-        bnd_if.horiz_data  = data;
-        do begin
-          @(posedge clk);
-        end while (!bnd_if.horiz_ready && !stop_costs);
-        @(negedge clk);
-        bnd_if.horiz_valid = 1'b0;
-      end else begin
-        bnd_if.vert_valid = 1'b1;
-        bnd_if.vert_side  = (edge_index == 1);
-        bnd_if.vert_pos   = RowWidth'(pos);
-        bnd_if.vert_beat  = 5'(beat);
-        bnd_if.vert_data  = data;
-        do begin
-          @(posedge clk);
-        end while (!bnd_if.vert_ready && !stop_costs);
-        @(negedge clk);
-        bnd_if.vert_valid = 1'b0;
-      end
+      if (horizontal) horiz_import.send(edge_index == 2, pos, beat, data);
+      else vert_import.send(edge_index == 1, pos, beat, data);
     end
   endtask
 
