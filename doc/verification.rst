@@ -256,10 +256,11 @@ and a SUBMIT is rejected with ABORTING. At ABORT_DONE no read or write may be ou
 follow in the next 1000 cycles. The memory flags every byte written outside the maps and scratch area of
 the jobs still pending, from the abort on outside those of the aborted job alone, and the guard bytes around
 the failed job's maps must be unwritten. The queued job after an error, and a new job after the abort, must
-then run bit-exact against the model, boundary records included. The specification gives no cycle bound for
-the drain (section 6), so it ends within the job's watchdog bound, and each test prints the cycles from the
-release of the responses to the record or to ABORT_DONE. The tile command count reads signals inside
-dgv_top, so these tests run on the RTL only.
+then run bit-exact against the model, boundary records included. The design specification gives no cycle
+bound for the drain (section 6), so the tests require only that it ends within the job's watchdog bound, and
+each prints the cycles from the release of the responses to the record or to ABORT_DONE. A job set by
+plusargs must have at least four tile commands, or the engines are never both full. The tile command count
+reads signals inside dgv_top, so these tests run on the RTL only.
 
 5 Targets and measurements
 ==========================

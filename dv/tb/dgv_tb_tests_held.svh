@@ -8,7 +8,8 @@
 // iteration wait for their release.
 localparam int HeldTilesPerEngine = 2;
 
-// Tile-based job of two tiles and two outer iterations, unless the plusargs say otherwise
+// Tile-based job of two tiles and two outer iterations, unless the plusargs say otherwise.
+// A job of fewer than four tile commands cannot fill both engines.
 function dgv_tb_job held_job();
   dgv_tb_job job = new_job(64, 32, 16, 4);
   job.algorithm  = AlgoTile;
@@ -29,7 +30,7 @@ endfunction
 // writes (the error write, if asked) are waiting for their responses
 task wait_held_tiles(input int unsigned taken_before[NumEngines], input int responses_before,
                      input string what, input bit need_error_write);
-  longint deadline = ctrl.cycle + 200_000;
+  longint deadline = ctrl.cycle + pending_bound();
   bit     held = 0;
   while (!held && ctrl.cycle < deadline) begin
     @(posedge ctrl.clk);
@@ -40,7 +41,9 @@ task wait_held_tiles(input int unsigned taken_before[NumEngines], input int resp
            ctrl.cycle, what, ctrl.tiles_taken[0] - taken_before[0],
            ctrl.tiles_taken[1] - taken_before[1], mem.writes_outstanding(),
            mem.write_responses - responses_before);
-  if (!engines_hold_tiles(taken_before)) fail($sformatf("%s: an engine took fewer than two tile commands", what));
+  if (!engines_hold_tiles(taken_before)) begin
+    fail($sformatf("%s: an engine took fewer than two tile commands", what));
+  end
   if (mem.writes_outstanding() == 0) fail($sformatf("%s: no write reached the memory", what));
   if (need_error_write && mem.write_errors_injected == 0) begin
     fail($sformatf("%s: no write reached the error window", what));
