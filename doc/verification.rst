@@ -246,12 +246,15 @@ test                   job                                   event
 top_held_export_error  tile-based, 64x32, TW = 32, K = 2     SLVERR on the first write into the scratch area,
                                                              a boundary export
 top_held_map_error     block-based, 128x32, TW = 32          DECERR on the first write into the disparity map
+top_held_read_error    tile-based, 64x32, TW = 32, K = 2     SLVERR on a beat of the first read burst after
+                                                             both engines are full
 top_held_abort         tile-based, 64x32, TW = 32, K = 2     CTRL.ABORT
 =====================  ====================================  ==================================================
 
-The failed job must end with WRITE_ERROR or ABORTED in its record, with INT_STATUS.DONE and ERROR set and the
-interrupt high while they are enabled, and low once they are cleared. While the responses of an aborted job
-are held, STATUS must show the abort in progress, an empty queue and no record, ABORT_DONE must stay clear,
+The failed job must end with WRITE_ERROR, READ_ERROR or ABORTED in its record, with INT_STATUS.DONE and
+ERROR set and the interrupt high while they are enabled, and low once they are cleared. While the write
+responses are held after an error, STATUS must show the job running, the second job queued and no record.
+While the responses of an aborted job are held, STATUS must show the abort in progress, an empty queue and no record, ABORT_DONE must stay clear,
 and a SUBMIT is rejected with ABORTING. At ABORT_DONE no read or write may be outstanding, and no burst may
 follow in the next 1000 cycles. The memory flags every byte written outside the maps and scratch area of
 the jobs still pending, from the abort on outside those of the aborted job alone, and the guard bytes around

@@ -98,6 +98,7 @@ class dgv_tb_axi_mem;
   int                                      write_error_count;
   logic                 [             1:0] write_error_resp;
   int                                      read_errors_injected;
+  int                                      read_errors_given;
   int                                      write_errors_injected;
   int unsigned                             write_responses;
 
@@ -147,6 +148,7 @@ class dgv_tb_axi_mem;
     read_error_armed      = 0;
     write_error_armed     = 0;
     read_errors_injected  = 0;
+    read_errors_given     = 0;
     write_errors_injected = 0;
     clear_statistics();
     vif.awready = 1'b0;
@@ -550,6 +552,9 @@ class dgv_tb_axi_mem;
 
   function void finish_read_beat();
     read_beats++;
+    if (reads[serving].resp != RespOkay && reads[serving].beat == reads[serving].error_beat) begin
+      read_errors_given++;
+    end
     reads[serving].beat++;
     if (reads[serving].beat > reads[serving].len) begin
       longint first = longint'(reads[serving].addr);

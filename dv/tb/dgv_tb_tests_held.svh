@@ -53,16 +53,29 @@ task wait_held_tiles(input int unsigned taken_before[NumEngines], input int resp
   end
 endtask
 
+// Waits until the error beat of the next read burst has been taken
+task wait_read_error(input longint deadline);
+  while (mem.read_errors_given == 0 && ctrl.cycle < deadline) @(posedge ctrl.clk);
+  if (mem.read_errors_given == 0) begin
+    fail("no read error was given while both engines were full");
+    return;
+  end
+  $display("[cycle %0d] read error given with %0d writes held", ctrl.cycle,
+           mem.writes_outstanding());
+endtask
+
 task expect_irq(input bit level, input string when);
   @(posedge ctrl.clk);
   if (ctrl.irq !== level) fail($sformatf("irq is %b %s", ctrl.irq, when));
 endtask
 
 // ---------------------------------------------------------------------------
-// held_error: error response on a held write, with a job queued behind
+// held_error: error response with the writes held, with a job queued behind
 // ---------------------------------------------------------------------------
+// ERR_TARGET picks the first write into the scratch area or the disparity map,
+// or the next read burst once both engines are full
 task test_held_error();
-  string              window = "scratch";
+  string              target = "scratch";
   int                 resp = int'(RespSlverr);
   int unsigned        taken_before            [NumEngines];
   int                 responses_before;
@@ -70,23 +83,25 @@ task test_held_error();
   logic        [31:0] value;
   dgv_tb_job          failing;
   dgv_tb_job          queued;
-  void'($value$plusargs("ERR_WINDOW=%s", window));
+  void'($value$plusargs("ERR_TARGET=%s", target));
   void'($value$plusargs("ERR_RESP=%d", resp));
   reg_write(RegIntEnable, 32'((1 << IntDoneBit) | (1 << IntErrorBit)));
 
   failing = held_job();
-  failing.expect_status = StatusWriteError;
+  failing.expect_status = target == "read" ? StatusReadError : StatusWriteError;
   place_job(failing);
   queued = held_job();
   place_job(queued, failing);
 
-  if (window == "scratch") begin
+  if (target == "scratch") begin
     if (failing.scratch_size == 0) fail("the job has no scratch area to fail in");
     mem.inject_write_error(failing.scratch_base, failing.scratch_base + failing.scratch_size, 0,
                            2'(resp));
-  end else begin
+  end else if (target == "disp") begin
     mem.inject_write_error(failing.disp_base,
                            failing.disp_base + failing.height * failing.disp_stride, 0, 2'(resp));
+  end else if (target != "read") begin
+    fail($sformatf("unknown error target %s", target));
   end
 
   foreach (taken_before[engine]) taken_before[engine] = ctrl.tiles_taken[engine];
@@ -94,13 +109,19 @@ task test_held_error();
   mem.hold_write_responses = 1;
   submit_ok(failing);
   submit_ok(queued);
-  wait_held_tiles(taken_before, responses_before, "error write held", 1);
+  if (target == "read") begin
+    wait_held_tiles(taken_before, responses_before, "writes held", 0);
+    mem.inject_read_error(0, 0, 1, 2'(resp));
+    wait_read_error(ctrl.cycle + pending_bound());
+  end else begin
+    wait_held_tiles(taken_before, responses_before, "error write held", 1);
+  end
 
   read_status(value);
   if (!value[0] || status_queued(value) != 1 || status_records(value) != 0) begin
-    fail($sformatf("STATUS %h while the error response is held", value));
+    fail($sformatf("STATUS %h while the write responses are held", value));
   end
-  expect_irq(0, "while the error response is held");
+  expect_irq(0, "while the write responses are held");
 
   repeat (random_range(0, 500)) @(posedge ctrl.clk);
   mem.hold_write_responses = 0;
@@ -114,7 +135,9 @@ task test_held_error();
   end
   expect_irq(1, "with DONE and ERROR set and enabled");
   collect(1);
-  if (mem.write_errors_injected != 1) fail("the error response was never given");
+  if (mem.read_errors_injected + mem.write_errors_injected != 1) begin
+    fail("the error response was never given");
+  end
 
   // The queued job runs normally on the failed job's scratch area
   collect_all();
