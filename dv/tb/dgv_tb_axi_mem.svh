@@ -65,6 +65,7 @@ class dgv_tb_axi_mem;
   int unsigned                             scratch_hold_max;
   bit                                      interleave;
   bit                                      hold_requests;
+  bit                                      hold_write_responses;
 
   // ---------------------------------------------------------------------------
   // Storage, regions and transactions
@@ -97,7 +98,9 @@ class dgv_tb_axi_mem;
   int                                      write_error_count;
   logic                 [             1:0] write_error_resp;
   int                                      read_errors_injected;
+  int                                      read_errors_given;
   int                                      write_errors_injected;
+  int unsigned                             write_responses;
 
   // ---------------------------------------------------------------------------
   // Statistics
@@ -134,6 +137,8 @@ class dgv_tb_axi_mem;
     if (!$value$plusargs("MEM_HOLD_MIN=%d", scratch_hold_min)) scratch_hold_min = 0;
     if (!$value$plusargs("MEM_HOLD_MAX=%d", scratch_hold_max)) scratch_hold_max = 0;
     hold_requests         = 0;
+    hold_write_responses  = 0;
+    write_responses       = 0;
     watch_low             = 0;
     watch_high            = 0;
     watch_reads           = 0;
@@ -143,6 +148,7 @@ class dgv_tb_axi_mem;
     read_error_armed      = 0;
     write_error_armed     = 0;
     read_errors_injected  = 0;
+    read_errors_given     = 0;
     write_errors_injected = 0;
     clear_statistics();
     vif.awready = 1'b0;
@@ -546,6 +552,9 @@ class dgv_tb_axi_mem;
 
   function void finish_read_beat();
     read_beats++;
+    if (reads[serving].resp != RespOkay && reads[serving].beat == reads[serving].error_beat) begin
+      read_errors_given++;
+    end
     reads[serving].beat++;
     if (reads[serving].beat > reads[serving].len) begin
       longint first = longint'(reads[serving].addr);
@@ -738,12 +747,13 @@ class dgv_tb_axi_mem;
 
     // Write responses, in order
     if (vif.bvalid && vif.bready) begin
+      write_responses++;
       finish_write(writes[0]);
       void'(writes.pop_front());
     end
     if (!vif.bvalid || vif.bready) begin
       if (writes.size() > 0 && writes[0].beats > {1'b0, writes[0].len} && writes[0].due <= cycle
-          && !writes[0].responded && chance(
+          && !writes[0].responded && !hold_write_responses && chance(
               valid_percent
           )) begin
         commit_write(writes[0]);
