@@ -210,7 +210,9 @@ The head of the queue starts when no job is running and fewer than four completi
 record is ever lost. At the start the descriptor is latched into the shadow set, which the job uses until it
 ends. When the job ends a record (job ID, status, cycles, node updates) is pushed, INT_STATUS.DONE is set, and
 INT_STATUS.ERROR is also set when the status is not OK. Software reads COMP_ID, COMP_CYCLES and COMP_UPDATES
-and then writes COMP_POP. The status codes are listed below.
+and then writes COMP_POP. COMP_UPDATES counts the node updates of the tiles that have finished, with every
+write response received, so a job that ends in an error or an abort counts only the tiles that finished before
+it ended. The status codes are listed below.
 
 ====  ============  ===========================================================================
 code  name          meaning
