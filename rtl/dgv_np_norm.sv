@@ -213,15 +213,11 @@ module dgv_np_norm
         logic [NumEdges-1:0] inner;
         logic [NumEdges-1:0] imported;
 
-        odd              = (r % 2 == 1) ^ tile.parity;
-        row              = (RowWidth + 1)'(r);
-        lane_on          = zig_s4.col_ok[odd] && (row < tile.rows);
-        inner_ok         = lane_on && !zig_s4.first_level;
-
-        inner[EdgeNorth] = (r != 0);
-        inner[EdgeEast]  = zig_s4.east_in[odd];
-        inner[EdgeSouth] = (row + 1 < tile.rows);
-        inner[EdgeWest]  = zig_s4.west_in[odd];
+        odd      = (r % 2 == 1) ^ tile.parity;
+        row      = (RowWidth + 1)'(r);
+        lane_on  = zig_s4.col_ok[odd] && (row < tile.rows);
+        inner_ok = lane_on && !zig_s4.first_level;
+        inner    = lane_inner_edges(r, tile.rows, zig_s4.east_in, zig_s4.west_in, odd);
         for (int j = 0; j < NumEdges; j++) begin
           imported[j] = (tile.side[j] == SideImport);
         end

@@ -135,6 +135,23 @@ package dgv_np_pkg;
   } np_zig_t;
 
   // ---------------------------------------------------------------------------
+  // Lane edges inside the tile
+  // ---------------------------------------------------------------------------
+  // North and south follow the lane's row, east and west the zigzag's flags of
+  // the lane's column. The norm selects and edge_zero both decode this at
+  // stage 4, one as it is and the other as its complement.
+  function automatic logic [NumEdges-1:0] lane_inner_edges(
+      input int lane, input logic [RowWidth:0] rows, input logic [1:0] east_in,
+      input logic [1:0] west_in, input logic odd);
+    logic [RowWidth:0] row;
+    row                         = (RowWidth + 1)'(lane);
+    lane_inner_edges[EdgeNorth] = (lane != 0);
+    lane_inner_edges[EdgeEast]  = east_in[odd];
+    lane_inner_edges[EdgeSouth] = (row + 1 < rows);
+    lane_inner_edges[EdgeWest]  = west_in[odd];
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // One beat of the zigzag stream
   // ---------------------------------------------------------------------------
   typedef struct packed {

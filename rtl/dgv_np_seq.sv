@@ -590,16 +590,11 @@ module dgv_np_seq
     if (start_s4) begin
       for (int r = 0; r < NumPe; r++) begin
         logic                odd;
-        logic [  RowWidth:0] row;
         logic                core_row;
         logic [NumEdges-1:0] leaves;
-        odd               = r[0] ^ tile.parity;
-        row               = (RowWidth + 1)'(r);
-        core_row          = final_row(r, tile);
-        leaves[EdgeNorth] = (r == 0);
-        leaves[EdgeEast]  = !zig_s4.east_in[odd];
-        leaves[EdgeSouth] = (row + 1 >= tile.rows);
-        leaves[EdgeWest]  = !zig_s4.west_in[odd];
+        odd      = r[0] ^ tile.parity;
+        core_row = final_row(r, tile);
+        leaves   = ~lane_inner_edges(r, tile.rows, zig_s4.east_in, zig_s4.west_in, odd);
         for (int j = 0; j < NumEdges; j++) begin
           edge_zero[r][j] <= leaves[j] && (tile.side[j] == SideZero);
         end
