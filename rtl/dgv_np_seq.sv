@@ -634,25 +634,27 @@ module dgv_np_seq
   assign sample = sample_line[PeNormSkew];
 
   // Entry k holds the presented beat k cycles later
-  np_beat_t write_line[PeMsgLatency+1];
+  np_beat_t write_line[1:PeMsgLatency];
 
-  assign write_line[0] = beat_out;
+  for (genvar k = 1; k <= PeMsgLatency; k++) begin : g_write_line
+    np_beat_t previous;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int k = 1; k <= PeMsgLatency; k++) begin
+    if (k == 1) begin : g_first
+      assign previous = beat_out;
+    end else begin : g_later
+      assign previous = write_line[k-1];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
         write_line[k].valid <= 1'b0;
-      end
-    end else begin
-      for (int k = 1; k <= PeMsgLatency; k++) begin
-        write_line[k].valid <= write_line[k-1].valid;
+      end else begin
+        write_line[k].valid <= previous.valid;
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    for (int k = 1; k <= PeMsgLatency; k++) begin
-      write_line[k][$bits(np_beat_t)-2:0] <= write_line[k-1][$bits(np_beat_t)-2:0];
+    always_ff @(posedge clk) begin
+      write_line[k][$bits(np_beat_t)-2:0] <= previous[$bits(np_beat_t)-2:0];
     end
   end
 
