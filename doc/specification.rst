@@ -433,6 +433,13 @@ and reads nothing. The scheduler gives SideInit to every side with a neighbour a
 seeded or not, SideImport to those sides at later iterations, and SideZero to image edges and to every side
 of a block-based tile.
 
+Every stream of dgv_bnd_if is a valid-ready stream, as are the other streams between units, and a beat is
+taken in a cycle in which valid and ready are both high. Once the store asserts exp_valid, it keeps
+exp_valid high and exp_side, exp_pos, exp_beat, exp_data and exp_last unchanged until the boundary unit takes
+the beat. A flush withdraws every export beat not yet taken, so exp_valid is low in the cycle after the
+tile interface's flush, and it is low in the cycle after any cycle in which rst_n is low. The store's checker
+asserts all three rules (a_export_hold, a_export_flush and a_export_reset in dgv_nodeplane_checker).
+
 Every export beat of a tile leaves the store before the first export beat of the next tile on the same
 engine, because the boundary unit addresses the beats from the tile commands in order. A zigzag at a final
 level of a tile that exports waits while beats of an earlier tile are unsent.

@@ -200,7 +200,9 @@ cycles from the done of every exporting tile, so that the next tile reaches its 
 the tile before are still unsent. With +flush_export two flushes run ahead of the other tiles, one 3000 cycles
 after the command of a tile that imports and one 30000 cycles after that of a short tile, which at T = 4 and
 in the hold of a slow ready finds the tile done and its records unsent. Nothing of a flushed tile may leave
-the store after the flush. +trace_exports prints the cycle of every export beat. The tests are listed below.
+the store after the flush, and the store's checker asserts the hold, flush and reset rules of the export
+stream (design specification, section 4.6) in every run. +trace_exports prints the cycle of every
+export beat. The tests are listed below.
 
 =============================  ====  ====  ====  ======  =========  ============  ============
 test                           T     L     OV    pauses  ready low  hold up to    done hold

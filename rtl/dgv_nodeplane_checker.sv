@@ -76,6 +76,7 @@ module dgv_nodeplane_checker
     input edge_e                    exp_side,
     input logic  [      XWidth-1:0] exp_pos,
     input logic  [BndBeatWidth-1:0] exp_beat,
+    input logic  [AxiDataWidth-1:0] exp_data,
     input logic                     exp_last,
 
     // Boundary buffers
@@ -224,15 +225,28 @@ module dgv_nodeplane_checker
   assert property (vert_valid && !vert_ready && !flush |=> flush || vert_valid)
   else $error("import beat withdrawn");
 
+  // A flush withdraws every export beat not yet taken, and so does reset
   a_export_hold :
-  assert property (exp_valid && !exp_ready && !flush |=> flush || (exp_valid && $stable(
+  assert property (exp_valid && !exp_ready && !flush |=> exp_valid && $stable(
       exp_side
   ) && $stable(
       exp_pos
   ) && $stable(
       exp_beat
-  )))
-  else $error("export beat changed while waiting");
+  ) && $stable(
+      exp_data
+  ) && $stable(
+      exp_last
+  ))
+  else $error("export beat withdrawn or changed while waiting");
+
+  a_export_flush :
+  assert property (flush |=> !exp_valid)
+  else $error("export beat offered after a flush");
+
+  a_export_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !exp_valid)
+  else $error("export beat offered after reset");
 
   // Beat counts and order of every stream, against the tile commands
   typedef struct {
@@ -923,6 +937,7 @@ bind dgv_nodeplane dgv_nodeplane_checker #(
     .exp_side           (bnd.exp_side),
     .exp_pos            (bnd.exp_pos),
     .exp_beat           (bnd.exp_beat),
+    .exp_data           (bnd.exp_data),
     .exp_last           (bnd.exp_last),
     .vert_take_next     (vert_take_next),
     .west_dead          (west_dead),
