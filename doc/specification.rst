@@ -343,8 +343,10 @@ less. It is 2L + 5. The PE takes a zigzag's norms with its first beat, and the s
 register from its capture register, its norm ring and the imported norms. The source of each lane's norm on
 every edge is decoded at stage 4 of the store's beat pipeline, a cycle before the first beat, and held in a
 register of that lane. The PE's norm input is therefore one gate from registers, and no tile or zigzag field
-fans out across the lanes on the way to its subtractor. The store alternates the pass direction at every
-zigzag, so that the first values a zigzag reads were written longest ago.
+fans out across the lanes on the way to its subtractor. The edge_zero flags of the PE beat are decoded at the
+same stage from the same rule, which takes an edge of a lane as inner when the node across it lies in the
+tile. The store alternates the pass direction at every zigzag, so that the first values a zigzag reads were
+written longest ago.
 
 4.4 Costs
 ---------
