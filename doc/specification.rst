@@ -343,8 +343,10 @@ less. It is 2L + 5. The PE takes a zigzag's norms with its first beat, and the s
 register from its capture register, its norm ring and the imported norms. The source of each lane's norm on
 every edge is decoded at stage 4 of the store's beat pipeline, a cycle before the first beat, and held in a
 register of that lane. The PE's norm input is therefore one gate from registers, and no tile or zigzag field
-fans out across the lanes on the way to its subtractor. The store alternates the pass direction at every
-zigzag, so that the first values a zigzag reads were written longest ago.
+fans out across the lanes on the way to its subtractor. The edge_zero flags of the PE beat are decoded at the
+same stage from the same rule, which takes an edge of a lane as inner when the node across it lies in the
+tile. The store alternates the pass direction at every zigzag, so that the first values a zigzag reads were
+written longest ago.
 
 4.4 Costs
 ---------
@@ -432,6 +434,13 @@ source is SideInit carries the initial message, which the store forms itself fro
 and reads nothing. The scheduler gives SideInit to every side with a neighbour at the first outer iteration,
 seeded or not, SideImport to those sides at later iterations, and SideZero to image edges and to every side
 of a block-based tile.
+
+Every stream of dgv_bnd_if is a valid-ready stream, as are the other streams between units, and a beat is
+taken in a cycle in which valid and ready are both high. Once the store asserts exp_valid, it keeps
+exp_valid high and exp_side, exp_pos, exp_beat, exp_data and exp_last unchanged until the boundary unit takes
+the beat. A flush withdraws every export beat not yet taken, so exp_valid is low in the cycle after the
+tile interface's flush, and it is low in the cycle after any cycle in which rst_n is low. The store's checker
+asserts all three rules (a_export_hold, a_export_flush and a_export_reset in dgv_nodeplane_checker).
 
 Every export beat of a tile leaves the store before the first export beat of the next tile on the same
 engine, because the boundary unit addresses the beats from the tile commands in order. A zigzag at a final

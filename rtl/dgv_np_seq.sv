@@ -590,16 +590,11 @@ module dgv_np_seq
     if (start_s4) begin
       for (int r = 0; r < NumPe; r++) begin
         logic                odd;
-        logic [  RowWidth:0] row;
         logic                core_row;
         logic [NumEdges-1:0] leaves;
-        odd               = r[0] ^ tile.parity;
-        row               = (RowWidth + 1)'(r);
-        core_row          = final_row(r, tile);
-        leaves[EdgeNorth] = (r == 0);
-        leaves[EdgeEast]  = !zig_s4.east_in[odd];
-        leaves[EdgeSouth] = (row + 1 >= tile.rows);
-        leaves[EdgeWest]  = !zig_s4.west_in[odd];
+        odd      = r[0] ^ tile.parity;
+        core_row = final_row(r, tile);
+        leaves   = ~lane_inner_edges(r, tile.rows, zig_s4.east_in, zig_s4.west_in, odd);
         for (int j = 0; j < NumEdges; j++) begin
           edge_zero[r][j] <= leaves[j] && (tile.side[j] == SideZero);
         end
@@ -639,25 +634,27 @@ module dgv_np_seq
   assign sample = sample_line[PeNormSkew];
 
   // Entry k holds the presented beat k cycles later
-  np_beat_t write_line[PeMsgLatency+1];
+  np_beat_t write_line[1:PeMsgLatency];
 
-  assign write_line[0] = beat_out;
+  for (genvar k = 1; k <= PeMsgLatency; k++) begin : g_write_line
+    np_beat_t previous;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int k = 1; k <= PeMsgLatency; k++) begin
+    if (k == 1) begin : g_first
+      assign previous = beat_out;
+    end else begin : g_later
+      assign previous = write_line[k-1];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
         write_line[k].valid <= 1'b0;
-      end
-    end else begin
-      for (int k = 1; k <= PeMsgLatency; k++) begin
-        write_line[k].valid <= write_line[k-1].valid;
+      end else begin
+        write_line[k].valid <= previous.valid;
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    for (int k = 1; k <= PeMsgLatency; k++) begin
-      write_line[k][$bits(np_beat_t)-2:0] <= write_line[k-1][$bits(np_beat_t)-2:0];
+    always_ff @(posedge clk) begin
+      write_line[k][$bits(np_beat_t)-2:0] <= previous[$bits(np_beat_t)-2:0];
     end
   end
 
