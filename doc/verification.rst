@@ -851,9 +851,9 @@ step           command                              runs
 lint           make lint                            beside the tests, then elab
 elab           make elab                            beside the tests
 formal         make formal FORMAL_TIMEOUT=2400      beside the tests, from the start
-test           make test JOBS=<cores>               first in the foreground
-test-team-sim  make test-team-sim JOBS=<cores>      after test
-coverage       make coverage JOBS=<cores>           after test-team-sim
+test           make test JOBS=<cores> PRUNE=1       first in the foreground
+test-team-sim  make test-team-sim PRUNE=1           after test
+coverage       make coverage PRUNE=1                after test-team-sim
 mutants        make mutants-ci                      after coverage
 =============  ===================================  ===================================================
 
@@ -933,6 +933,29 @@ formal         pass    1323
 =============  ======  =========
 
 A two-core run of that commit was not made.
+
+A CI run on another machine ended in the mutant step when its disk filled. The test, coverage and mutant
+builds had left about 13 GB in build/ (the 41 mutant copies 6.8 GB, coverage 2.7 GB, the test builds 2.3 GB).
+Each build now deletes its objects and executable after its last test (PRUNE=1, and always in a mutant
+copy), and keeps its logs and coverage data. .ci/run prints the free space at its start and the largest size
+of build/ during the run.
+
+A third run restricted to two cores (taskset -c 0,1, the other six cores loaded by other work) was made on
+2026-12-21 on commit 2d59c79, the first with the pruned builds. It passed in 1 h 17 min 23 s of wall-clock
+time with 9,196 s of processor time (8,885 s user, 311 s system), and left 856 MB in build/, 755 MB of them
+the object cache. mutants-ci killed all 40 rows.
+
+=============  ======  =========
+step           result  wall, s
+=============  ======  =========
+test           pass    3599
+test-team-sim  pass    184
+coverage       pass    529
+mutants        pass    332
+lint           pass    186
+elab           pass    16
+formal         pass    3725
+=============  ======  =========
 
 8.3 Mutant builds
 -----------------
