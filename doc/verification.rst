@@ -845,17 +845,17 @@ make test SUITE=top JOBS=3       -O2       3      13:19    1946    4 to 16      
 tests, because each takes one core and the tests take every core. Each step's log and time are printed at
 the end, and CI fails if any step fails.
 
-=============  ===================================  ===================================================
-step           command                              runs
-=============  ===================================  ===================================================
-lint           make lint                            beside the tests, then elab
-elab           make elab                            beside the tests
-formal         make formal FORMAL_TIMEOUT=2400      beside the tests, from the start
-test           make test JOBS=<cores> PRUNE=1       first in the foreground
-test-team-sim  make test-team-sim PRUNE=1           after test
-coverage       make coverage PRUNE=1                after test-team-sim
-mutants        make mutants-ci                      after coverage
-=============  ===================================  ===================================================
+=============  ===================================  ========================================  ===================================================
+step           command                                   runs
+=============  ========================================  ===================================================
+lint           make lint                                 beside the tests, then elab
+elab           make elab                                 beside the tests
+formal         make formal FORMAL_TIMEOUT=2400           beside the tests, from the start
+test           make test JOBS=<cores> PRUNE=1            first in the foreground
+test-team-sim  make test-team-sim JOBS=<cores> PRUNE=1   after test
+coverage       make coverage JOBS=<cores> PRUNE=1        after test-team-sim
+mutants        make mutants-ci                           after coverage
+=============  ========================================  ===================================================
 
 The whole of .ci/run was timed on 2026-12-20 on an otherwise idle eight-core machine, on the tree that
 added the figures below. It passed in 17 min 54 s of wall-clock time and 8,102 s of processor time (7,810 s
