@@ -845,7 +845,7 @@ make test SUITE=top JOBS=3       -O2       3      13:19    1946    4 to 16      
 tests, because each takes one core and the tests take every core. Each step's log and time are printed at
 the end, and CI fails if any step fails.
 
-=============  ===================================  ========================================  ===================================================
+=============  ========================================  ===================================================
 step           command                                   runs
 =============  ========================================  ===================================================
 lint           make lint                                 beside the tests, then elab
