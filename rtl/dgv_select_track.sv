@@ -65,6 +65,46 @@ module dgv_select_track
     return (a < b) ? a : b;
   endfunction
 
+  // Lanes whose index has the given bit set
+  function automatic logic [NumPe-1:0] lane_mask(int index_bit);
+    logic [NumPe-1:0] mask;
+    for (int lane = 0; lane < NumPe; lane++) begin
+      mask[lane] = ((lane >> index_bit) & 1) != 0;
+    end
+    return mask;
+  endfunction
+
+  // The lane searches are written as trees, because a loop over the lanes
+  // became a long priority chain in synthesis
+  function automatic logic [NumPe-1:0] lowest_lane(logic [NumPe-1:0] lanes);
+    logic [NumPe-1:0] at_or_below;
+    at_or_below = lanes;
+    for (int span = 1; span < NumPe; span *= 2) begin
+      at_or_below = at_or_below | (at_or_below << span);
+    end
+    return lanes & ~(at_or_below << 1);
+  endfunction
+
+  function automatic logic [LaneWidth-1:0] lane_index(logic [NumPe-1:0] onehot);
+    logic [LaneWidth-1:0] index;
+    for (int index_bit = 0; index_bit < LaneWidth; index_bit++) begin
+      index[index_bit] = |(onehot & lane_mask(index_bit));
+    end
+    return index;
+  endfunction
+
+  // Two set lanes differ in some bit of their index
+  function automatic logic at_most_one(logic [NumPe-1:0] lanes);
+    logic result;
+    result = 1'b1;
+    for (int index_bit = 0; index_bit < LaneWidth; index_bit++) begin
+      if (|(lanes & lane_mask(index_bit)) && |(lanes & ~lane_mask(index_bit))) begin
+        result = 1'b0;
+      end
+    end
+    return result;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Belief registers
   // ---------------------------------------------------------------------------
@@ -172,28 +212,43 @@ module dgv_select_track
   // ---------------------------------------------------------------------------
   // Queue slots
   // ---------------------------------------------------------------------------
-  logic [    NumPe-1:0] slot_pending  [Slots];
-  logic [   XWidth-1:0] slot_x_left   [Slots];
-  logic [   YWidth-1:0] slot_y0       [Slots];
-  logic [    NumPe-1:0] slot_col_odd  [Slots];
+  // The pending lanes of the head slot are held in head_pending_q, apart from
+  // the slot array, and head_last_q is set when one lane is left. The lane
+  // search and the test for the slot's last node then start at registers of
+  // their own, so neither reaches the read pointer or the credit in a cycle.
+  logic [    NumPe-1:0] slot_pending     [Slots];
+  logic                 slot_single      [Slots];
+  logic [   XWidth-1:0] slot_x_left      [Slots];
+  logic [   YWidth-1:0] slot_y0          [Slots];
+  logic [    NumPe-1:0] slot_col_odd     [Slots];
   logic [  SlotWidth:0] write_slot_q;
   logic [  SlotWidth:0] read_slot_q;
+  logic [    NumPe-1:0] head_pending_q;
+  logic                 head_last_q;
   logic                 slots_full;
   logic                 slots_empty;
+  logic                 slots_one;
   logic                 snapshot_take;
+  logic                 snapshot_single;
   logic                 pick;
-  logic [LaneWidth-1:0] pick_lane;
-  logic [    NumPe-1:0] head_pending;
-  logic [SlotWidth-1:0] head;
   logic                 head_done;
+  logic [LaneWidth-1:0] pick_lane;
+  logic [    NumPe-1:0] pick_onehot;
+  logic [    NumPe-1:0] head_rest;
+  logic                 head_rest_single;
+  logic [SlotWidth-1:0] head;
+  logic [SlotWidth-1:0] head_next;
 
-  assign slots_full    = (write_slot_q == {~read_slot_q[SlotWidth], read_slot_q[SlotWidth-1:0]});
-  assign slots_empty   = (write_slot_q == read_slot_q);
-  assign head          = read_slot_q[SlotWidth-1:0];
+  assign slots_full      = (write_slot_q == {~read_slot_q[SlotWidth], read_slot_q[SlotWidth-1:0]});
+  assign slots_empty     = (write_slot_q == read_slot_q);
+  assign slots_one       = (write_slot_q == read_slot_q + 1'b1);
+  assign head            = read_slot_q[SlotWidth-1:0];
+  assign head_next       = head + 1'b1;
 
   // Only zigzags with final nodes take a slot. The store starts such a zigzag
   // only with a credit in hand, so a slot is always free here.
-  assign snapshot_take = snapshot_q && (zigzag_final_q != '0) && !slots_full;
+  assign snapshot_take   = snapshot_q && (zigzag_final_q != '0) && !slots_full;
+  assign snapshot_single = at_most_one(zigzag_final_q);
 
   always_ff @(posedge clk) begin
     if (snapshot_take) begin
@@ -203,38 +258,46 @@ module dgv_select_track
     end
   end
 
-  // Lowest pending lane of the head slot
-  assign head_pending = slot_pending[head];
+  // Lowest pending lane of the head slot and the lanes left after it
+  assign pick_onehot      = lowest_lane(head_pending_q);
+  assign pick_lane        = lane_index(pick_onehot);
+  assign head_rest        = head_pending_q & ~pick_onehot;
+  assign head_rest_single = at_most_one(head_rest);
 
-  always_comb begin
-    pick_lane = '0;
-    for (int lane = NumPe - 1; lane >= 0; lane--) begin
-      if (head_pending[lane]) begin
-        pick_lane = LaneWidth'(lane);
-      end
-    end
-  end
-
-  assign head_done  = (head_pending & ~(NumPe'(1) << pick_lane)) == '0;
-  assign slot_freed = pick && head_done;
+  assign head_done        = head_last_q;
+  assign slot_freed       = pick && head_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      write_slot_q <= '0;
-      read_slot_q  <= '0;
+      write_slot_q   <= '0;
+      read_slot_q    <= '0;
+      head_pending_q <= '0;
+      head_last_q    <= 1'b0;
       for (int slot = 0; slot < Slots; slot++) begin
         slot_pending[slot] <= '0;
+        slot_single[slot]  <= 1'b0;
       end
     end else begin
       if (snapshot_take) begin
         write_slot_q <= write_slot_q + 1'b1;
         slot_pending[write_slot_q[SlotWidth-1:0]] <= zigzag_final_q;
+        slot_single[write_slot_q[SlotWidth-1:0]] <= snapshot_single;
       end
-      if (pick) begin
-        slot_pending[head][pick_lane] <= 1'b0;
-        if (head_done) begin
-          read_slot_q <= read_slot_q + 1'b1;
-        end
+      if (pick && head_done) begin
+        read_slot_q <= read_slot_q + 1'b1;
+      end
+
+      // A snapshot into an empty queue, or into the slot the head moves to
+      // in this cycle, bypasses the slot array
+      if (snapshot_take && (slots_empty || (pick && head_done && slots_one))) begin
+        head_pending_q <= zigzag_final_q;
+        head_last_q    <= snapshot_single;
+      end else if (pick && head_done) begin
+        head_pending_q <= slot_pending[head_next];
+        head_last_q    <= slot_single[head_next];
+      end else if (pick) begin
+        head_pending_q <= head_rest;
+        head_last_q    <= head_rest_single;
       end
     end
   end
