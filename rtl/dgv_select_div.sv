@@ -82,8 +82,10 @@ module dgv_select_div
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 0: margin, parabola terms and the invalid test
+  // Divider
   // ---------------------------------------------------------------------------
+  // Every stage is written from one block, because the simulator refuses an
+  // array whose elements have writers in two blocks
   always_ff @(posedge clk) begin
     value_t                     best;
     value_t                     minus;
@@ -92,6 +94,8 @@ module dgv_select_div
     logic signed [  MsgWidth:0] num;
     logic        [    XWidth:0] x_full;
     logic        [NumWidth-1:0] magnitude;
+
+    // Stage 0: margin, parabola terms and the invalid test
     best   = value_t'(in_best);
     minus  = value_t'(in_minus);
     plus   = value_t'(in_plus);
@@ -112,19 +116,8 @@ module dgv_select_div
                                || den == '0;
     carry_q[0].negative <= num[MsgWidth];
     carry_q[0].invalid <= (XWidth + 1)'(in_best_d) > x_full;
-  end
 
-  // ---------------------------------------------------------------------------
-  // Stages 1 to 4: one quotient bit each; confidence alongside
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    scaled_q <= margin_q * conf_scale_q;
-    conf_q[0] <= (scaled_q >> FracBits) > ScaledWidth'(ConfMax) ? ConfWidth'(ConfMax)
-                                                                : ConfWidth'(scaled_q >> FracBits);
-    for (int index = 1; index < QuotientBits - 1; index++) begin
-      conf_q[index] <= conf_q[index-1];
-    end
-
+    // Stages 1 to 4: one quotient bit each
     for (int stage = 1; stage <= QuotientBits; stage++) begin
       logic [RemWidth+QuotientBits-1:0] shifted;
       logic                             fits;
@@ -135,6 +128,18 @@ module dgv_select_div
       quotient_q[stage] <= {quotient_q[stage-1][QuotientBits-2:0], fits};
       den_q[stage] <= den_q[stage-1];
       carry_q[stage] <= carry_q[stage-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Confidence, alongside stages 1 to 4
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    scaled_q <= margin_q * conf_scale_q;
+    conf_q[0] <= (scaled_q >> FracBits) > ScaledWidth'(ConfMax) ? ConfWidth'(ConfMax)
+                                                                : ConfWidth'(scaled_q >> FracBits);
+    for (int index = 1; index < QuotientBits - 1; index++) begin
+      conf_q[index] <= conf_q[index-1];
     end
   end
 
