@@ -586,11 +586,13 @@ module tb_select;
   // ---------------------------------------------------------------------------
   // A tile is done once its every byte has its write response
   task automatic check_tile(input int index);
-    int missing;
+    int     missing;
+    longint addresses[$];
     missing = 0;
-    foreach (tile_bytes[index][n]) begin
+    if (tile_bytes.exists(index)) addresses = tile_bytes[index];
+    foreach (addresses[n]) begin
       longint addr;
-      addr = tile_bytes[index][n];
+      addr = addresses[n];
       if (!memory.exists(addr)) begin
         missing++;
         if (missing < 5) fail($sformatf("tile %0d done but byte at %h not written", index, addr));
