@@ -78,6 +78,8 @@ module dgv_select_pack
   localparam int FifoDepth = 4;
   localparam int CreditWidth = $clog2(FifoDepth + 1);
   localparam int BeatAddrBits = $clog2(BeatBytes);
+  localparam int AddrSplit = 20;
+  localparam int HighWidth = AddrWidth - AddrSplit;
 
   typedef enum logic [1:0] {
     BufferFree,
@@ -108,6 +110,7 @@ module dgv_select_pack
   logic     [ NodeCount-1:0] written_q        [2];
   context_t                  context_q        [2];
   logic                      older_q;
+  logic     [           1:0] offset_due_q;
   logic     [           1:0] holds_chunk;
   logic                      claim_side;
   logic                      result_side;
@@ -197,8 +200,27 @@ module dgv_select_pack
     end
   end
 
+  // The chunk's offset is added to the row addresses in the cycle after the
+  // claim, which keeps a 40-bit carry chain off the queue's head. The writer
+  // reads them no earlier than a divider latency later.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      offset_due_q <= '0;
+    end else begin
+      for (int side = 0; side < 2; side++) begin
+        offset_due_q[side] <= buffer_q[side] == BufferFree && claim_valid && claim_side == side[0];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int side = 0; side < 2; side++) begin
+      if (offset_due_q[side]) begin
+        context_q[side].disp_addr <= context_q[side].disp_addr
+                                   + (addr_t'(chunk_q[side]) << (ColumnBits + 1));
+        context_q[side].conf_addr <= context_q[side].conf_addr
+                                   + (addr_t'(chunk_q[side]) << ColumnBits);
+      end
       if (buffer_q[side] == BufferFree && claim_valid && claim_side == side[0]) begin
         chunk_q[side]               <= claim_chunk;
         expected_q[side]            <= NodeCount'(claim_columns * core_rows);
@@ -209,9 +231,9 @@ module dgv_select_pack
         context_q[side].first_row   <= core_y0;
         context_q[side].last_row    <= core_y1;
         context_q[side].tile_y0     <= tile_y0;
-        context_q[side].disp_addr   <= disp_row + (addr_t'(chunk_x) << 1);
+        context_q[side].disp_addr   <= disp_row;
         context_q[side].disp_stride <= disp_stride;
-        context_q[side].conf_addr   <= conf_row + addr_t'(chunk_x);
+        context_q[side].conf_addr   <= conf_row;
         context_q[side].conf_stride <= conf_stride;
       end else if (result_valid && result_side == side[0]) begin
         written_q[side] <= written_q[side] + 1'b1;
@@ -269,6 +291,11 @@ module dgv_select_pack
   logic                       last_item;
   logic     [CreditWidth-1:0] req_credit_q;
   logic     [CreditWidth-1:0] data_credit_q;
+  logic                       disp_carry_q;
+  logic                       conf_carry_q;
+  logic     [  HighWidth-1:0] disp_high;
+  logic     [  HighWidth-1:0] conf_high;
+  addr_t                      item_addr;
   logic                       pending_q;
   logic                       pending_conf_q;
   addr_t                      pending_addr_q;
@@ -282,6 +309,16 @@ module dgv_select_pack
   assign flush_end    = issue && last_item;
   assign bank_read    = issue;
   assign read_address = {writer_side_q, LaneWidth'(row_q - writer_q.tile_y0)};
+
+  // The row step adds the stride in two halves, and the carry out of the low
+  // half is kept apart until the next step or item takes it
+  assign disp_high    = writer_q.disp_addr[AddrWidth-1-:HighWidth] + HighWidth'(disp_carry_q);
+  assign conf_high    = writer_q.conf_addr[AddrWidth-1-:HighWidth] + HighWidth'(conf_carry_q);
+
+  always_comb begin
+    item_addr = issue_conf ? {conf_high, writer_q.conf_addr[AddrSplit-1:0]}
+                           : {disp_high, writer_q.disp_addr[AddrSplit-1:0]};
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -301,21 +338,33 @@ module dgv_select_pack
     if (flush_start) begin
       writer_side_q <= flush_side;
       writer_q      <= context_q[flush_side];
+      disp_carry_q  <= 1'b0;
+      conf_carry_q  <= 1'b0;
       row_q         <= context_q[flush_side].first_row;
       second_item_q <= 1'b0;
     end else if (issue) begin
       if (issue_conf) begin
-        row_q              <= row_q + 1'b1;
-        second_item_q      <= 1'b0;
-        writer_q.disp_addr <= writer_q.disp_addr + addr_t'(writer_q.disp_stride);
-        writer_q.conf_addr <= writer_q.conf_addr + addr_t'(writer_q.conf_stride);
+        {disp_carry_q, writer_q.disp_addr[AddrSplit-1:0]} <=
+            (AddrSplit + 1)'(writer_q.disp_addr[AddrSplit-1:0])
+            + (AddrSplit + 1)'(writer_q.disp_stride[AddrSplit-1:0]);
+        {conf_carry_q, writer_q.conf_addr[AddrSplit-1:0]} <=
+            (AddrSplit + 1)'(writer_q.conf_addr[AddrSplit-1:0])
+            + (AddrSplit + 1)'(writer_q.conf_stride[AddrSplit-1:0]);
+
+        writer_q.disp_addr[AddrWidth-1-:HighWidth] <= writer_q.disp_addr[AddrWidth-1-:HighWidth]
+            + HighWidth'(writer_q.disp_stride[StrideWidth-1:AddrSplit]) + HighWidth'(disp_carry_q);
+        writer_q.conf_addr[AddrWidth-1-:HighWidth] <= writer_q.conf_addr[AddrWidth-1-:HighWidth]
+            + HighWidth'(writer_q.conf_stride[StrideWidth-1:AddrSplit]) + HighWidth'(conf_carry_q);
+
+        row_q <= row_q + 1'b1;
+        second_item_q <= 1'b0;
       end else begin
         second_item_q <= 1'b1;
       end
     end
     if (issue) begin
       pending_conf_q    <= issue_conf;
-      pending_addr_q    <= issue_conf ? writer_q.conf_addr : writer_q.disp_addr;
+      pending_addr_q    <= item_addr;
       pending_columns_q <= writer_q.columns;
     end
   end
