@@ -330,30 +330,33 @@ module dgv_select_track
   // ---------------------------------------------------------------------------
   // Nodes
   // ---------------------------------------------------------------------------
-  // A pick reads its lane's RAM, and the node enters a FIFO of two a cycle
-  // later. Picks stop while two nodes are read or waiting.
+  // A pick reads its lane's RAM, and the node enters a FIFO of four a cycle
+  // later. Picks stop while four nodes are read or waiting. The limit leaves
+  // the pick independent of the pop in the same cycle, which comes late from
+  // the transpose buffers, and still allows a pick in every cycle.
   typedef struct packed {
     result_t           result;
     logic [XWidth-1:0] x;
     logic [YWidth-1:0] y;
   } node_t;
 
-  localparam int NodeDepth = 2;
+  localparam int NodeDepth = 4;
+  localparam int FlightWidth = $clog2(NodeDepth + 1);
 
-  logic                  read_valid_q;
-  logic  [LaneWidth-1:0] read_lane_q;
-  logic  [   XWidth-1:0] read_x_left_q;
-  logic  [    NumPe-1:0] read_col_odd_q;
-  logic  [   YWidth-1:0] read_y0_q;
-  logic  [          1:0] in_flight_q;
-  logic                  node_pop;
-  logic                  node_empty;
-  logic                  unused_node_full;
-  node_t                 node_in;
-  node_t                 node_head;
+  logic                    read_valid_q;
+  logic  [  LaneWidth-1:0] read_lane_q;
+  logic  [     XWidth-1:0] read_x_left_q;
+  logic  [      NumPe-1:0] read_col_odd_q;
+  logic  [     YWidth-1:0] read_y0_q;
+  logic  [FlightWidth-1:0] in_flight_q;
+  logic                    node_pop;
+  logic                    node_empty;
+  logic                    unused_node_full;
+  node_t                   node_in;
+  node_t                   node_head;
 
   assign node_pop = node_valid && node_ready;
-  assign pick     = !slots_empty && (in_flight_q - 2'(node_pop) < 2'(NodeDepth));
+  assign pick     = !slots_empty && (in_flight_q < FlightWidth'(NodeDepth));
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -361,7 +364,7 @@ module dgv_select_track
       in_flight_q  <= '0;
     end else begin
       read_valid_q <= pick;
-      in_flight_q  <= in_flight_q + 2'(pick) - 2'(node_pop);
+      in_flight_q  <= in_flight_q + FlightWidth'(pick) - FlightWidth'(node_pop);
     end
   end
 
