@@ -29,7 +29,7 @@ module dgv_select_div
     input logic [      YWidth-1:0] in_y,
     input logic                    in_tag,
 
-    // Results, DivLatency cycles later
+    // Results, six cycles later
     output logic                    out_valid,
     output logic [             2:0] out_column,
     output logic [      YWidth-1:0] out_y,
@@ -45,6 +45,8 @@ module dgv_select_div
   localparam int NumWidth = MsgWidth;
   localparam int RemWidth = NumWidth + 3;
   localparam int ScaledWidth = MarginWidth + ConfWidth;
+  localparam int ScaleSplit = ConfWidth / 2;
+  localparam int PartWidth = MarginWidth + ScaleSplit;
   localparam int Stages = QuotientBits + 1;
   localparam int ConfMax = 255;
 
@@ -61,14 +63,16 @@ module dgv_select_div
     logic                    invalid;
   } carry_t;
 
-  logic                      valid_q      [        Stages];
-  carry_t                    carry_q      [        Stages];
-  logic   [    DenWidth-1:0] den_q        [        Stages];
-  logic   [    RemWidth-1:0] rem_q        [        Stages];
-  logic   [QuotientBits-1:0] quotient_q   [        Stages];
+  logic                      valid_q       [        Stages];
+  carry_t                    carry_q       [        Stages];
+  logic   [    DenWidth-1:0] den_q         [        Stages];
+  logic   [    RemWidth-1:0] rem_q         [        Stages];
+  logic   [QuotientBits-1:0] quotient_q    [        Stages];
   logic   [ MarginWidth-1:0] margin_q;
+  logic   [   PartWidth-1:0] scaled_low_q;
+  logic   [   PartWidth-1:0] scaled_high_q;
   logic   [ ScaledWidth-1:0] scaled_q;
-  logic   [   ConfWidth-1:0] conf_q       [QuotientBits-1];
+  logic   [   ConfWidth-1:0] conf_q        [QuotientBits-2];
 
   // Job constants, kept here so that no path starts at the descriptor
   logic   [DispCntWidth-1:0] disp_range_q;
@@ -134,11 +138,15 @@ module dgv_select_div
   // ---------------------------------------------------------------------------
   // Confidence, alongside stages 1 to 4
   // ---------------------------------------------------------------------------
+  // The margin is scaled by each half of conf_scale in one cycle and the two
+  // products are added in the next
   always_ff @(posedge clk) begin
-    scaled_q <= margin_q * conf_scale_q;
+    scaled_low_q <= PartWidth'(margin_q) * PartWidth'(conf_scale_q[ScaleSplit-1:0]);
+    scaled_high_q <= PartWidth'(margin_q) * PartWidth'(conf_scale_q[ConfWidth-1:ScaleSplit]);
+    scaled_q <= ScaledWidth'(scaled_low_q) + (ScaledWidth'(scaled_high_q) << ScaleSplit);
     conf_q[0] <= (scaled_q >> FracBits) > ScaledWidth'(ConfMax) ? ConfWidth'(ConfMax)
                                                                 : ConfWidth'(scaled_q >> FracBits);
-    for (int index = 1; index < QuotientBits - 1; index++) begin
+    for (int index = 1; index < QuotientBits - 2; index++) begin
       conf_q[index] <= conf_q[index-1];
     end
   end
@@ -166,7 +174,7 @@ module dgv_select_div
       out_conf <= '0;
     end else begin
       out_disp <= DispOutWidth'(((DispOutWidth + 1)'(node.best_d) << FracBits) + frac);
-      out_conf <= conf_q[QuotientBits-2];
+      out_conf <= conf_q[QuotientBits-3];
     end
   end
 
