@@ -306,9 +306,10 @@ module dgv_select_track
   // Lane results
   // ---------------------------------------------------------------------------
   // One small RAM per lane holds that lane's result in every slot, so a
-  // snapshot writes all lanes at once. A pick reads the head slot of every
-  // lane and takes its lane a cycle later, which keeps the lane search off
-  // the read enables.
+  // snapshot writes all lanes at once. The head slot of every lane is read in
+  // every cycle, and a pick takes its lane a cycle later. Neither the pick nor
+  // the lane search then reaches the 4,544 read registers, which only the
+  // head pointer selects.
   result_t lane_read_data[NumPe];
 
   for (genvar lane = 0; lane < NumPe; lane++) begin : g_slot_ram
@@ -321,7 +322,7 @@ module dgv_select_track
         .write_addr(write_slot_q[SlotWidth-1:0]),
         .write_data(lane_result[lane]),
         .write_mask('1),
-        .read_en   (pick),
+        .read_en   (1'b1),
         .read_addr (head),
         .read_data (lane_read_data[lane])
     );
