@@ -47,6 +47,8 @@ module dgv_select
   tile_e                  tile_q;
   tile_t                  cmd_q;
   logic  [ NodeWidth-1:0] nodes_expected_q;
+  logic  [ NodeWidth-1:0] core_width_q;
+  logic  [ NodeWidth-1:0] core_height_q;
   logic  [ NodeWidth-1:0] nodes_taken_q;
   logic                   cmd_take;
   logic                   tile_id_q;
@@ -101,8 +103,10 @@ module dgv_select
     end
   end
 
-  // Core nodes of the tile, every one of which is final in its last sweep;
-  // the count is formed from the registered command while the rows are set up
+  // Core nodes of the tile, every one of which is final in its last sweep.
+  // The count is formed from the registered command while the rows are set
+  // up, which takes more than two cycles, so the core sides are registered
+  // ahead of the multiply.
   always_ff @(posedge clk) begin
     if (cmd_take) begin
       cmd_q.level <= tile.cmd.level;
@@ -116,9 +120,10 @@ module dgv_select
     end else if (node_take) begin
       nodes_taken_q <= nodes_taken_q + 1'b1;
     end
+    core_width_q  <= NodeWidth'(cmd_q.core_x1) - NodeWidth'(cmd_q.core_x0) + 1'b1;
+    core_height_q <= NodeWidth'(cmd_q.core_y1) - NodeWidth'(cmd_q.core_y0) + 1'b1;
     if (tile_q == TileSetup) begin
-      nodes_expected_q <= NodeWidth'(NodeWidth'(cmd_q.core_x1) - NodeWidth'(cmd_q.core_x0) + 1'b1)
-                        * NodeWidth'(NodeWidth'(cmd_q.core_y1) - NodeWidth'(cmd_q.core_y0) + 1'b1);
+      nodes_expected_q <= core_width_q * core_height_q;
     end
   end
 
