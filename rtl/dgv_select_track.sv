@@ -223,11 +223,16 @@ module dgv_select_track
   logic [    NumPe-1:0] slot_col_odd     [Slots];
   logic [  SlotWidth:0] write_slot_q;
   logic [  SlotWidth:0] read_slot_q;
+  logic [  SlotWidth:0] write_slot_next;
+  logic [  SlotWidth:0] read_slot_next;
   logic [    NumPe-1:0] head_pending_q;
   logic                 head_last_q;
   logic                 slots_full;
   logic                 slots_empty;
   logic                 slots_one;
+  logic                 slots_full_q;
+  logic                 slots_empty_q;
+  logic                 slots_one_q;
   logic                 snapshot_take;
   logic                 snapshot_single;
   logic                 pick;
@@ -239,9 +244,9 @@ module dgv_select_track
   logic [SlotWidth-1:0] head;
   logic [SlotWidth-1:0] head_next;
 
-  assign slots_full      = (write_slot_q == {~read_slot_q[SlotWidth], read_slot_q[SlotWidth-1:0]});
-  assign slots_empty     = (write_slot_q == read_slot_q);
-  assign slots_one       = (write_slot_q == read_slot_q + 1'b1);
+  assign slots_full      = slots_full_q;
+  assign slots_empty     = slots_empty_q;
+  assign slots_one       = slots_one_q;
   assign head            = read_slot_q[SlotWidth-1:0];
   assign head_next       = head + 1'b1;
 
@@ -267,6 +272,23 @@ module dgv_select_track
   assign head_done        = head_last_q;
   assign slot_freed       = pick && head_done;
 
+  // The fill of the queue is registered with the pointers, so that the pick
+  // and the snapshot start at flags rather than at a pointer compare
+  assign write_slot_next  = write_slot_q + (SlotWidth + 1)'(snapshot_take);
+  assign read_slot_next   = read_slot_q + (SlotWidth + 1)'(pick && head_done);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      slots_full_q  <= 1'b0;
+      slots_empty_q <= 1'b1;
+      slots_one_q   <= 1'b0;
+    end else begin
+      slots_full_q <= write_slot_next == {~read_slot_next[SlotWidth], read_slot_next[SlotWidth-1:0]};
+      slots_empty_q <= write_slot_next == read_slot_next;
+      slots_one_q <= write_slot_next == read_slot_next + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       write_slot_q   <= '0;
@@ -278,13 +300,11 @@ module dgv_select_track
         slot_single[slot]  <= 1'b0;
       end
     end else begin
+      write_slot_q <= write_slot_next;
+      read_slot_q  <= read_slot_next;
       if (snapshot_take) begin
-        write_slot_q <= write_slot_q + 1'b1;
         slot_pending[write_slot_q[SlotWidth-1:0]] <= zigzag_final_q;
-        slot_single[write_slot_q[SlotWidth-1:0]] <= snapshot_single;
-      end
-      if (pick && head_done) begin
-        read_slot_q <= read_slot_q + 1'b1;
+        slot_single[write_slot_q[SlotWidth-1:0]]  <= snapshot_single;
       end
 
       // A snapshot into an empty queue, or into the slot the head moves to
