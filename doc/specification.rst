@@ -390,6 +390,19 @@ credit, and takes one at the launch. Selection pulses credit for one cycle each 
 its last node. A write port that takes few requests therefore stretches the zigzag period, and no node
 result is lost.
 
+The pending lanes of the head slot are held in a register of their own, with a flag that is set when one lane
+is left. In each cycle in which a slot is queued and fewer than four nodes are being read or wait in the node
+FIFO, the lowest pending lane is picked and cleared, and the flag, not the search, decides whether the read
+pointer moves and a credit is returned. The pick therefore depends on registers only, and the 64-lane search
+never reaches the read pointer or the credit in the same cycle. A slot that becomes the head loads its lanes
+from the slot array, or from the snapshot itself when the snapshot is written in that cycle. The lane results
+of the head slot are read in every cycle, and a node takes the data read in its pick's cycle. A node's result
+reaches the transpose store six cycles after the node is taken from the node FIFO (one stage for the parabola
+terms and the confidence margin, four quotient stages and the output register). A buffer's row addresses take
+the chunk offset in the cycle after its first claim, and the writer steps them by the stride in two 20-bit
+halves. The carry out of the low half is registered and enters the high half when the address is next used, so
+no carry runs through more than 20 bits in a cycle.
+
 A row is final when it lies in the tile and between the tile's first and last core rows, and the tile writes
 outputs. At stage 4 the sequencer sets final_node for a lane whose row is final, whose column is a core column
 of the zigzag and whose level is a final level. The same row rule, ORed over the rows of each column parity,
