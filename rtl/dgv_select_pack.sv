@@ -200,9 +200,11 @@ module dgv_select_pack
     end
   end
 
-  // The chunk's offset is added to the row addresses in the cycle after the
-  // claim, which keeps a 40-bit carry chain off the queue's head. The writer
-  // reads them no earlier than a divider latency later.
+  // A free buffer takes the fields of the node at the queue's head in every
+  // cycle, so that the claim decides only the buffer state and no load
+  // enables. The chunk's offset is added to the row addresses in the cycle
+  // after the claim, which keeps a 40-bit carry chain off the queue's head.
+  // The writer reads them no earlier than a divider latency later.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       offset_due_q <= '0;
@@ -221,7 +223,7 @@ module dgv_select_pack
         context_q[side].conf_addr <= context_q[side].conf_addr
                                    + (addr_t'(chunk_q[side]) << ColumnBits);
       end
-      if (buffer_q[side] == BufferFree && claim_valid && claim_side == side[0]) begin
+      if (buffer_q[side] == BufferFree) begin
         chunk_q[side]               <= claim_chunk;
         expected_q[side]            <= NodeCount'(claim_columns * core_rows);
         written_q[side]             <= '0;
