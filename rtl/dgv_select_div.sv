@@ -29,7 +29,7 @@ module dgv_select_div
     input logic [      YWidth-1:0] in_y,
     input logic                    in_tag,
 
-    // Results, DivLatency cycles later
+    // Results, six cycles later
     output logic                    out_valid,
     output logic [             2:0] out_column,
     output logic [      YWidth-1:0] out_y,
@@ -45,6 +45,8 @@ module dgv_select_div
   localparam int NumWidth = MsgWidth;
   localparam int RemWidth = NumWidth + 3;
   localparam int ScaledWidth = MarginWidth + ConfWidth;
+  localparam int ScaleSplit = ConfWidth / 2;
+  localparam int PartWidth = MarginWidth + ScaleSplit;
   localparam int Stages = QuotientBits + 1;
   localparam int ConfMax = 255;
 
@@ -61,14 +63,16 @@ module dgv_select_div
     logic                    invalid;
   } carry_t;
 
-  logic                      valid_q      [        Stages];
-  carry_t                    carry_q      [        Stages];
-  logic   [    DenWidth-1:0] den_q        [        Stages];
-  logic   [    RemWidth-1:0] rem_q        [        Stages];
-  logic   [QuotientBits-1:0] quotient_q   [        Stages];
+  logic                      valid_q       [        Stages];
+  carry_t                    carry_q       [        Stages];
+  logic   [    DenWidth-1:0] den_q         [        Stages];
+  logic   [    RemWidth-1:0] rem_q         [        Stages];
+  logic   [QuotientBits-1:0] quotient_q    [        Stages];
   logic   [ MarginWidth-1:0] margin_q;
+  logic   [   PartWidth-1:0] scaled_low_q;
+  logic   [   PartWidth-1:0] scaled_high_q;
   logic   [ ScaledWidth-1:0] scaled_q;
-  logic   [   ConfWidth-1:0] conf_q       [QuotientBits-1];
+  logic   [   ConfWidth-1:0] conf_q        [QuotientBits-2];
 
   // Job constants, kept here so that no path starts at the descriptor
   logic   [DispCntWidth-1:0] disp_range_q;
@@ -82,8 +86,10 @@ module dgv_select_div
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 0: margin, parabola terms and the invalid test
+  // Divider
   // ---------------------------------------------------------------------------
+  // Every stage is written from one block, because the simulator refuses an
+  // array whose elements have writers in two blocks
   always_ff @(posedge clk) begin
     value_t                     best;
     value_t                     minus;
@@ -92,6 +98,8 @@ module dgv_select_div
     logic signed [  MsgWidth:0] num;
     logic        [    XWidth:0] x_full;
     logic        [NumWidth-1:0] magnitude;
+
+    // Stage 0: margin, parabola terms and the invalid test
     best   = value_t'(in_best);
     minus  = value_t'(in_minus);
     plus   = value_t'(in_plus);
@@ -112,19 +120,8 @@ module dgv_select_div
                                || den == '0;
     carry_q[0].negative <= num[MsgWidth];
     carry_q[0].invalid <= (XWidth + 1)'(in_best_d) > x_full;
-  end
 
-  // ---------------------------------------------------------------------------
-  // Stages 1 to 4: one quotient bit each; confidence alongside
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    scaled_q <= margin_q * conf_scale_q;
-    conf_q[0] <= (scaled_q >> FracBits) > ScaledWidth'(ConfMax) ? ConfWidth'(ConfMax)
-                                                                : ConfWidth'(scaled_q >> FracBits);
-    for (int index = 1; index < QuotientBits - 1; index++) begin
-      conf_q[index] <= conf_q[index-1];
-    end
-
+    // Stages 1 to 4: one quotient bit each
     for (int stage = 1; stage <= QuotientBits; stage++) begin
       logic [RemWidth+QuotientBits-1:0] shifted;
       logic                             fits;
@@ -135,6 +132,22 @@ module dgv_select_div
       quotient_q[stage] <= {quotient_q[stage-1][QuotientBits-2:0], fits};
       den_q[stage] <= den_q[stage-1];
       carry_q[stage] <= carry_q[stage-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Confidence, alongside stages 1 to 4
+  // ---------------------------------------------------------------------------
+  // The margin is scaled by each half of conf_scale in one cycle and the two
+  // products are added in the next
+  always_ff @(posedge clk) begin
+    scaled_low_q <= PartWidth'(margin_q) * PartWidth'(conf_scale_q[ScaleSplit-1:0]);
+    scaled_high_q <= PartWidth'(margin_q) * PartWidth'(conf_scale_q[ConfWidth-1:ScaleSplit]);
+    scaled_q <= ScaledWidth'(scaled_low_q) + (ScaledWidth'(scaled_high_q) << ScaleSplit);
+    conf_q[0] <= (scaled_q >> FracBits) > ScaledWidth'(ConfMax) ? ConfWidth'(ConfMax)
+                                                                : ConfWidth'(scaled_q >> FracBits);
+    for (int index = 1; index < QuotientBits - 2; index++) begin
+      conf_q[index] <= conf_q[index-1];
     end
   end
 
@@ -161,7 +174,7 @@ module dgv_select_div
       out_conf <= '0;
     end else begin
       out_disp <= DispOutWidth'(((DispOutWidth + 1)'(node.best_d) << FracBits) + frac);
-      out_conf <= conf_q[QuotientBits-2];
+      out_conf <= conf_q[QuotientBits-3];
     end
   end
 

@@ -65,6 +65,46 @@ module dgv_select_track
     return (a < b) ? a : b;
   endfunction
 
+  // Lanes whose index has the given bit set
+  function automatic logic [NumPe-1:0] lane_mask(int index_bit);
+    logic [NumPe-1:0] mask;
+    for (int lane = 0; lane < NumPe; lane++) begin
+      mask[lane] = ((lane >> index_bit) & 1) != 0;
+    end
+    return mask;
+  endfunction
+
+  // The lane searches are written as trees, because a loop over the lanes
+  // became a long priority chain in synthesis
+  function automatic logic [NumPe-1:0] lowest_lane(logic [NumPe-1:0] lanes);
+    logic [NumPe-1:0] at_or_below;
+    at_or_below = lanes;
+    for (int span = 1; span < NumPe; span *= 2) begin
+      at_or_below = at_or_below | (at_or_below << span);
+    end
+    return lanes & ~(at_or_below << 1);
+  endfunction
+
+  function automatic logic [LaneWidth-1:0] lane_index(logic [NumPe-1:0] onehot);
+    logic [LaneWidth-1:0] index;
+    for (int index_bit = 0; index_bit < LaneWidth; index_bit++) begin
+      index[index_bit] = |(onehot & lane_mask(index_bit));
+    end
+    return index;
+  endfunction
+
+  // Two set lanes differ in some bit of their index
+  function automatic logic at_most_one(logic [NumPe-1:0] lanes);
+    logic result;
+    result = 1'b1;
+    for (int index_bit = 0; index_bit < LaneWidth; index_bit++) begin
+      if (|(lanes & lane_mask(index_bit)) && |(lanes & ~lane_mask(index_bit))) begin
+        result = 1'b0;
+      end
+    end
+    return result;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Belief registers
   // ---------------------------------------------------------------------------
@@ -172,28 +212,48 @@ module dgv_select_track
   // ---------------------------------------------------------------------------
   // Queue slots
   // ---------------------------------------------------------------------------
-  logic [    NumPe-1:0] slot_pending  [Slots];
-  logic [   XWidth-1:0] slot_x_left   [Slots];
-  logic [   YWidth-1:0] slot_y0       [Slots];
-  logic [    NumPe-1:0] slot_col_odd  [Slots];
+  // The pending lanes of the head slot are held in head_pending_q, apart from
+  // the slot array, and head_last_q is set when one lane is left. The lane
+  // search and the test for the slot's last node then start at registers of
+  // their own, so neither reaches the read pointer or the credit in a cycle.
+  logic [    NumPe-1:0] slot_pending     [Slots];
+  logic                 slot_single      [Slots];
+  logic [   XWidth-1:0] slot_x_left      [Slots];
+  logic [   YWidth-1:0] slot_y0          [Slots];
+  logic [    NumPe-1:0] slot_col_odd     [Slots];
   logic [  SlotWidth:0] write_slot_q;
   logic [  SlotWidth:0] read_slot_q;
+  logic [  SlotWidth:0] write_slot_next;
+  logic [  SlotWidth:0] read_slot_next;
+  logic [    NumPe-1:0] head_pending_q;
+  logic                 head_last_q;
   logic                 slots_full;
   logic                 slots_empty;
+  logic                 slots_one;
+  logic                 slots_full_q;
+  logic                 slots_empty_q;
+  logic                 slots_one_q;
   logic                 snapshot_take;
+  logic                 snapshot_single;
   logic                 pick;
-  logic [LaneWidth-1:0] pick_lane;
-  logic [    NumPe-1:0] head_pending;
-  logic [SlotWidth-1:0] head;
   logic                 head_done;
+  logic [LaneWidth-1:0] pick_lane;
+  logic [    NumPe-1:0] pick_onehot;
+  logic [    NumPe-1:0] head_rest;
+  logic                 head_rest_single;
+  logic [SlotWidth-1:0] head;
+  logic [SlotWidth-1:0] head_next;
 
-  assign slots_full    = (write_slot_q == {~read_slot_q[SlotWidth], read_slot_q[SlotWidth-1:0]});
-  assign slots_empty   = (write_slot_q == read_slot_q);
-  assign head          = read_slot_q[SlotWidth-1:0];
+  assign slots_full      = slots_full_q;
+  assign slots_empty     = slots_empty_q;
+  assign slots_one       = slots_one_q;
+  assign head            = read_slot_q[SlotWidth-1:0];
+  assign head_next       = head + 1'b1;
 
   // Only zigzags with final nodes take a slot. The store starts such a zigzag
   // only with a credit in hand, so a slot is always free here.
-  assign snapshot_take = snapshot_q && (zigzag_final_q != '0) && !slots_full;
+  assign snapshot_take   = snapshot_q && (zigzag_final_q != '0) && !slots_full;
+  assign snapshot_single = at_most_one(zigzag_final_q);
 
   always_ff @(posedge clk) begin
     if (snapshot_take) begin
@@ -203,38 +263,61 @@ module dgv_select_track
     end
   end
 
-  // Lowest pending lane of the head slot
-  assign head_pending = slot_pending[head];
+  // Lowest pending lane of the head slot and the lanes left after it
+  assign pick_onehot      = lowest_lane(head_pending_q);
+  assign pick_lane        = lane_index(pick_onehot);
+  assign head_rest        = head_pending_q & ~pick_onehot;
+  assign head_rest_single = at_most_one(head_rest);
 
-  always_comb begin
-    pick_lane = '0;
-    for (int lane = NumPe - 1; lane >= 0; lane--) begin
-      if (head_pending[lane]) begin
-        pick_lane = LaneWidth'(lane);
-      end
-    end
-  end
+  assign head_done        = head_last_q;
+  assign slot_freed       = pick && head_done;
 
-  assign head_done  = (head_pending & ~(NumPe'(1) << pick_lane)) == '0;
-  assign slot_freed = pick && head_done;
+  // The fill of the queue is registered with the pointers, so that the pick
+  // and the snapshot start at flags rather than at a pointer compare
+  assign write_slot_next  = write_slot_q + (SlotWidth + 1)'(snapshot_take);
+  assign read_slot_next   = read_slot_q + (SlotWidth + 1)'(pick && head_done);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      write_slot_q <= '0;
-      read_slot_q  <= '0;
+      slots_full_q  <= 1'b0;
+      slots_empty_q <= 1'b1;
+      slots_one_q   <= 1'b0;
+    end else begin
+      slots_full_q <= write_slot_next == {~read_slot_next[SlotWidth], read_slot_next[SlotWidth-1:0]};
+      slots_empty_q <= write_slot_next == read_slot_next;
+      slots_one_q <= write_slot_next == read_slot_next + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      write_slot_q   <= '0;
+      read_slot_q    <= '0;
+      head_pending_q <= '0;
+      head_last_q    <= 1'b0;
       for (int slot = 0; slot < Slots; slot++) begin
         slot_pending[slot] <= '0;
+        slot_single[slot]  <= 1'b0;
       end
     end else begin
+      write_slot_q <= write_slot_next;
+      read_slot_q  <= read_slot_next;
       if (snapshot_take) begin
-        write_slot_q <= write_slot_q + 1'b1;
         slot_pending[write_slot_q[SlotWidth-1:0]] <= zigzag_final_q;
+        slot_single[write_slot_q[SlotWidth-1:0]]  <= snapshot_single;
       end
-      if (pick) begin
-        slot_pending[head][pick_lane] <= 1'b0;
-        if (head_done) begin
-          read_slot_q <= read_slot_q + 1'b1;
-        end
+
+      // A snapshot into an empty queue, or into the slot the head moves to
+      // in this cycle, bypasses the slot array
+      if (snapshot_take && (slots_empty || (pick && head_done && slots_one))) begin
+        head_pending_q <= zigzag_final_q;
+        head_last_q    <= snapshot_single;
+      end else if (pick && head_done) begin
+        head_pending_q <= slot_pending[head_next];
+        head_last_q    <= slot_single[head_next];
+      end else if (pick) begin
+        head_pending_q <= head_rest;
+        head_last_q    <= head_rest_single;
       end
     end
   end
@@ -243,9 +326,10 @@ module dgv_select_track
   // Lane results
   // ---------------------------------------------------------------------------
   // One small RAM per lane holds that lane's result in every slot, so a
-  // snapshot writes all lanes at once. A pick reads the head slot of every
-  // lane and takes its lane a cycle later, which keeps the lane search off
-  // the read enables.
+  // snapshot writes all lanes at once. The head slot of every lane is read in
+  // every cycle, and a pick takes its lane a cycle later. Neither the pick nor
+  // the lane search then reaches the 4,544 read registers, which only the
+  // head pointer selects.
   result_t lane_read_data[NumPe];
 
   for (genvar lane = 0; lane < NumPe; lane++) begin : g_slot_ram
@@ -258,7 +342,7 @@ module dgv_select_track
         .write_addr(write_slot_q[SlotWidth-1:0]),
         .write_data(lane_result[lane]),
         .write_mask('1),
-        .read_en   (pick),
+        .read_en   (1'b1),
         .read_addr (head),
         .read_data (lane_read_data[lane])
     );
@@ -267,30 +351,33 @@ module dgv_select_track
   // ---------------------------------------------------------------------------
   // Nodes
   // ---------------------------------------------------------------------------
-  // A pick reads its lane's RAM, and the node enters a FIFO of two a cycle
-  // later. Picks stop while two nodes are read or waiting.
+  // A pick reads its lane's RAM, and the node enters a FIFO of four a cycle
+  // later. Picks stop while four nodes are read or waiting. The limit leaves
+  // the pick independent of the pop in the same cycle, which comes late from
+  // the transpose buffers, and still allows a pick in every cycle.
   typedef struct packed {
     result_t           result;
     logic [XWidth-1:0] x;
     logic [YWidth-1:0] y;
   } node_t;
 
-  localparam int NodeDepth = 2;
+  localparam int NodeDepth = 4;
+  localparam int FlightWidth = $clog2(NodeDepth + 1);
 
-  logic                  read_valid_q;
-  logic  [LaneWidth-1:0] read_lane_q;
-  logic  [   XWidth-1:0] read_x_left_q;
-  logic  [    NumPe-1:0] read_col_odd_q;
-  logic  [   YWidth-1:0] read_y0_q;
-  logic  [          1:0] in_flight_q;
-  logic                  node_pop;
-  logic                  node_empty;
-  logic                  unused_node_full;
-  node_t                 node_in;
-  node_t                 node_head;
+  logic                    read_valid_q;
+  logic  [  LaneWidth-1:0] read_lane_q;
+  logic  [     XWidth-1:0] read_x_left_q;
+  logic  [      NumPe-1:0] read_col_odd_q;
+  logic  [     YWidth-1:0] read_y0_q;
+  logic  [FlightWidth-1:0] in_flight_q;
+  logic                    node_pop;
+  logic                    node_empty;
+  logic                    unused_node_full;
+  node_t                   node_in;
+  node_t                   node_head;
 
   assign node_pop = node_valid && node_ready;
-  assign pick     = !slots_empty && (in_flight_q - 2'(node_pop) < 2'(NodeDepth));
+  assign pick     = !slots_empty && (in_flight_q < FlightWidth'(NodeDepth));
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -298,7 +385,7 @@ module dgv_select_track
       in_flight_q  <= '0;
     end else begin
       read_valid_q <= pick;
-      in_flight_q  <= in_flight_q + 2'(pick) - 2'(node_pop);
+      in_flight_q  <= in_flight_q + FlightWidth'(pick) - FlightWidth'(node_pop);
     end
   end
 
