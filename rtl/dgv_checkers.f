@@ -29,3 +29,8 @@ rtl/dgv_sched_cover.sv
 rtl/dgv_select_cover.sv
 rtl/dgv_postfilter_cover.sv
 rtl/dgv_upsample_cover.sv
+rtl/dgv_cost_cover.sv
+rtl/dgv_pyramid_cover.sv
+rtl/dgv_nodeplane_cover.sv
+rtl/dgv_boundary_cover.sv
+rtl/dgv_pe_cover.sv

@@ -25,9 +25,11 @@ rtl/dgv_nodeplane.sv
 rtl/dgv_np_seq_checker.sv
 rtl/dgv_np_hexp_checker.sv
 rtl/dgv_nodeplane_checker.sv
+rtl/dgv_nodeplane_cover.sv
 rtl/dgv_recip_rom.sv
 rtl/dgv_pe.sv
 rtl/dgv_pe_checker.sv
+rtl/dgv_pe_cover.sv
 rtl/dgv_msg_array.sv
 rtl/dgv_select_track.sv
 rtl/dgv_select_div.sv
