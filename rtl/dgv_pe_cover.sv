@@ -38,7 +38,10 @@ module dgv_pe_cover
   logic [PeBeliefLatency-1:0][   NumPe-1:0]                belief_lanes;
   logic                                                    beat_q;
   logic                                                    first_pass_q;
-  logic                                                    last_q;
+  logic                                                    seen_first;
+  logic [                9:0]                              since_first;
+  logic [   DispCntWidth-1:0]                              range_q;
+  logic [                9:0]                              full_rate;
   logic                                                    incoming_high;
   logic                                                    incoming_low;
   logic                                                    message_high;
@@ -73,13 +76,28 @@ module dgv_pe_cover
     if (!rst_n) begin
       beat_q       <= 1'b0;
       first_pass_q <= 1'b0;
-      last_q       <= 1'b0;
+      seen_first   <= 1'b0;
+      since_first  <= '0;
     end else begin
       beat_q       <= valid;
       first_pass_q <= valid && !second;
-      last_q       <= valid && last;
+      if (valid && first) begin
+        seen_first  <= 1'b1;
+        since_first <= 10'd1;
+      end else if (since_first != '1) begin
+        since_first <= since_first + 1'b1;
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (valid && first) begin
+      range_q <= disp_range;
+    end
+  end
+
+  // The store's zigzag period of 2L + 5 cycles
+  assign full_rate = 10'({range_q, 1'b0}) + 10'(PeNormLatency - PeNormSkew);
 
   // Limits reached in any valid lane and edge
   always_comb begin
@@ -165,8 +183,9 @@ module dgv_pe_cover
   c_bypass_after_gap :
   cover property (@(posedge clk) disable iff (!checking) valid && bypass && !beat_q);
 
-  c_zigzags_back_to_back :
-  cover property (@(posedge clk) disable iff (!checking) valid && first && last_q);
+  c_zigzag_at_full_rate :
+  cover property (@(posedge clk) disable iff (!checking)
+      valid && first && seen_first && (since_first <= full_rate));
 
 endmodule
 
