@@ -316,10 +316,131 @@ Every exclusion is a line of dv/coverage/exclusions.txt with the file, the kind 
 picks the line, and the reason. Exclusions cover the default items of state cases, which a reset state
 register holding only listed states cannot reach, a wait that the data path rules out, and the if branches of
 functions that end in a return, which Verilator 5.052 does not count although they are taken. A cover
-property that cannot be hit in simulation would be waived the same way, and the report shows it as waived.
-None is waived at present.
+property that cannot be hit in simulation is waived the same way, and the report shows it as waived. Only
+c_job_ok of dgv_sched_props, a cover of the prover's own tracked tile, is waived.
 
-6.1.2 Results
+6.1.2 Cover points
+..................
+
+Cover properties are placed in bound cover modules (rtl/dgv_*_cover.sv) and in a few checkers, and each of
+these files is listed in rtl/dgv_checkers.f. A property is disabled in reset and in the first cycle after it.
+The points of the DMAs, the scheduler, selection and the post-pass units are named in the results of
+section 6.1.3. Those of the cost channel, pyramid unit, store, boundary unit and PEs are described below.
+They are bound to the ports of each unit and to the internal signals in the following table, so a change to
+one of these units must keep those names or change the bind with them.
+
+=============  ===================================================================
+module         internal signals of the bind
+=============  ===================================================================
+dgv_cost       advance, right_ready, left_ready, walk_active
+dgv_pyramid    ctx_count, ctx.level, in_next.row_shift
+dgv_nodeplane  plan_valid, launch, u_seq.credits, u_seq.credit_take
+dgv_msg_array  port_beat.bypass
+=============  ===================================================================
+
+The cover points of the cost channel (dgv_cost_cover) are listed below.
+
+==========================  ==========================================================================
+cover point                 event
+==========================  ==========================================================================
+c_census_5x5                a tile command taken in a job with the 5x5 census window
+c_census_7x7                the same with the 7x7 window
+c_census_9x7                the same with the 9x7 window
+c_left_image_edge           a cost beat of column 0 taken
+c_right_image_edge          a cost beat that ends at the last column of the frame taken
+c_match_left_of_image       a cost beat taken whose last column is below d_base, so that every lane
+                            matches a pixel left of the right image
+c_walk_waits_for_fill       the walk may advance, but a buffer row that its next item reads has not
+                            arrived
+c_read_request_stalled      an image read request held by the read DMA
+c_output_stalled            a cost beat held by the consumer
+c_command_while_busy        a tile command taken before the tile ahead of it has finished
+c_flush_busy                a flush while the channel is busy
+==========================  ==========================================================================
+
+The cover points of the pyramid unit (dgv_pyramid_cover) are listed below.
+
+==========================  ==========================================================================
+cover point                 event
+==========================  ==========================================================================
+c_level_0 to c_level_4      an output beat of that level taken, one point for each level
+c_level_change_queued       a tile command of another level taken while a tile is being summed
+c_odd_level_width           a coarse beat of one column, the last column of an odd level width
+c_copied_row                an input row taken whose weight is doubled for the copied last row of an odd
+                            finer level height
+c_level_4_saturated         a level-4 cost at 32767 taken in a column and lane that hold a cost (design
+                            specification, section 2.2)
+c_pass_beyond_frame         an input beat of no columns taken, a level-3 or level-4 pass beyond the frame
+c_output_stalled            an output beat held by the store
+c_flush_busy                a flush while the unit is busy
+==========================  ==========================================================================
+
+The cover points of the store (dgv_nodeplane_cover) are listed below.
+
+==========================  ==========================================================================
+cover point                 event
+==========================  ==========================================================================
+c_import_west               a west record beat taken from the boundary unit
+c_import_east               the same on the east side
+c_import_north              the same on the north side
+c_import_south              the same on the south side
+c_seed_taken                a seed beat taken
+c_export_north              the last beat of the north records taken by the boundary unit
+c_export_east               the same on the east side
+c_export_south              the same on the south side
+c_export_west               the same on the west side
+c_export_held               an export beat held by the boundary unit
+c_zigzag_waits_for_credit   a zigzag with final nodes launched in the cycle after it waited with every
+                            selection credit lent
+c_flush_busy                a flush while the store is busy
+==========================  ==========================================================================
+
+The cover points of the boundary unit (dgv_boundary_cover) are listed below.
+
+==========================  ==========================================================================
+cover point                 event
+==========================  ==========================================================================
+c_fetch_west                a west record beat read from scratch taken by the store
+c_fetch_east                the same on the east side
+c_fetch_north               the same on the north side
+c_fetch_south               the same on the south side
+c_fetch_seed                a seed beat taken by the store
+c_write_north               the last beat of the north records taken for writing
+c_write_east                the same on the east side
+c_write_south               the same on the south side
+c_write_west                the same on the west side
+c_read_held                 a scratch read request held by the read DMA
+c_write_held                a write request or write data beat held by the write DMA
+c_store_holds_import        a record beat held by the store
+c_flush_busy                a flush while the unit is busy
+==========================  ==========================================================================
+
+The cover points of the PEs (dgv_pe_cover) are bound to the message array and are hit when any valid lane
+reaches them. They are listed below.
+
+==========================  ==========================================================================
+cover point                 event
+==========================  ==========================================================================
+c_incoming_clamped_high     a first-pass beat whose M − n on an edge not marked zero is above 32767
+c_incoming_clamped_low      the same below −32768
+c_belief_at_limit           a belief of 32767
+c_message_at_upper_limit    an output message of 32767
+c_message_at_lower_limit    an output message of −32768
+c_norm_negative             a new norm below zero
+c_norm_clamped              a new norm clamped by sat16, which the rounding of RECIP(L) allows for many
+                            L (design specification, section 2.3)
+c_shortest_range            a zigzag at L = 16, the least range (interface, section 4.2) and the first
+                            entry of the RECIP table
+c_longest_range             a zigzag at L = 128, the last entry
+c_all_edges_zero            a zigzag with a lane whose four edges are all marked zero
+c_bypass_at_once            a second pass that starts in the cycle after the first pass ends, so that
+                            the bypass beats carry it
+c_bypass_after_gap          a bypass beat after a cycle without a beat
+c_zigzag_at_full_rate       a zigzag that starts 2L + 5 cycles or less after the one before (design
+                            specification, section 4.3)
+==========================  ==========================================================================
+
+6.1.3 Results
 .............
 
 The figures below were measured by make coverage JOBS=2 in the second two-core CI run of section 8.2, on the
@@ -449,7 +570,7 @@ c_idle_after_stop         dgv_wdma_cover.sv             12
 c_reset_in_traffic        dgv_wdma_cover.sv             11
 ========================  =======================  =======
 
-6.1.3 Run time
+6.1.4 Run time
 ..............
 
 make coverage JOBS=1 took 25 min 5 s of wall-clock time and 17 min 12 s of CPU time (990 s user, 42 s
