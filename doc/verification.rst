@@ -443,28 +443,28 @@ c_zigzag_at_full_rate       a zigzag that starts 2L + 5 cycles or less after the
 6.1.3 Results
 .............
 
-The figures below were measured by make coverage JOBS=2 in the second two-core CI run of section 8.2, on the
-RTL of this release, where the step passed. Excluded lines and branches are not part of the totals.
+The figures below were measured by make coverage JOBS=2 on the RTL of this release, where the step passed
+with 37 tests. Excluded lines and branches are not part of the totals.
 
 ==========  ======  =======  ========  ==========  ========  ==========
 unit        lines   lines    branches  branches    excluded  excluded
                     hit                hit         lines     branches
 ==========  ======  =======  ========  ==========  ========  ==========
-shared      75      96.0 %   38        97.4 %      0         0
+shared      72      100 %    37        100 %       3         1
 regs        410     99.8 %   171       99.4 %      3         4
 sched       337     100 %    105       98.1 %      2         2
 rdma        67      100 %    26        100 %       0         0
 wdma        124     100 %    42        100 %       0         0
 cost        790     99.6 %   262       99.6 %      0         0
-pyramid     193     97.9 %   57        98.2 %      0         0
-store       1291    99.7 %   443       99.5 %      0         0
+pyramid     193     100 %    57        100 %       0         0
+store       1291    99.8 %   443       100 %       0         0
 msg_array   259     100 %    154       100 %       0         0
 select      554     100 %    189       100 %       6         3
 boundary    628     99.4 %   263       98.5 %      2         1
 postfilter  390     100 %    183       100 %       3         3
 upsample    396     100 %    170       100 %       1         2
 top         48      100 %    24        100 %       0         0
-all units   5562    99.7 %   2127      99.4 %      17        15
+all units   5559    99.8 %   2126      99.6 %      20        16
 ==========  ======  =======  ========  ==========  ========  ==========
 
 The points still missed are listed below (build/coverage/missed.txt).
@@ -472,103 +472,165 @@ The points still missed are listed below (build/coverage/missed.txt).
 ==============================  ======================================================================
 file and lines                  missed
 ==============================  ======================================================================
-dgv_pkg 295 to 298              the clamps of sat16, a function that returns from its branches
 dgv_cost_walk 302 to 305        the clamps of a function that returns from its branches
 dgv_boundary_layout 115 to 118  tile_height_shift, a function that returns from its case items
 dgv_regs_check 381 to 382       a multiply operand with bits above the product width
 dgv_np_seq 291 to 292           flush_q in StateWait
-dgv_np_hexp 119 to 120          load while an export side has not drained
-dgv_np_vimp 143 to 144          take_last with no vertical record open
-dgv_pyramid 213 to 216          the pass pattern of level 4, which no test of the coverage selection builds
 dgv_sched 286                   a level turn in the cycle that a tile tag moves down its queue
 dgv_sched 694                   the last outer iteration above the finest level, which level_turn takes first
 ==============================  ======================================================================
 
 Verilator 5.052 may leave the points of a function that returns from its branches at 0 although they run, so
-the first three rows may be a limit of the counting rather than of the tests. They are not excluded, because
-no run shows that they are taken.
+the first two rows may be a limit of the counting rather than of the tests. They are not excluded, because
+no run shows that they are taken. The clamps of sat16 in dgv_pkg are excluded on that ground, because the PE
+cover points c_incoming_clamped_high and c_incoming_clamped_low show them taken.
 
-Of the 78 cover properties, 77 are hit and c_job_ok of dgv_sched_props, a cover of the prover's own tracked
-tile, is waived in simulation. The counts below come from an earlier make coverage run and do not list the
-cover properties added since.
+Of the 139 cover properties, 138 are hit and c_job_ok of dgv_sched_props is waived in simulation. The
+counts below come from the same run (build/coverage/report.txt), summed over every test and instance.
 
-========================  =======================  =======
-cover point               file                        hits
-========================  =======================  =======
-c_longest_wait            dgv_arb_rr_checker.sv       7561
-c_token_behind_full       dgv_fifo_checker.sv       224753
-c_start_full_res          dgv_postfilter_cover.sv        3
-c_start_half_res          dgv_postfilter_cover.sv        5
-c_threshold_invalid       dgv_postfilter_cover.sv     2803
-c_threshold_mixed         dgv_postfilter_cover.sv     2696
-c_median_invalid_centre   dgv_postfilter_cover.sv     2273
-c_median_invalid_result   dgv_postfilter_cover.sv      457
-c_median_off              dgv_postfilter_cover.sv      674
-c_output_credits_used     dgv_postfilter_cover.sv    32434
-c_upsampler_stalled       dgv_postfilter_cover.sv    32781
-c_request_stalled         dgv_postfilter_cover.sv       81
-c_flush_busy              dgv_postfilter_cover.sv       18
-c_flush_waits_for_writer  dgv_postfilter_cover.sv       16
-c_hold_then_load          dgv_rdma_checker.sv           41
-c_ar_backpressure         dgv_rdma_checker.sv          798
-c_all_clients_request     dgv_rdma_cover.sv          26165
-c_every_slot_busy         dgv_rdma_cover.sv          25441
-c_ar_stalled              dgv_rdma_cover.sv           1204
-c_hazard_hold             dgv_rdma_cover.sv           3979
-c_slave_error             dgv_rdma_cover.sv            560
-c_decode_error            dgv_rdma_cover.sv            498
-c_flush_pending           dgv_rdma_cover.sv              6
-c_idle_after_stop         dgv_rdma_cover.sv             14
-c_reset_in_traffic        dgv_rdma_cover.sv              6
-c_token_started           dgv_regs_checker.sv        19095
-c_records_full            dgv_regs_checker.sv          281
-c_both_engines_busy       dgv_sched_cover.sv         19888
-c_issue_next_iteration    dgv_sched_cover.sv            37
-c_next_level              dgv_sched_cover.sv            10
-c_post_pass               dgv_sched_cover.sv          1997
-c_read_error              dgv_sched_cover.sv             3
-c_write_error             dgv_sched_cover.sv             3
-c_abort                   dgv_sched_cover.sv             5
-c_errors_together         dgv_sched_cover.sv             2
-c_fault_in_post           dgv_sched_cover.sv             4
-c_start_after_failure     dgv_sched_cover.sv             8
-c_best_first              dgv_select_cover.sv       158471
-c_best_last               dgv_select_cover.sv         2913
-c_offset_negative         dgv_select_cover.sv        68110
-c_offset_positive         dgv_select_cover.sv        93517
-c_offset_whole            dgv_select_cover.sv        25737
-c_invalid_node            dgv_select_cover.sv         9685
-c_zero_margin             dgv_select_cover.sv       229804
-c_confidence_saturated    dgv_select_cover.sv        98468
-c_tile_maps               dgv_select_cover.sv           59
-c_tile_raw                dgv_select_cover.sv           60
-c_tile_seed               dgv_select_cover.sv           10
-c_tile_no_output          dgv_select_cover.sv           24
-c_node_waits_for_buffer   dgv_select_cover.sv          159
-c_request_stalled         dgv_select_cover.sv       147568
-c_data_stalled            dgv_select_cover.sv       146892
-c_flush_busy              dgv_select_cover.sv            3
-c_start_half_res          dgv_upsample_cover.sv          5
-c_start_bypass            dgv_upsample_cover.sv          3
-c_zero_weight_sum         dgv_upsample_cover.sv        404
-c_output_credits_used     dgv_upsample_cover.sv       6041
-c_request_stalled         dgv_upsample_cover.sv        719
-c_flush_busy              dgv_upsample_cover.sv        409
-c_flush_waits_for_writer  dgv_upsample_cover.sv        408
-c_token_done              dgv_wdma_checker.sv          716
-c_write_waits             dgv_wdma_checker.sv           12
-c_w_token_last            dgv_wdma_checker.sv          720
-c_all_clients_eligible    dgv_wdma_cover.sv           8150
-c_table_full              dgv_wdma_cover.sv           6185
-c_aw_stalled              dgv_wdma_cover.sv           1570
-c_w_stalled               dgv_wdma_cover.sv           7933
-c_read_interlock          dgv_wdma_cover.sv            119
-c_slave_error             dgv_wdma_cover.sv             23
-c_decode_error            dgv_wdma_cover.sv             20
-c_flush_with_table        dgv_wdma_cover.sv           1117
-c_idle_after_stop         dgv_wdma_cover.sv             12
-c_reset_in_traffic        dgv_wdma_cover.sv             11
-========================  =======================  =======
+=========================  =======================  =======
+cover point                file                        hits
+=========================  =======================  =======
+c_longest_wait             dgv_arb_rr_checker.sv       7947
+c_fetch_west               dgv_boundary_cover.sv      44424
+c_fetch_east               dgv_boundary_cover.sv      44424
+c_fetch_north              dgv_boundary_cover.sv      42774
+c_fetch_south              dgv_boundary_cover.sv      42774
+c_fetch_seed               dgv_boundary_cover.sv       4912
+c_write_north              dgv_boundary_cover.sv        138
+c_write_east               dgv_boundary_cover.sv        164
+c_write_south              dgv_boundary_cover.sv        140
+c_write_west               dgv_boundary_cover.sv        164
+c_read_held                dgv_boundary_cover.sv      78335
+c_write_held               dgv_boundary_cover.sv      78072
+c_store_holds_import       dgv_boundary_cover.sv     103505
+c_flush_busy               dgv_boundary_cover.sv          1
+c_census_5x5               dgv_cost_cover.sv             17
+c_census_7x7               dgv_cost_cover.sv             11
+c_census_9x7               dgv_cost_cover.sv             19
+c_left_image_edge          dgv_cost_cover.sv           5306
+c_right_image_edge         dgv_cost_cover.sv           5207
+c_match_left_of_image      dgv_cost_cover.sv          61645
+c_walk_waits_for_fill      dgv_cost_cover.sv           9295
+c_read_request_stalled     dgv_cost_cover.sv          11838
+c_output_stalled           dgv_cost_cover.sv          30207
+c_command_while_busy       dgv_cost_cover.sv             39
+c_flush_busy               dgv_cost_cover.sv              1
+c_read_after_response      dgv_dma_props.sv              44
+c_token_behind_full        dgv_fifo_checker.sv       301351
+c_import_west              dgv_nodeplane_cover.sv      1400
+c_import_east              dgv_nodeplane_cover.sv      1400
+c_import_north             dgv_nodeplane_cover.sv       231
+c_import_south             dgv_nodeplane_cover.sv       672
+c_seed_taken               dgv_nodeplane_cover.sv        61
+c_export_north             dgv_nodeplane_cover.sv        12
+c_export_east              dgv_nodeplane_cover.sv         8
+c_export_south             dgv_nodeplane_cover.sv        11
+c_export_west              dgv_nodeplane_cover.sv        12
+c_export_held              dgv_nodeplane_cover.sv     25781
+c_zigzag_waits_for_credit  dgv_nodeplane_cover.sv        19
+c_flush_busy               dgv_nodeplane_cover.sv       148
+c_incoming_clamped_high    dgv_pe_cover.sv             5127
+c_incoming_clamped_low     dgv_pe_cover.sv             5476
+c_belief_at_limit          dgv_pe_cover.sv             7001
+c_message_at_upper_limit   dgv_pe_cover.sv            11289
+c_message_at_lower_limit   dgv_pe_cover.sv            10612
+c_norm_negative            dgv_pe_cover.sv             1151
+c_norm_clamped             dgv_pe_cover.sv              127
+c_shortest_range           dgv_pe_cover.sv             1090
+c_longest_range            dgv_pe_cover.sv               14
+c_all_edges_zero           dgv_pe_cover.sv               67
+c_bypass_at_once           dgv_pe_cover.sv             1591
+c_bypass_after_gap         dgv_pe_cover.sv               39
+c_zigzag_at_full_rate      dgv_pe_cover.sv             1559
+c_start_full_res           dgv_postfilter_cover.sv        3
+c_start_half_res           dgv_postfilter_cover.sv        6
+c_threshold_invalid        dgv_postfilter_cover.sv     2907
+c_threshold_mixed          dgv_postfilter_cover.sv     2800
+c_median_invalid_centre    dgv_postfilter_cover.sv     2377
+c_median_invalid_result    dgv_postfilter_cover.sv      475
+c_median_off               dgv_postfilter_cover.sv      674
+c_output_credits_used      dgv_postfilter_cover.sv    34513
+c_upsampler_stalled        dgv_postfilter_cover.sv    35005
+c_request_stalled          dgv_postfilter_cover.sv       81
+c_flush_busy               dgv_postfilter_cover.sv       18
+c_flush_waits_for_writer   dgv_postfilter_cover.sv       16
+c_level_0                  dgv_pyramid_cover.sv       80074
+c_level_1                  dgv_pyramid_cover.sv       20196
+c_level_2                  dgv_pyramid_cover.sv        4822
+c_level_3                  dgv_pyramid_cover.sv        1153
+c_level_4                  dgv_pyramid_cover.sv         256
+c_level_change_queued      dgv_pyramid_cover.sv          10
+c_odd_level_width          dgv_pyramid_cover.sv         734
+c_copied_row               dgv_pyramid_cover.sv        1856
+c_level_4_saturated        dgv_pyramid_cover.sv         160
+c_pass_beyond_frame        dgv_pyramid_cover.sv         185
+c_output_stalled           dgv_pyramid_cover.sv       37948
+c_flush_busy               dgv_pyramid_cover.sv           1
+c_hold_then_load           dgv_rdma_checker.sv           10
+c_ar_backpressure          dgv_rdma_checker.sv          897
+c_all_clients_request      dgv_rdma_cover.sv          24459
+c_every_slot_busy          dgv_rdma_cover.sv          30439
+c_ar_stalled               dgv_rdma_cover.sv           1373
+c_hazard_hold              dgv_rdma_cover.sv          15638
+c_issue_beside_hold        dgv_rdma_cover.sv            528
+c_slave_error              dgv_rdma_cover.sv            440
+c_decode_error             dgv_rdma_cover.sv            595
+c_flush_pending            dgv_rdma_cover.sv              6
+c_idle_after_stop          dgv_rdma_cover.sv             14
+c_reset_in_traffic         dgv_rdma_cover.sv              6
+c_token_started            dgv_regs_checker.sv        18029
+c_records_full             dgv_regs_checker.sv          281
+c_record_read              dgv_regs_props.sv             23
+c_both_engines_busy        dgv_sched_cover.sv         18812
+c_issue_next_iteration     dgv_sched_cover.sv            42
+c_next_level               dgv_sched_cover.sv            10
+c_post_pass                dgv_sched_cover.sv          2363
+c_read_error               dgv_sched_cover.sv             3
+c_write_error              dgv_sched_cover.sv             3
+c_abort                    dgv_sched_cover.sv             5
+c_errors_together          dgv_sched_cover.sv             2
+c_fault_in_post            dgv_sched_cover.sv             4
+c_start_after_failure      dgv_sched_cover.sv             8
+c_job_ok                   dgv_sched_props.sv        waived
+c_best_first               dgv_select_cover.sv       158471
+c_best_last                dgv_select_cover.sv         2913
+c_offset_negative          dgv_select_cover.sv        68110
+c_offset_positive          dgv_select_cover.sv        93517
+c_offset_whole             dgv_select_cover.sv        25737
+c_invalid_node             dgv_select_cover.sv         9685
+c_zero_margin              dgv_select_cover.sv       229804
+c_confidence_saturated     dgv_select_cover.sv        98468
+c_tile_maps                dgv_select_cover.sv           59
+c_tile_raw                 dgv_select_cover.sv           60
+c_tile_seed                dgv_select_cover.sv           10
+c_tile_no_output           dgv_select_cover.sv           24
+c_node_waits_for_buffer    dgv_select_cover.sv          159
+c_request_stalled          dgv_select_cover.sv       147446
+c_data_stalled             dgv_select_cover.sv       146770
+c_flush_busy               dgv_select_cover.sv            3
+c_start_half_res           dgv_upsample_cover.sv          6
+c_start_bypass             dgv_upsample_cover.sv          3
+c_zero_weight_sum          dgv_upsample_cover.sv        429
+c_output_credits_used      dgv_upsample_cover.sv       6303
+c_request_stalled          dgv_upsample_cover.sv        736
+c_flush_busy               dgv_upsample_cover.sv        398
+c_flush_waits_for_writer   dgv_upsample_cover.sv        397
+c_token_done               dgv_wdma_checker.sv          718
+c_write_waits              dgv_wdma_checker.sv           12
+c_w_token_last             dgv_wdma_checker.sv          730
+c_all_clients_eligible     dgv_wdma_cover.sv           8164
+c_table_full               dgv_wdma_cover.sv           6201
+c_aw_stalled               dgv_wdma_cover.sv           1577
+c_w_stalled                dgv_wdma_cover.sv           7967
+c_read_interlock           dgv_wdma_cover.sv            119
+c_slave_error              dgv_wdma_cover.sv             23
+c_decode_error             dgv_wdma_cover.sv             20
+c_flush_with_table         dgv_wdma_cover.sv           1117
+c_idle_after_stop          dgv_wdma_cover.sv             12
+c_reset_in_traffic         dgv_wdma_cover.sv             11
+c_response_owner           dgv_wdma_props.sv            408
+=========================  =======================  =======
 
 6.1.4 Run time
 ..............
@@ -578,6 +640,10 @@ system) on the shared eight-core machine at a load of about 28. The thirteen bui
 top level took 335 s and the engine 149 s, and the 31 tests took 559 s. With JOBS=2 or more, the top-level
 and engine builds run at the same time, and the top-level build sets the shortest possible run time. The
 whole unit lists would add about 5,000 s of tests, measured with the same builds.
+
+These figures predate the five unit tests that the cover points of section 6.1.2 added to the selection
+(cost_census7_odd, cost_level4, nodeplane_export_done_t4_l16, engine_slow_writes and boundary_flush). In the
+make coverage JOBS=2 run of section 6.1.3 they took 108 s of the 452 s of all 37 tests.
 
 6.2 Mutation testing
 --------------------
@@ -1079,10 +1145,11 @@ The figures of section 8.1 were measured with the longer tests.
 The coverage step builds its thirteen testbenches again with coverage counters and without optimization.
 Its generated C++ and the run-time library (built with VM_COVERAGE=1) differ from those of the test step
 in every file, so none of its compiles hit the object cache. A coverage build of tb_sched after the test
-step's builds had filled the cache made 31 compiles and 31 misses. The selection names each of its 42 tests
-once (40 from the unit lists and top_regs and top_tile_128x32), and each testbench is built once, so
+step's builds had filled the cache made 31 compiles and 31 misses. The selection names each of its 37 tests
+once (35 from the unit lists and top_regs and top_tile_128x32), and each testbench is built once, so
 nothing in it runs twice. Every test of the selection also runs in the test step, but there without
 coverage counters, so those runs cannot stand in for it. The step was left unchanged.
 
-In the two-core run of section 8.2 the coverage step took 728 s. Its builds took 1,016 s of processor time
-between them (tb_top 322 s, tb_engine 189 s) and ended after 589 s, and its tests took 369 s.
+In the two-core run of section 8.2, which predates the five tests added for the cover points of
+section 6.1.2, the coverage step took 728 s. Its builds took 1,016 s of processor time between them (tb_top
+322 s, tb_engine 189 s) and ended after 589 s, and its tests took 369 s.
