@@ -719,6 +719,7 @@ module tb_boundary;
   // ---------------------------------------------------------------------------
   // Store side
   // ---------------------------------------------------------------------------
+  int issued;
   int exports_tile;
   int exports_beat;
 
@@ -836,7 +837,6 @@ module tb_boundary;
   // ---------------------------------------------------------------------------
   // Tile commands and completion
   // ---------------------------------------------------------------------------
-  int issued;
   int completed;
 
   // One release per command in command order, at most one command ahead of
