@@ -58,6 +58,9 @@ help:
 # Lint
 # -----------------------------------------------------------------------------
 
+# Testbenches are elaborated by slang alone, each list named after its top
+TB_LISTS := $(sort $(wildcard dv/unit/*/tb_*.f dv/tb/tb_*.f))
+
 # Lines of "top file-list [overrides]" from LINT_BUILDS and rtl/lint_builds.txt
 define lint_builds
 { for build in $(LINT_BUILDS); do echo "$${build%%:*} $${build#*:}"; done; \
@@ -76,6 +79,11 @@ lint:
 	  slang -q -Werror --allow-lib-module-redef $(addprefix -v ,$(MEM_MODELS)) \
 	    -f $$filelist --top $$top $$overrides < /dev/null || status=1; \
 	done < <($(lint_builds)); \
+	for filelist in $(TB_LISTS); do \
+	  top=$$(basename $$filelist .f); \
+	  echo "lint: $$top $$filelist"; \
+	  slang -q -Werror --single-unit -f $$filelist --top $$top < /dev/null || status=1; \
+	done; \
 	if [ $$status -ne 0 ]; then echo "lint: FAILED"; exit 1; fi; echo "lint: passed"
 
 # -----------------------------------------------------------------------------

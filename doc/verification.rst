@@ -297,7 +297,8 @@ started. A store that refused one of those beats during the wait gets no such al
 =================
 
 make lint runs Verilator with -Wall and slang on the shipped build and on the unit builds listed in
-rtl/lint_builds.txt, with every waiver and its reason in rtl/lint_waivers.vlt. make elab runs the synthesis
+rtl/lint_builds.txt, with every waiver and its reason in rtl/lint_waivers.vlt. It also elaborates every
+testbench of dv/unit and dv/tb with slang, where a warning fails as an error. make elab runs the synthesis
 tool's design checks, which refuse latches, combinational loops and undriven or multiply driven nets. These
 three run in CI through .ci/run.
 
