@@ -145,8 +145,7 @@ fix, and the test or run that covers it.
      - hang (specification)
      - every requester of the read client posts a read only when it has room for every beat, which the
        cost channel and the boundary unit's rings already did
-     - boundary_late_release and boundary_slow_responses, passing; top_slow_export_responses fails first
-       on selection's node queue (known issue)
+     - boundary_late_release, boundary_slow_responses and top_slow_export_responses, passing
    * - P6
      - a seed write accepted by the write DMA but not yet on AW is not in the hazard table, so the read DMA
        does not hold an overlapping read
