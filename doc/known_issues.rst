@@ -95,28 +95,20 @@ there at present.
      - sched_length proves it at depth 64 with fixed engine accept and tile times. With free engine timing
        only the limit on stall cycles is proved (sched_tiles, depth 48), and other job sizes are checked by
        the 60 jobs of sched_random.
-   * - No top-level test raises an error or abort while both engines hold unreleased tiles.
-     - The case is covered by the scheduler and boundary unit tests (sched_read_error, sched_write_error,
-       sched_abort, boundary_flush) only.
-   * - The cost channel, pyramid unit, store, boundary unit and PE have no cover properties of their own.
-     - make coverage reports their lines and branches, but the test plan's cover points were written for the
-       control and post units only.
    * - The PE is not built hierarchically in the simulator.
      - Verilator 5.052 does not substitute a hierarchical block with a parameter port (dgv_pe has
        BypassBeats), and its wrapper closes a false combinational loop through the PE interface. Every
        instance is compiled, so the engine testbench is built at -O1 to keep its build short.
-   * - The store's export records are not checked to stay stable while the export ready is low.
-     - The store's export port does not specify it, so the nodeplane export tests check each beat when it is
-       taken.
-   * - Four repeats in the code are not merged.
-     - dgv_np_norm decodes at stage 4 which edges of a lane are inner, the complement of the leaves that
-       dgv_np_seq decodes at the same stage, where one function of dgv_np_pkg could serve both.
-       dgv_cost_window and dgv_cost_census pass twelve edge signals port by port, where a packed struct per
-       image would do. tb_top and tb_gate_reset wire dgv_top to the testbench interfaces with the same
-       lines, where one testbench wrapper could serve both. The nodeplane testbench drives its horizontal
-       and vertical import records with two copies of one handshake, where one task per port could serve
-       both.
-   * - The simulator warns that write_line (dgv_np_seq) and rem_q and quotient_q (dgv_select_div) have
-       element 0 driven continuously and the others procedurally.
-     - Writing different elements of an unpacked array from different processes is legal. The warnings were
-       not removed.
+   * - One repeat in the code is not merged.
+     - dgv_cost_window and dgv_cost_census pass twelve edge signals port by port, where a packed struct per
+       image would do.
+   * - The held-tile tests run on the RTL only.
+     - top_held_export_error, top_held_map_error, top_held_read_error and top_held_abort count the tile
+       commands that each engine takes inside dgv_top, so they cannot run on a gate-level netlist. A job of
+       fewer than four tile commands never fills both engines, and the tests refuse such a configuration.
+   * - Some checks are reached by few tests.
+     - The PE testbench's fixed disparity ranges never clamp the norm, which only its random ranges and
+       engine_max_cost reach. The flush cover points of the cost channel, pyramid and boundary unit are hit
+       once each in the coverage selection. With held export beats not cleared on a flush,
+       nodeplane_export_flush_t8_l64 still passes, because no beat is held at its flushes, and only
+       nodeplane_export_flush_t4_l16 fails through a_export_flush.
