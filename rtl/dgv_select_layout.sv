@@ -79,8 +79,19 @@ module dgv_select_layout
 
   state_e state_q;
 
-  function automatic addr_t round_page(addr_t bytes);
-    return (bytes + addr_t'((1 << PageBits) - 1)) & ~addr_t'((1 << PageBits) - 1);
+  // The offsets are whole pages, so their total is kept as a page count and an
+  // addend's rounding up to a page is a carry into it. This keeps the rounding
+  // add and the total's add from running in series.
+  localparam int PageCountWidth = AddrWidth - PageBits;
+
+  function automatic logic [PageCountWidth-1:0] add_pages(logic [PageCountWidth-1:0] total,
+                                                          addr_t bytes, logic twice);
+    logic [PageCountWidth-1:0] whole;
+    logic                      part;
+    whole = bytes[AddrWidth-1:PageBits];
+    part  = |bytes[PageBits-1:0];
+    if (twice) return total + {whole[PageCountWidth-2:0], part} + PageCountWidth'(part);
+    return total + whole + PageCountWidth'(part);
   endfunction
 
   function automatic addr_t pad_row(addr_t bytes);
@@ -250,7 +261,7 @@ module dgv_select_layout
   // ceil((S - OV) / (Z - OV))
   logic  [       CountWidth8-1:0] tiles_x_q;
   logic  [       CountWidth8-1:0] tiles_y_q;
-  addr_t                          total_q;
+  logic  [    PageCountWidth-1:0] total_pages_q;
   addr_t                          seed_offset_q     [NumLevels];
   addr_t                          raw_offset_q;
   addr_t                          raw_conf_offset_q;
@@ -372,7 +383,7 @@ module dgv_select_layout
         state_q <= exchange ? StateLevel : StateSeedFirst;
       end
       next_level = (out_kind == OutSeed && cache_hit) ? level : LevelWidth'(finest);
-      total_q <= '0;
+      total_pages_q <= '0;
     end else if (!busy) begin
       unique case (state_q)
         StateIdle, StateDone: begin
@@ -394,7 +405,7 @@ module dgv_select_layout
         end
         StateVerticalRecords: begin
           state_q <= StateVerticalAdd;
-          total_q <= total_q + (round_page(product_q) << 1);
+          total_pages_q <= add_pages(total_pages_q, product_q, 1'b1);
         end
         StateVerticalAdd: begin
           state_q <= StateHorizontal;
@@ -407,7 +418,7 @@ module dgv_select_layout
         end
         StateHorizontalRecords: begin
           state_q <= StateHorizontalAdd;
-          total_q <= total_q + (round_page(product_q) << 1);
+          total_pages_q <= add_pages(total_pages_q, product_q, 1'b1);
         end
         StateHorizontalAdd: begin
           if (level_q == last_level) begin
@@ -430,8 +441,8 @@ module dgv_select_layout
           state_q <= StateSeedAdd;
         end
         StateSeedAdd: begin
-          seed_offset_q[level_q] <= total_q;
-          total_q                <= total_q + round_page(product_q);
+          seed_offset_q[level_q] <= {total_pages_q, PageBits'(0)};
+          total_pages_q          <= add_pages(total_pages_q, product_q, 1'b0);
           if (level_q != last_level) begin
             state_q <= StateSeed;
             next_level = level_q + 1'b1;
@@ -442,11 +453,11 @@ module dgv_select_layout
         end
         StateRaw: begin
           state_q      <= StateRawAdd;
-          raw_offset_q <= total_q;
+          raw_offset_q <= {total_pages_q, PageBits'(0)};
         end
         StateRawAdd: begin
           state_q           <= StateDispRow;
-          raw_conf_offset_q <= total_q + round_page(product_q);
+          raw_conf_offset_q <= {add_pages(total_pages_q, product_q, 1'b0), PageBits'(0)};
           if (out_kind == OutSeed) next_level = level;
         end
         StateDispRow: begin
