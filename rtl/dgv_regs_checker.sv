@@ -40,7 +40,16 @@ module dgv_regs_checker
     input logic      [   JobIdWidth-1:0] submit_id,
     input logic                          queue_pop,
     input logic                          abort_request,
-    input logic                          comp_full
+    input logic                          comp_full,
+    input logic                          aw_held,
+    input logic                          w_held,
+    input logic                          ar_held,
+    input logic                          read_valid,
+    input logic                          write_collect,
+    input logic                          check_done,
+    input logic                          loading,
+    input logic      [              1:0] queue_write_ptr,
+    input logic      [              1:0] queue_read_ptr
 );
 
   // ---------------------------------------------------------------------------
@@ -148,12 +157,34 @@ module dgv_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) rvalid -> reads_open == 1)
   else $error("read response without its request");
 
+  // Open counts against the held channels, which k-induction needs
+  a_write_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(write_collect) + 32'(check_busy) + 32'(bvalid) == 1
+      && (!write_collect -> aw_held && w_held) && (check_done -> check_busy))
+  else $error("write state out of step with the held address and data");
+
+  a_write_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_addresses == int'(aw_held) && write_words == int'(w_held))
+  else $error("write counts %0d and %0d against the held channels", write_addresses, write_words);
+
+  a_read_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ar_held && read_valid) && reads_open == int'(ar_held || read_valid))
+  else $error("read count %0d against the held channel", reads_open);
+
   // ---------------------------------------------------------------------------
   // Queue and completion records
   // ---------------------------------------------------------------------------
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 3'(QueueDepth))
   else $error("job queue count %0d", queue_count);
+
+  a_queue_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_write_ptr == queue_read_ptr + queue_count[1:0])
+  else $error("queue pointers %0d, %0d at count %0d", queue_write_ptr, queue_read_ptr, queue_count);
 
   a_record_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(comp_count) + 32'(running) <= CompDepth)
@@ -217,6 +248,12 @@ module dgv_regs_checker
   ) && token_loaded -> running && desc.job_id == token_id)
   else $error("job %h started with descriptor of job %h", token_id, desc.job_id);
 
+  a_token_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(token_queued && token_loaded) && (token_loaded -> running)
+      && (token_loaded && !loading -> desc.job_id == token_id))
+  else $error("tracked job %h out of step with the shadow set", token_id);
+
   c_token_started :
   cover property (@(posedge clk) disable iff (!rst_n) token_loaded && started && (token_id != '0));
 
@@ -276,38 +313,47 @@ module dgv_regs_checker
 endmodule
 
 bind dgv_regs dgv_regs_checker u_regs_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .awvalid      (axil.awvalid),
-    .awready      (axil.awready),
-    .wvalid       (axil.wvalid),
-    .wready       (axil.wready),
-    .bvalid       (axil.bvalid),
-    .bready       (axil.bready),
-    .bresp        (axil.bresp),
-    .arvalid      (axil.arvalid),
-    .arready      (axil.arready),
-    .rvalid       (axil.rvalid),
-    .rready       (axil.rready),
-    .rdata        (axil.rdata),
-    .rresp        (axil.rresp),
-    .start_valid  (job.start_valid),
-    .start_ready  (job.start_ready),
-    .desc         (job.desc),
-    .done_valid   (job.done_valid),
-    .abort        (job.abort),
-    .irq          (irq),
-    .running      (shadow_state != ShadowEmpty),
-    .started      (shadow_state == ShadowRunning),
-    .queue_count  (queue_count),
-    .comp_count   (comp_count),
-    .abort_active (abort_active),
-    .int_status   (int_status),
-    .int_enable   (int_enable),
-    .check_busy   (write_state == WriteCheck),
-    .submit_accept(submit_accept),
-    .submit_id    (staged.job_id),
-    .queue_pop    (queue_pop),
-    .abort_request(abort_request),
-    .comp_full    (comp_full)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .awvalid        (axil.awvalid),
+    .awready        (axil.awready),
+    .wvalid         (axil.wvalid),
+    .wready         (axil.wready),
+    .bvalid         (axil.bvalid),
+    .bready         (axil.bready),
+    .bresp          (axil.bresp),
+    .arvalid        (axil.arvalid),
+    .arready        (axil.arready),
+    .rvalid         (axil.rvalid),
+    .rready         (axil.rready),
+    .rdata          (axil.rdata),
+    .rresp          (axil.rresp),
+    .start_valid    (job.start_valid),
+    .start_ready    (job.start_ready),
+    .desc           (job.desc),
+    .done_valid     (job.done_valid),
+    .abort          (job.abort),
+    .irq            (irq),
+    .running        (shadow_state != ShadowEmpty),
+    .started        (shadow_state == ShadowRunning),
+    .queue_count    (queue_count),
+    .comp_count     (comp_count),
+    .abort_active   (abort_active),
+    .int_status     (int_status),
+    .int_enable     (int_enable),
+    .check_busy     (write_state == WriteCheck),
+    .submit_accept  (submit_accept),
+    .submit_id      (staged.job_id),
+    .queue_pop      (queue_pop),
+    .abort_request  (abort_request),
+    .comp_full      (comp_full),
+    .aw_held        (aw_held),
+    .w_held         (w_held),
+    .ar_held        (ar_held),
+    .read_valid     (read_valid),
+    .write_collect  (write_state == WriteCollect),
+    .check_done     (check_done),
+    .loading        (shadow_state == ShadowLoad),
+    .queue_write_ptr(queue_write_ptr),
+    .queue_read_ptr (queue_read_ptr)
 );

@@ -23,7 +23,10 @@ module dgv_regs_props
     input logic                        started,
     input logic                        comp_push,
     input logic                        comp_pop,
-    input logic    [              2:0] comp_count
+    input logic    [              2:0] comp_count,
+    input logic                        ar_held,
+    input logic                        read_valid,
+    input logic    [AxilAddrWidth-1:2] ar_word
 );
 
   // Every job that starts ends with one done, and every done adds one record
@@ -123,6 +126,14 @@ module dgv_regs_props
       -> rdata[31] && rdata[JobIdWidth-1:0] == record_id && rdata[18:16] == record_status)
   else $error("COMP_ID reads %h where the head record is job %h", rdata, record_id);
 
+  // Read state against the register block, which k-induction needs
+  a_read_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reading == (ar_held || read_valid)
+      && (read_checked && reading -> tracking && (ahead == '0))
+      && (read_checked && ar_held -> ar_word == RegCompId[AxilAddrWidth-1:2]))
+  else $error("COMP_ID read out of step with the read channel");
+
   c_record_read :
   cover property (@(posedge clk) disable iff (!rst_n)
       rvalid && reading && read_checked && record_id != '0);
@@ -146,5 +157,8 @@ bind dgv_regs dgv_regs_props u_regs_props (
     .started    (shadow_state == ShadowRunning),
     .comp_push  (comp_push),
     .comp_pop   (comp_pop),
-    .comp_count (comp_count)
+    .comp_count (comp_count),
+    .ar_held    (ar_held),
+    .read_valid (read_valid),
+    .ar_word    (ar_word)
 );

@@ -108,4 +108,51 @@ module dgv_regs_formal
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Invariants
+  // ---------------------------------------------------------------------------
+  // State inside the unit that its checkers cannot reach, tied to their
+  // tracked items so that the proofs close by k-induction
+  localparam int CheckLimit = 6;
+  localparam int LutBits = (SpatialEntries + RangeEntries) * LutWidth;
+  localparam int ParamBits = $bits(job_desc_t) - LutBits;
+  localparam int RecordBits = JobIdWidth + StatusWidth + 2 * CountWidth;
+
+  logic [1:0] token_slot;
+  logic [1:0] record_slot;
+
+  assign token_slot  = u_regs.queue_read_ptr + u_regs.u_regs_checker.ahead[1:0];
+  assign record_slot = u_regs.u_records.read_pointer + u_regs.u_regs_props.ahead[1:0];
+
+  always_comb begin
+    if (rst_n) begin
+      // Descriptor check stand-in
+      assert ((u_regs.u_check.busy || u_regs.u_check.done) == u_regs.u_regs_checker.check_busy);
+      assert (!(u_regs.u_check.busy && u_regs.u_check.done));
+      if (u_regs.u_check.busy) begin
+        assert (u_regs.u_check.cycles inside {[1 : CheckLimit]});
+        assert (u_regs.u_regs_checker.check_cycles == u_regs.u_check.cycles - 1);
+      end
+      if (u_regs.u_check.done) begin
+        assert (u_regs.u_regs_checker.check_cycles == u_regs.u_check.cycles);
+      end
+
+      // Tracked job in the queue and on its way to the shadow set
+      if (u_regs.u_regs_checker.token_queued) begin
+        assert (u_regs.u_queue_params.g_flops.memory[token_slot][ParamBits-1-:JobIdWidth]
+            == u_regs.u_regs_checker.token_id);
+      end
+      if (u_regs.u_regs_checker.token_loaded && u_regs.u_regs_checker.loading) begin
+        assert (u_regs.head_params[ParamBits-1-:JobIdWidth] == u_regs.u_regs_checker.token_id);
+      end
+
+      // Completion records
+      assert (u_regs.comp_count == u_regs.u_records.count);
+      if (u_regs.u_regs_props.tracking) begin
+        assert (u_regs.u_records.storage[record_slot][RecordBits-1-:JobIdWidth+StatusWidth]
+            == {u_regs.u_regs_props.record_id, u_regs.u_regs_props.record_status});
+      end
+    end
+  end
+
 endmodule

@@ -1,23 +1,14 @@
-# Bounded proofs of the register checker and of the completion records with a
-# free-latency descriptor check, 30 cycles from reset, split by property so
-# that they run in parallel, and a cover run of their cover statements
+# Unbounded proof of the register checker and of the completion records with
+# a free-latency descriptor check, by k-induction, and a cover run of their
+# cover statements
 [tasks]
-port
-queue
-shadow
-records
+proof
 cover
 
 [options]
 vcd_sim on
-port: mode bmc
-port: depth 30
-queue: mode bmc
-queue: depth 30
-shadow: mode bmc
-shadow: depth 30
-records: mode bmc
-records: depth 30
+proof: mode prove
+proof: depth 4
 cover: mode cover
 cover: depth 30
 
@@ -30,16 +21,10 @@ prep -top dgv_regs_formal
 
 # Scheduler rules are the environment
 chformal -assert2assume c:*.a_done_running
-# The record FIFO keeps only its handshake rules here, because its own proof
-# covers the rest
-chformal -remove -assert c:*.u_records.u_checker.* c:*.a_push_full c:*.a_pop_empty %u %d
+# The record FIFO keeps its handshake, count and pointer rules here, which the
+# induction step needs, and its own proof covers the tracked word
+chformal -remove -assert c:*.u_records.u_checker.a_token_* c:*.u_records.u_checker.a_first_word %u
 chformal -remove -cover c:* c:u_regs.u_regs_checker.* c:u_regs.u_regs_props.* %u %d
-
-# Port rules, queue rules, shadow set rules and records, one group per task
-port: chformal -remove -assert c:u_regs.u_regs_checker.a_queue_bound c:u_regs.u_regs_checker.a_record_* %u c:u_regs.u_regs_checker.a_pop_record_free %u c:u_regs.u_regs_checker.a_token_* %u c:u_regs.u_regs_checker.a_start_held %u c:u_regs.u_regs_checker.a_desc_* %u c:u_regs.u_regs_checker.a_abort_* %u c:u_regs.u_regs_props.* %u
-queue: chformal -remove -assert c:* c:u_regs.u_regs_checker.a_queue_bound c:u_regs.u_regs_checker.a_record_* %u c:u_regs.u_regs_checker.a_pop_record_free %u c:u_regs.u_regs_checker.a_token_* %u c:u_regs.u_regs_checker.a_abort_* %u %d
-shadow: chformal -remove -assert c:* c:u_regs.u_regs_checker.a_start_held c:u_regs.u_regs_checker.a_desc_* %u %d
-records: chformal -remove -assert c:* c:u_regs.u_regs_props.* %d
 opt_clean
 
 [files]
