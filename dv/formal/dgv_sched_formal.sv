@@ -10,7 +10,8 @@ module dgv_sched_formal
     parameter int    PostCycles   = 2,
     parameter algo_e Algorithm    = AlgoHierarchical,
     parameter bit    Faults       = 1'b0,
-    parameter bit    FixedTiming  = 1'b0
+    parameter bit    FixedTiming  = 1'b0,
+    parameter bit    BackToBack   = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -143,13 +144,14 @@ module dgv_sched_formal
   end
 
   // The register block holds start and the shadow set until they are taken,
-  // and an abort until the job ends. Under fixed timing jobs follow each
-  // other from the first cycle after reset.
+  // and an abort until the job ends. Under fixed timing, or with BackToBack
+  // set, jobs follow each other from the first cycle after reset, so that the
+  // first job lies wholly inside a bounded proof.
   always_comb begin
     if (first_cycle) begin
       assume (!rst_n);
     end
-    if (start_waiting || (FixedTiming && rst_n)) begin
+    if (start_waiting || ((FixedTiming || BackToBack) && rst_n)) begin
       assume (job_start_valid);
     end
     if (running && abort_q && !job_done_valid) begin

@@ -1,9 +1,11 @@
 # Tiles issued once each and engine stalls of the scheduler on a job of two
 # levels with two outer iterations each, the job length under fixed engine
-# timing, the same rules with errors and aborts, and a cover run of a job
+# timing, the job length of a tile-based job under free engine timing, the
+# same rules with errors and aborts, and a cover run of a job
 [tasks]
 tiles
 length
+timing
 faults
 cover
 
@@ -16,6 +18,8 @@ tiles: mode bmc
 tiles: depth 48
 length: mode bmc
 length: depth 64
+timing: mode bmc
+timing: depth 52
 faults: mode bmc
 faults: depth 32
 cover: mode cover
@@ -27,6 +31,7 @@ smtbmc bitwuzla
 [script]
 tiles: read_slang -D FORMAL -f sched.f --top dgv_sched_formal
 length: read_slang -D FORMAL -f sched.f -G FixedTiming=1 --top dgv_sched_formal
+timing: read_slang -D FORMAL -f sched.f -G BackToBack=1 -G Algorithm=AlgoTile --top dgv_sched_formal
 faults: read_slang -D FORMAL -f sched.f -G Faults=1 --top dgv_sched_formal
 cover: read_slang -D FORMAL -f sched.f --top dgv_sched_formal
 prep -top dgv_sched_formal
@@ -35,8 +40,10 @@ prep -top dgv_sched_formal
 cutpoint c:u_sched.u_sched.u_layout.*
 chformal -remove -cover c:* c:u_sched.u_sched.u_sched_props.* %d
 
-# The job length under fixed engine timing, and every checker rule otherwise
+# The job length alone under fixed and free engine timing, and every checker
+# rule otherwise
 length: chformal -remove -assert c:* c:a_job_length %d
+timing: chformal -remove -assert c:* c:a_job_length %d
 tiles: chformal -remove -assert c:a_job_length
 faults: chformal -remove -assert c:a_job_length
 opt_clean
