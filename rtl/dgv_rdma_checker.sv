@@ -12,16 +12,19 @@ module dgv_rdma_checker
     parameter int NumClients = 2,
     parameter int Slots = 16
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-          dgv_rd_if.dma                           client   [NumClients],
-          dgv_axi_if.read_master                  axi,
-          dgv_dma_ctrl_if.dma                     ctrl,
-          dgv_hazard_if.reader                    hazard,
-    input logic                                   ar_load,
-    input logic                  [NumClients-1:0] grant,
-    input logic                  [NumClients-1:0] head_hold,
-    input logic                  [     Slots-1:0] slot_busy
+    input logic                                      clk,
+    input logic                                      rst_n,
+          dgv_rd_if.dma                              client   [NumClients],
+          dgv_axi_if.read_master                     axi,
+          dgv_dma_ctrl_if.dma                        ctrl,
+          dgv_hazard_if.reader                       hazard,
+    input logic                                      ar_load,
+    input logic                  [   NumClients-1:0] grant,
+    input logic                  [   NumClients-1:0] head_hold,
+    input logic                  [        Slots-1:0] slot_busy,
+    input logic                                      r_valid,
+    input logic                                      r_last,
+    input logic                  [$clog2(Slots)-1:0] r_id
 );
 
   localparam int WriteSlots = hazard.WriteSlots;
@@ -147,6 +150,12 @@ module dgv_rdma_checker
   // ---------------------------------------------------------------------------
   // Bursts in flight
   // ---------------------------------------------------------------------------
+  logic [BeatIndexWidth-1:0] ar_first;
+  logic [BeatIndexWidth-1:0] ar_last;
+
+  assign ar_first = axi.araddr[PageShift-1:BeatShift];
+  assign ar_last  = ar_first + BeatIndexWidth'(axi.arlen);
+
   logic [Slots-1:0]      outstanding;
   logic [Slots-1:0][4:0] burst_len;
   logic [Slots-1:0][4:0] burst_beats;
@@ -183,6 +192,22 @@ module dgv_rdma_checker
   else
     $error("rlast of ID %0d at beat %0d of %0d", axi.rid, burst_beats[axi.rid], burst_len[axi.rid]);
 
+  // The AR register keeps its slot and shows its range to the write DMA until
+  // arready, which k-induction needs
+  a_ar_held_slot :
+  assert property (@(posedge clk) disable iff (!checking) axi.arvalid
+      -> slot_busy[axi.arid] && hazard.read_valid
+      && hazard.read_page == axi.araddr[AddrWidth-1:PageShift]
+      && hazard.read_first == ar_first && hazard.read_last == ar_last)
+  else $error("AR slot %0d free, or its range not shown to the write DMA", axi.arid);
+
+  // The last beat in the R register frees a slot that is still busy and that
+  // no AR holds
+  a_release_busy :
+  assert property (@(posedge clk) disable iff (!checking) r_valid && r_last
+      -> slot_busy[r_id] && !outstanding[r_id] && !(axi.arvalid && axi.arid == r_id))
+  else $error("last beat of ID %0d frees a slot that is not busy", r_id);
+
   a_slots_match :
   assert property (@(posedge clk) disable iff (!checking) ((outstanding | slot_busy) & ~slot_busy) == '0)
   else $error("a burst is outstanding on a slot the DMA marks free");
@@ -192,12 +217,7 @@ module dgv_rdma_checker
   // ---------------------------------------------------------------------------
   // No read goes out while it overlaps a write whose AW is up and whose B has
   // not come back.
-  logic [    WriteSlots-1:0] ar_overlap;
-  logic [BeatIndexWidth-1:0] ar_first;
-  logic [BeatIndexWidth-1:0] ar_last;
-
-  assign ar_first = axi.araddr[PageShift-1:BeatShift];
-  assign ar_last  = ar_first + BeatIndexWidth'(axi.arlen);
+  logic [WriteSlots-1:0] ar_overlap;
 
   for (genvar slot = 0; slot < WriteSlots; slot++) begin : g_hazard
     assign ar_overlap[slot] = hazard.write_valid[slot] && hazard.write_issued[slot]
@@ -308,5 +328,8 @@ bind dgv_rdma dgv_rdma_checker #(
     .ar_load  (ar_load),
     .grant    (grant),
     .head_hold(head_hold),
-    .slot_busy(slot_busy)
+    .slot_busy(slot_busy),
+    .r_valid  (r_valid_q),
+    .r_last   (r_last_q),
+    .r_id     (r_id_q)
 );

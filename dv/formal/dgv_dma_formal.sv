@@ -291,4 +291,235 @@ module dgv_dma_formal
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Invariants
+  // ---------------------------------------------------------------------------
+  // State that outlives the depth of an induction step and that the checkers
+  // cannot see, so that the read DMA and hazard proofs close by k-induction
+  localparam int BeatIndexWidth = PageShift - $clog2(BeatBytes);
+  localparam int LenWidth = $clog2(MaxBurstBeats);
+  localparam int ReadClientWidth = (NumReadClients > 1) ? $clog2(NumReadClients) : 1;
+  localparam int LenLsb = TagWidth + ReadClientWidth;
+  localparam int LastLsb = LenLsb + LenWidth;
+  localparam int FirstLsb = LastLsb + BeatIndexWidth;
+  localparam int EntryBits = FirstLsb + BeatIndexWidth;
+
+  // Requests waiting for AR end in their own page
+  for (genvar index = 0; index < NumReadClients; index++) begin : g_pending
+    logic [1:0][EntryBits-1:0] storage;
+    logic                      read_pointer;
+    logic [1:0]                count;
+
+    assign storage[0] = u_dma.u_rdma.g_client_request[index].u_pending.storage[0][EntryBits-1:0];
+    assign storage[1] = u_dma.u_rdma.g_client_request[index].u_pending.storage[1][EntryBits-1:0];
+    assign read_pointer = u_dma.u_rdma.g_client_request[index].u_pending.read_pointer;
+    assign count = u_dma.u_rdma.g_client_request[index].u_pending.count;
+
+    for (genvar entry = 0; entry < 2; entry++) begin : g_entry
+      logic [      LenWidth-1:0] len;
+      logic [BeatIndexWidth-1:0] first;
+      logic [BeatIndexWidth-1:0] last;
+      logic                      position;
+
+      assign len      = storage[entry][LastLsb-1:LenLsb];
+      assign last     = storage[entry][FirstLsb-1:LastLsb];
+      assign first    = storage[entry][FirstLsb+:BeatIndexWidth];
+      assign position = 1'(entry) - read_pointer;
+
+      always_comb begin
+        if (rst_n && (2'(position) < count)) begin
+          i_pending_range :
+          assert (last == first + BeatIndexWidth'(len)
+              && 32'(first) + 32'(len) < 32'(1 << BeatIndexWidth));
+        end
+      end
+    end
+  end
+
+  // A checker that has not settled sees its unit as reset left it, because
+  // the unit was in reset in the cycle before
+  always_comb begin
+    if (!first_cycle) begin
+      i_settled :
+      assert (u_dma.u_rdma.u_checker.settled == rst_n_q
+          && u_dma.u_wdma.u_checker.settled == rst_n_q);
+    end
+    if (rst_n && !u_dma.u_rdma.u_checker.settled) begin
+      i_read_reset :
+      assert (u_dma.u_rdma.slot_busy == '0 && !u_dma.u_rdma.ar_valid_q
+          && !u_dma.u_rdma.r_valid_q && u_dma.u_rdma.out_valid_q == '0
+          && u_dma.u_rdma.u_checker.outstanding == '0);
+    end
+    if (rst_n && !u_dma.u_wdma.u_checker.settled) begin
+      i_write_reset :
+      assert (u_dma.u_wdma.table_valid == '0 && u_dma.u_wdma.table_issued == '0
+          && u_dma.u_wdma.head_q == '0 && u_dma.u_wdma.tail_q == '0 && !u_dma.u_wdma.p_valid_q
+          && !u_dma.u_wdma.aw_valid_q && !u_dma.u_wdma.b_valid_q && !u_dma.u_wdma.w_active_q
+          && !u_dma.u_wdma.w_valid_q && u_dma.u_wdma.w_next_q == '0
+          && u_dma.u_wdma.done_valid_q == '0 && aw_open == '0 && w_open == '0);
+    end
+  end
+
+  for (genvar index = 0; index < NumReadClients; index++) begin : g_pending_reset
+    always_comb begin
+      if (rst_n && !u_dma.u_rdma.g_client_request[index].u_pending.u_checker.settled) begin
+        i_pending_reset :
+        assert (u_dma.u_rdma.g_client_request[index].u_pending.count == '0
+            && u_dma.u_rdma.g_client_request[index].u_pending.read_pointer == '0
+            && u_dma.u_rdma.g_client_request[index].u_pending.write_pointer == '0);
+      end
+    end
+  end
+
+  for (genvar index = 0; index < NumWriteClients; index++) begin : g_buffer_reset
+    always_comb begin
+      if (rst_n && !u_dma.u_wdma.g_client[index].u_requests.u_checker.settled) begin
+        i_requests_reset :
+        assert (u_dma.u_wdma.g_client[index].u_requests.count == '0
+            && u_dma.u_wdma.g_client[index].u_requests.read_pointer == '0
+            && u_dma.u_wdma.g_client[index].u_requests.write_pointer == '0);
+      end
+      if (rst_n && !u_dma.u_wdma.g_client[index].u_beats.u_checker.settled) begin
+        i_beats_reset :
+        assert (u_dma.u_wdma.g_client[index].u_beats.count == '0
+            && u_dma.u_wdma.g_client[index].u_beats.read_pointer == '0
+            && u_dma.u_wdma.g_client[index].u_beats.write_pointer == '0
+            && u_dma.u_wdma.g_client[index].complete_q == '0);
+      end
+    end
+  end
+
+  // The write waiting for AW is the newest in the table and has its range
+  logic [3:0] newest_slot;
+
+  assign newest_slot = u_dma.u_wdma.tail_q[3:0] - 4'd1;
+
+  always_comb begin
+    if (rst_n && u_dma.u_wdma.p_valid_q) begin
+      i_write_waiting :
+      assert (u_dma.u_wdma.p_slot_q == newest_slot
+          && (!u_dma.u_wdma.table_valid[newest_slot]
+          || !u_dma.u_wdma.table_issued[newest_slot]
+          && u_dma.u_wdma.table_page[newest_slot] == u_dma.u_wdma.p_request_q.page
+          && u_dma.u_wdma.table_first[newest_slot] == u_dma.u_wdma.p_request_q.first
+          && u_dma.u_wdma.table_last[newest_slot] == u_dma.u_wdma.p_request_q.last));
+    end
+  end
+
+`ifdef DMA_PROPS
+  // ---------------------------------------------------------------------------
+  // Invariants of the memory-port hazard proof
+  // ---------------------------------------------------------------------------
+  // Write requests waiting for selection end in their own page, so that
+  // every table entry does
+  localparam int WriteLenLsb = TagWidth;
+  localparam int WriteLastLsb = WriteLenLsb + LenWidth;
+  localparam int WriteFirstLsb = WriteLastLsb + BeatIndexWidth;
+
+  for (genvar index = 0; index < NumWriteClients; index++) begin : g_requests
+    for (genvar entry = 0; entry < 4; entry++) begin : g_entry
+      logic [      LenWidth-1:0] len;
+      logic [BeatIndexWidth-1:0] first;
+      logic [BeatIndexWidth-1:0] last;
+      logic [               1:0] position;
+
+      assign len = u_dma.u_wdma.g_client[index].u_requests.storage[entry][WriteLastLsb-1:WriteLenLsb];
+      assign last = u_dma.u_wdma.g_client[index].u_requests.storage[entry][WriteFirstLsb-1:WriteLastLsb];
+      assign first = u_dma.u_wdma.g_client[index].u_requests.storage[entry][WriteFirstLsb+:BeatIndexWidth];
+      assign position = 2'(entry) - u_dma.u_wdma.g_client[index].u_requests.read_pointer;
+
+      always_comb begin
+        if (rst_n && (3'(position) < u_dma.u_wdma.g_client[index].u_requests.count)) begin
+          i_request_range :
+          assert (last == first + BeatIndexWidth'(len)
+              && 32'(first) + 32'(len) < 32'(1 << BeatIndexWidth));
+        end
+      end
+    end
+  end
+
+  // The write table holds the writes from selection to B response in AW
+  // order. Every entry but the one waiting for AW is issued, the AW register
+  // holds the newest issued entry, and the write that the memory-port checker
+  // tracks is the entry as many places behind the head as responses are ahead
+  // of it.
+  localparam int OpenBits = $clog2(MaxWritesInFlight + 2) + 1;
+
+  logic [ 4:0] entries;
+  logic [ 4:0] issued_entries;
+  logic [ 3:0] aw_slot;
+  logic [ 3:0] tracked_slot;
+  logic [15:0] waiting_mask;
+  logic [15:0] entry_mask;
+
+  assign entries = u_dma.u_wdma.tail_q - u_dma.u_wdma.head_q;
+  assign issued_entries = entries - 5'(u_dma.u_wdma.p_valid_q);
+  assign aw_slot = u_dma.u_wdma.head_q[3:0] + 4'(u_dma.u_dma_props.writes_open)
+      + 4'(u_dma.u_wdma.b_valid_q);
+  assign tracked_slot = u_dma.u_wdma.head_q[3:0] + 4'(u_dma.u_dma_props.ahead)
+      + 4'(u_dma.u_wdma.b_valid_q);
+  assign waiting_mask = u_dma.u_wdma.p_valid_q ? 16'(1) << u_dma.u_wdma.p_slot_q : '0;
+
+  for (genvar slot = 0; slot < 16; slot++) begin : g_table
+    logic [3:0] position;
+
+    assign position = 4'(slot) - u_dma.u_wdma.head_q[3:0];
+    assign entry_mask[slot] = 5'(position) < entries;
+
+    always_comb begin
+      if (rst_n && entry_mask[slot]) begin
+        i_table_range :
+        assert (u_dma.u_wdma.table_last[slot]
+            == u_dma.u_wdma.table_first[slot] + BeatIndexWidth'(u_dma.u_wdma.table_len[slot])
+            && 32'(u_dma.u_wdma.table_first[slot]) + 32'(u_dma.u_wdma.table_len[slot])
+            < 32'(1 << BeatIndexWidth));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      i_table_entries :
+      assert (entries <= 5'd16 && u_dma.u_wdma.table_valid == entry_mask
+          && u_dma.u_wdma.table_issued == (entry_mask & ~waiting_mask)
+          && (!u_dma.u_wdma.p_valid_q || entries != '0));
+      i_table_open :
+      assert (!u_dma.u_dma_props.writes_open[OpenBits-1]
+          && 32'(u_dma.u_dma_props.writes_open) + 32'(u_dma.u_wdma.aw_valid_q)
+          + 32'(u_dma.u_wdma.b_valid_q) == 32'(issued_entries)
+          && OpenBits'(aw_open) == u_dma.u_dma_props.writes_open
+          && (!u_dma.u_dma_props.aw_waiting || u_dma.u_wdma.aw_valid_q));
+      if (u_dma.u_wdma.aw_valid_q) begin
+        i_aw_entry :
+        assert (u_dma.u_wdma.table_page[aw_slot] == u_dma.u_wdma.aw_page_q
+            && u_dma.u_wdma.table_first[aw_slot] == u_dma.u_wdma.aw_first_q
+            && u_dma.u_wdma.table_len[aw_slot] == u_dma.u_wdma.aw_len_q);
+      end
+      if (u_dma.u_wdma.p_valid_q) begin
+        i_waiting_len :
+        assert (u_dma.u_wdma.table_len[u_dma.u_wdma.p_slot_q] == u_dma.u_wdma.p_request_q.len);
+      end
+      if (u_dma.u_dma_props.tracking) begin
+        i_tracked_entry :
+        assert ((u_dma.u_dma_props.ahead < u_dma.u_dma_props.writes_open
+            || u_dma.u_wdma.aw_valid_q) && u_dma.u_wdma.table_issued[tracked_slot]
+            && u_dma.u_dma_props.tracked.page == u_dma.u_wdma.table_page[tracked_slot]
+            && u_dma.u_dma_props.tracked.first == {1'b0, u_dma.u_wdma.table_first[tracked_slot]}
+            && u_dma.u_dma_props.tracked.last == {1'b0, u_dma.u_wdma.table_last[tracked_slot]});
+      end
+    end
+  end
+
+  always_comb begin
+    if (!first_cycle) begin
+      i_props_settled : assert (u_dma.u_dma_props.settled == rst_n_q);
+    end
+    if (rst_n && !u_dma.u_dma_props.settled) begin
+      i_props_reset :
+      assert (u_dma.u_dma_props.writes_open == '0 && !u_dma.u_dma_props.tracking
+          && !u_dma.u_dma_props.aw_waiting);
+    end
+  end
+`endif
+
 endmodule

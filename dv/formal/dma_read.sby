@@ -1,13 +1,18 @@
-# Bounded proof of the read DMA checker beside the write DMA, two clients each,
-# 16 cycles from reset, and a cover run of its cover statements
+# Unbounded proof of the read DMA checker beside the write DMA, two clients
+# each, by k-induction, in two runs: the AR, slot and hazard rules, and the
+# R routing and error rules, whose two-cycle history needs one more step.
+# A cover run reaches its cover statements.
 [tasks]
 proof
+routing
 cover
 
 [options]
 vcd_sim on
-proof: mode bmc
-proof: depth 16
+proof: mode prove
+proof: depth 2
+routing: mode prove
+routing: depth 3
 cover: mode cover
 cover: depth 16
 
@@ -21,12 +26,17 @@ prep -top dgv_dma_formal
 # Client, scheduler and AXI slave rules are the environment
 chformal -assert2assume c:*.a_request_* c:*.a_flush_with_stop c:*.a_r_id_known c:*.a_r_last c:*.a_b_expected
 
-# The other DMA's own properties are proved by dma_write
-chformal -remove -assert c:u_dma.u_wdma.u_checker.*
-# The FIFOs and arbiters inside keep only their handshake rules here, because
-# their own proofs cover the rest
-chformal -remove -assert c:*.u_pending.u_checker.* c:*.u_requests.u_checker.* %u c:*.u_beats.u_checker.* %u c:*.u_arbiter.u_checker.* %u c:*.a_push_full c:*.a_pop_empty %u %d
+# The write DMA and its FIFOs are proved by dma_write
+chformal -remove -assert c:u_dma.u_wdma.*
+# The read FIFOs keep their handshake, count and pointer rules here, which the
+# induction step needs, and their own proof covers the tracked word. The
+# arbiter's own proof covers the arbiter.
+chformal -remove -assert c:*.u_checker.a_token_* c:*.u_checker.a_first_word %u c:*.u_arbiter.u_checker.* %u
 chformal -remove -cover c:* c:u_dma.u_rdma.u_checker.* %d
+
+# The R routing and error rules apart from the rest
+proof: chformal -remove -assert c:*.a_beat_source c:*.a_beat_delivered %u c:*.a_error_raised %u c:*.a_error_source %u c:*.a_data_copy %u
+routing: chformal -remove -assert c:* c:*.a_beat_source c:*.a_beat_delivered %u c:*.a_error_raised %u c:*.a_error_source %u c:*.a_data_copy %u %d
 opt_clean
 
 [files]

@@ -33,6 +33,8 @@ chformal -remove -assert c:u_dma.u_rdma.u_checker.*
 # their own proofs cover the rest
 chformal -remove -assert c:*.u_pending.u_checker.* c:*.u_requests.u_checker.* %u c:*.u_beats.u_checker.* %u c:*.u_arbiter.u_checker.* %u c:*.a_push_full c:*.a_pop_empty %u %d
 chformal -remove -cover c:* c:u_dma.u_wdma.u_checker.* c:u_dma.u_wdma.u_props.* %u %d
+# The harness invariants serve the unbounded proofs only
+chformal -remove -assert c:i_* c:*.i_* %u
 
 # The response accounting alone, because the checker's own rules are proved
 # by the proof task
