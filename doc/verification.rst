@@ -534,7 +534,7 @@ processors by default) run at once, longest first. A run that is still going aft
 (1200 by default) is stopped. The script prints a summary table with the mode and depth of every run, writes it
 to build/formal/summary.txt, and fails unless every run passed. A failed or undecided proof, an unreached
 cover statement, a time-out, a crash and a missing .sby file or result all count as failures. PROOF=name runs
-one .sby file or one task (fifo, regs_queue).
+one .sby file or one task (fifo, regs_proof).
 
 7.1 Proofs
 ----------
@@ -542,41 +542,45 @@ one .sby file or one task (fifo, regs_queue).
 The runs and their last results are listed below. Every proof has a cover run beside it, which must reach each
 cover statement of the unit's checkers within its depth, so that a proof cannot pass because its assumptions
 exclude the interesting behaviour. A bounded proof covers every behaviour of the given number of cycles after
-reset. The times are wall-clock and processor seconds of make formal FORMAL_JOBS=3 on an eight-core machine
-that other jobs kept at a load of 30 to 45, so the processor time is the figure to plan with.
+reset. The times are wall-clock and processor seconds of make formal FORMAL_JOBS=2 on an eight-core machine
+shared with other jobs, so the processor time is the figure to plan with.
 
 ==================  =============  ===============================================  ======================  =====  ======  =======  ======
 run                 unit           sizes                                            mode                    depth  result  wall, s  cpu, s
 ==================  =============  ===============================================  ======================  =====  ======  =======  ======
-regs_queue          dgv_regs       4-entry queue, 4 records                         bounded                 30     pass    1359     292
-regs_records        dgv_regs       4-entry queue, 4 records                         bounded                 30     pass    846      142
-regs_shadow         dgv_regs       4-entry queue, 4 records                         bounded                 30     pass    198      33
-regs_port           dgv_regs       4-entry queue, 4 records                         bounded                 30     pass    580      95
-regs_cover          dgv_regs       4-entry queue, 4 records                         cover                   30     pass    1629     397
-sched_tiles         dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  bounded                 48     pass    2347     556
-sched_length        dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  bounded                 64     pass    389      106
-sched_faults        dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  bounded                 32     pass    614      115
-sched_cover         dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  cover, no trace         70     pass    90       90
-dma_read_proof      dgv_rdma       2 read and 2 write clients                       bounded                 16     pass    964      222
-dma_hazard_proof    dgv_rdma/wdma  2 read and 2 write clients                       bounded                 12     pass    256      59
-dma_hazard_cover    dgv_rdma/wdma  2 read and 2 write clients                       cover                   14     pass    95       21
-dma_write_proof     dgv_wdma       2 read and 2 write clients                       bounded                 12     pass    203      52
-dma_write_response  dgv_wdma       2 read and 2 write clients                       bounded                 16     pass    141      38
-dma_read_cover      dgv_rdma       2 read and 2 write clients                       cover                   16     pass    14       4
-dma_write_cover     dgv_wdma       2 read and 2 write clients                       cover                   12     pass    30       10
-arb_rr_proof        dgv_arb_rr     5 requesters                                     unbounded, PDR          -      pass    4        0
-arb_rr_cover        dgv_arb_rr     5 requesters                                     cover                   12     pass    2        0
-fifo_proof          dgv_fifo       4 words of 4 bits                                unbounded, k-induction  12     pass    3        0
+regs_proof          dgv_regs       4-entry queue, 4 records                         unbounded, k-induction  4      pass    8        6
+regs_cover          dgv_regs       4-entry queue, 4 records                         cover                   30     pass    358      299
+sched_tiles         dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  bounded                 48     pass    412      327
+sched_length        dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  bounded                 64     pass    281      139
+sched_timing        dgv_sched      1 level, 2 outer iterations, 2x2 tiles           bounded                 52     pass    175      85
+sched_faults        dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  bounded                 32     pass    196      92
+sched_cover         dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  cover, no trace         70     pass    215      106
+dma_read_proof      dgv_rdma       2 read and 2 write clients                       unbounded, k-induction  2      pass    83       54
+dma_read_routing    dgv_rdma       2 read and 2 write clients                       unbounded, k-induction  3      pass    4        3
+dma_read_cover      dgv_rdma       2 read and 2 write clients                       cover                   16     pass    16       13
+dma_hazard_proof    dgv_rdma/wdma  2 read and 2 write clients                       unbounded, k-induction  2      pass    35       24
+dma_hazard_cover    dgv_rdma/wdma  2 read and 2 write clients                       cover                   14     pass    37       23
+dma_write_proof     dgv_wdma       2 read and 2 write clients                       bounded                 12     pass    104      60
+dma_write_response  dgv_wdma       2 read and 2 write clients                       bounded                 16     pass    70       36
+dma_write_cover     dgv_wdma       2 read and 2 write clients                       cover                   12     pass    14       10
+arb_rr_proof        dgv_arb_rr     5 requesters                                     unbounded, PDR          -      pass    1        0
+arb_rr_cover        dgv_arb_rr     5 requesters                                     cover                   12     pass    1        0
+fifo_proof          dgv_fifo       4 words of 4 bits                                unbounded, k-induction  12     pass    1        0
 fifo_cover          dgv_fifo       4 words of 4 bits                                cover                   12     pass    1        0
 ==================  =============  ===============================================  ======================  =====  ======  =======  ======
 
-make formal FORMAL_JOBS=3 passed all 20 runs in 56 min 18 s of wall-clock time and 2,253 s of processor time
-on that machine. The longest run, sched_tiles, took 556 s of processor time. Because every run is
-single-threaded, make formal on an idle eight-core machine is expected to take about 10 minutes (the longest run
-with the others beside it) and on two cores about 19 minutes (half the processor time). Neither was measured.
-The FIFO and arbiter proofs cover every reachable state. PDR did not close on the hazard and scheduler proofs
-within 15 minutes, and k-induction of the register proof failed its induction step at depth 6, so these proofs
-are bounded.
+make formal FORMAL_JOBS=2 passed all 19 runs in 16 min 48 s of wall-clock time and 1,281 s of processor
+time. The tree before the register and DMA proofs became unbounded, with 20 runs, took 21 min 42 s and
+1,883 s of processor time in a run started at the same moment on the same machine. The longest run,
+sched_tiles, took 327 s of processor time, and regs_cover, which spends most of its time writing the traces of
+its reached covers, took 299 s.
+
+The FIFO, arbiter, register, read DMA and hazard proofs cover every reachable state. The register and DMA
+proofs close by k-induction at depths of 2 to 4, with the invariants of section 7.7. The write DMA and
+scheduler proofs are bounded at the depths given, and a bounded proof covers only the behaviours of that many
+cycles after reset. PDR did not close on the scheduler proofs within 15 minutes. No invariants
+have been written yet for the write DMA's request, beat and response tracking, which dma_write and
+dma_write_response check, and the write DMA's FIFO handshake rules are now proved by dma_write alone.
 
 7.2 Properties
 --------------
@@ -589,24 +593,27 @@ the AW channel.
 ==============  ==============================================================================================
 run             properties
 ==============  ==============================================================================================
-regs_port       AXI4-Lite responses held until taken, one response for each request, one request at a time,
-                no write response before the descriptor check ends, interrupt output
-regs_queue      queue and record counts in range, a job taken from the queue only with a record free (R10),
-                descriptors leave the four-entry queue in submit order (a_token_queued, a_token_running),
-                abort held and empties the queue
-regs_shadow     start held until taken, shadow set stable from start until done
-regs_records    every job that starts gets exactly one completion record, pushed when its done arrives, the
-                record count moves only by pushes and pops, and a COMP_ID read of the tracked record at the
-                head returns its job ID and status (a_record_read)
+regs_proof      AXI4-Lite responses held until taken, one response for each request, one request at a time,
+                no write response before the descriptor check ends, interrupt output, queue and record counts
+                in range, a job taken from the queue only with a record free (R10), descriptors leave the
+                four-entry queue in submit order (a_token_queued, a_token_running), abort held and empties
+                the queue, start held until taken, shadow set stable from start until done, every job that
+                starts gets exactly one completion record, pushed when its done arrives, the record count
+                moves only by pushes and pops, a COMP_ID read of the tracked record at the head returns its
+                job ID and status (a_record_read), and the invariants of section 7.7
 sched_tiles     a tracked tile (level, outer iteration, row, column) is issued at most once, only when the job
                 has it, and exactly once by the end of a job that ends OK, and the engines are left empty for
                 at most the stall limit of section 7.3
 sched_length    a job ends within the bound of section 7.3 under fixed engine timing
+sched_timing    a tile-based job ends within the bound of section 7.3 under free engine timing
 sched_faults    the rules of sched_tiles with read errors, write errors and aborts at any time
 dma_read        hazard hold before the AR load, no AR over an issued write, AR held and stable, AR fields, IDs
-                and page, R routing, error and idle
+                and page, idle, and the invariants of section 7.7
+dma_read        R routing and error, whose two-cycle history needs a third induction step
+(routing)
 dma_hazard      on the memory port alone, no AR overlaps an AW that is up, and no AR overlaps a write from its
-                AW valid until its B response (a_read_after_response)
+                AW valid until its B response (a_read_after_response), with the rules of dma_read and the
+                invariants of section 7.7 as lemmas
 dma_write       responses in request order and one for each request, AW and W held and stable, W beats of each
                 burst matching AWLEN, no AW over a waiting read, error and idle
 dma_write       the B response of every write chosen for AW goes, two cycles later, to exactly the client
@@ -635,6 +642,14 @@ each take at most P cycles. The proof job is hierarchical with two levels and tw
 has 2x2 tiles: S = 28 and N = 12. sched_tiles and sched_faults take A = 1 and E = 2, with engines free to be
 faster. sched_length takes A = 0 and E = 2 exactly and P = 2, for a bound of 60 cycles, and runs to a depth
 of 64 with jobs started back to back from reset, so the first job lies wholly inside the proof.
+
+sched_timing proves the bound with free engine timing. Its job is tile-based, so it runs level 0 alone with two
+outer iterations of 2x2 tiles, and N = 8 and S = 16. Each engine takes a command within A = 1 cycle of waiting
+and finishes each tile within E = 2 cycles of the one before, at any time inside those limits, and the post
+units end within P = 2 cycles, for a bound of 16 + 8 · 3 + 8 = 48 cycles. Jobs start back to back from reset
+and the run goes to a depth of 52, so the first job lies wholly inside the proof. The 12-tile job of
+sched_length would need a depth of 76 under free timing, which was not run. The specification sets no
+job-length limit of its own, so the bound above is the verification's.
 
 7.4 Tracked items
 -----------------
@@ -670,13 +685,13 @@ dgv_dma_formal    Inputs are quiet in the first cycle after reset, because the c
 dgv_regs_formal   AXI4-Lite valid and payload are held until ready. Writes go to CTRL, COMP_POP, INT_STATUS,
                   INT_ENABLE and JOB_ID, reads to STATUS, COMP_ID and JOB_ID, and either may go to one
                   unmapped word.
-dgv_sched_formal  The descriptor is the fixed job of section 7.3. Start is held until taken, and an abort
-                  until the job ends. Each engine takes a command within one cycle of waiting and finishes
-                  its tiles in order within two cycles each, and a flush empties it. Post units take their
-                  start at once and end within two cycles. The DMAs are idle whenever the engines and post
-                  units are. Errors and aborts come only in sched_faults. The raw-map layout is cut from
-                  the model, so its outputs are free, because it only gates a post-pass that the job does
-                  not have.
+dgv_sched_formal  The descriptor is the fixed job of section 7.3, tile-based in sched_timing and
+                  hierarchical otherwise. Start is held until taken, and an abort until the job ends. Each
+                  engine takes a command within one cycle of waiting and finishes its tiles in order within
+                  two cycles each, and a flush empties it. Post units take their start at once and end
+                  within two cycles. The DMAs are idle whenever the engines and post units are. Errors and
+                  aborts come only in sched_faults. The raw-map layout is cut from the model, so its
+                  outputs are free, because it only gates a post-pass that the job does not have.
 ================  ===========================================================================================
 
 The register proof reads dv/formal/dgv_regs_check.sv in place of the descriptor check. It answers each check
@@ -698,6 +713,67 @@ simulators evaluate the disable condition at different times.
 The queue-based checks of dgv_wdma_checker (a_data_last, a_done_order and a_wlast) and the longest-check report
 of dgv_regs_checker use queues or a final block, which the prover cannot read. They run in simulation only, and
 the tracked-item properties a_token_done, a_done_expected and a_w_token_last stand in for them in the proofs.
+
+7.7 Invariants
+--------------
+
+A proof by k-induction shows that the properties hold after any k cycles that keep them, starting from any
+state. The step therefore also starts from unreachable states, and the invariants below rule those out. The
+invariants on a unit's own signals are assertions of its checkers, so the simulators check them too. Those
+that reach into FIFO, RAM and table storage, into the stand-in descriptor check or into several checkers at
+once are immediate assertions of the harness, written with hierarchical names, and hold in proofs only. Every
+invariant is proved in the run that uses it. The proofs also keep the count, flag and pointer rules of the
+FIFO checker (a_count_range, a_count_step, a_full_flag, a_empty_flag, a_pointers) for the FIFOs whose
+contents they follow.
+
+The invariants of the register proof are listed below.
+
+=====================  ================  ==================================================================
+invariant              where             rule
+=====================  ================  ==================================================================
+a_write_state          dgv_regs_checker  The write side is in exactly one of collection, descriptor check
+                                         and response. Outside collection the address and data are held,
+                                         and the check answers only while the write waits for it.
+a_write_open           dgv_regs_checker  The open write addresses and words equal the held AW and W.
+a_read_open            dgv_regs_checker  One read is open exactly while AR is held or R is valid.
+a_queue_pointers       dgv_regs_checker  The queue write pointer is the read pointer plus the count.
+a_token_state          dgv_regs_checker  The tracked job is queued or loaded, not both. A loaded job is
+                                         running, and after the load cycle the shadow set holds its ID.
+a_read_tracked         dgv_regs_props    A COMP_ID read under check is in flight, was taken at COMP_ID and
+                                         finds the tracked record at the head.
+check stand-in         dgv_regs_formal   The stand-in check is busy or answering exactly while the write
+                                         waits for it, and its cycle count matches the checker's.
+tracked job, record    dgv_regs_formal   The queue slot of the tracked job holds its ID, the record FIFO
+                                         counts as many records as the register block, and the FIFO slot of
+                                         the tracked record holds its ID and status.
+=====================  ================  ==================================================================
+
+The invariants of the DMA proofs are listed below. A checker's settled flag is low in the cycle after a
+reset, when its attempts have not started. The DMA invariants tie it to that reset, which the induction step
+cannot see otherwise.
+
+=====================  ================  ==================================================================
+invariant              where             rule
+=====================  ================  ==================================================================
+a_ar_held_slot         dgv_rdma_checker  An AR that waits for arready keeps its slot busy and shows its
+                                         range to the write DMA.
+a_release_busy         dgv_rdma_checker  The last beat in the R register frees a busy slot that no burst
+                                         and no AR holds.
+i_settled,             dgv_dma_formal    The checkers settle one cycle after reset, and until then see
+i_props_settled,                         their DMA, FIFOs and counts as reset left them.
+i_*_reset
+i_pending_range,       dgv_dma_formal    Every queued read and write request ends in its own 4 KB page,
+i_request_range                          and its last beat is its first beat plus its length.
+i_write_waiting,       dgv_dma_formal    The write waiting for AW is the newest table entry, not issued,
+i_waiting_len                            with the range and length of the entry.
+i_table_entries,       dgv_dma_formal    The table holds the entries from its head to its tail, each in its
+i_table_range                            own page. Every entry but the one waiting for AW is issued.
+i_table_open           dgv_dma_formal    Writes open on the port, the AW register and the B register add up
+                                         to the issued entries, and the harness counts the same writes.
+i_aw_entry,            dgv_dma_formal    The AW register holds the newest issued entry, and the write that
+i_tracked_entry                          the memory-port checker tracks is the issued entry as many places
+                                         behind the head as responses are ahead of it.
+=====================  ================  ==================================================================
 
 8 Build and CI time
 ===================
