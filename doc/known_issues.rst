@@ -88,13 +88,18 @@ there at present.
        make mutants MUTANT=41 kills it, and the corrected tree passed .ci/run on eight cores in 26 min 49 s
        (doc/verification.rst, section 8.2). An earlier two-core run, before the object cache, took 1 h 44
        min.
-   * - The hazard, DMA, register and scheduler proofs are bounded at 12 to 64 cycles.
-     - PDR did not close on the hazard and scheduler proofs within 15 minutes, and k-induction of the
-       register proof fails at depth 6 (make formal). Only the FIFO and arbiter proofs are unbounded.
-   * - The scheduler's job-length bound is proved only under fixed engine timing on one 12-tile job.
-     - sched_length proves it at depth 64 with fixed engine accept and tile times. With free engine timing
-       only the limit on stall cycles is proved (sched_tiles, depth 48), and other job sizes are checked by
-       the 60 jobs of sched_random.
+   * - The write DMA and scheduler proofs are bounded at 12 to 64 cycles.
+     - The register, read DMA and hazard proofs are unbounded by k-induction (make formal,
+       doc/verification.rst section 7.7). The write DMA's request, beat and response tracking has no
+       induction invariants yet (dma_write_proof at depth 12, dma_write_response at depth 16), and PDR did
+       not close on the scheduler proofs within 15 minutes. The invariants that the proofs' harnesses
+       assume as immediate assertions are not checked in simulation.
+   * - The scheduler's job-length bound is proved on two small jobs only.
+     - sched_length proves it at depth 64 for a 12-tile hierarchical job with fixed engine timing, and
+       sched_timing at depth 52 for the first 8-tile tile-based job after reset with free engine timing
+       (accept within 1 cycle, tiles within 2, post units within 2, bound 48 cycles) (make formal). The
+       12-tile job under free timing was not run, and other job sizes are checked by the 60 jobs of
+       sched_random.
    * - The PE is not built hierarchically in the simulator.
      - Verilator 5.052 does not substitute a hierarchical block with a parameter port (dgv_pe has
        BypassBeats), and its wrapper closes a false combinational loop through the PE interface. Every
