@@ -458,82 +458,52 @@ module dgv_cost
   // ---------------------------------------------------------------------------
   // Census and cost datapath
   // ---------------------------------------------------------------------------
-  cost_item_t                                                    window_item;
-  logic       [ WindowRows-1:0][RightWindow-1:0][PixelWidth-1:0] right_window;
-  logic       [ WindowRows-1:0][ LeftWindow-1:0][PixelWidth-1:0] left_window;
-  logic       [ WindowRows-1:0][ PixelWidth-1:0]                 right_low_pixel;
-  logic       [ WindowRows-1:0][ PixelWidth-1:0]                 right_high_pixel;
-  logic       [RightWindow-1:0]                                  right_low_select;
-  logic       [RightWindow-1:0]                                  right_high_select;
-  logic       [ WindowRows-1:0][ PixelWidth-1:0]                 left_low_pixel;
-  logic       [ WindowRows-1:0][ PixelWidth-1:0]                 left_high_pixel;
-  logic       [ LeftWindow-1:0]                                  left_low_select;
-  logic       [ LeftWindow-1:0]                                  left_high_select;
-  logic                                                          right_low_full;
-  logic                                                          right_high_empty;
-  logic                                                          left_low_full;
-  logic                                                          left_high_empty;
-  cost_item_t                                                    census_item;
-  logic       [ RightCodes-1:0][   CodeBits-1:0]                 right_code;
-  logic       [ RightCodes-1:0][ PixelWidth-1:0]                 right_pixel;
-  logic       [  LeftCodes-1:0][   CodeBits-1:0]                 left_code;
-  logic       [  LeftCodes-1:0][ PixelWidth-1:0]                 left_pixel;
-  cost_item_t                                                    blend_item;
-  logic                                                          blend_busy;
-  logic       [  LeftCodes-1:0][  CostLanes-1:0][Cost0Width-1:0] blend_cost;
+  cost_item_t                                                         window_item;
+  logic             [WindowRows-1:0][RightWindow-1:0][PixelWidth-1:0] right_window;
+  logic             [WindowRows-1:0][ LeftWindow-1:0][PixelWidth-1:0] left_window;
+  cost_right_edge_t                                                   right_edge;
+  cost_left_edge_t                                                    left_edge;
+  cost_item_t                                                         census_item;
+  logic             [RightCodes-1:0][   CodeBits-1:0]                 right_code;
+  logic             [RightCodes-1:0][ PixelWidth-1:0]                 right_pixel;
+  logic             [ LeftCodes-1:0][   CodeBits-1:0]                 left_code;
+  logic             [ LeftCodes-1:0][ PixelWidth-1:0]                 left_pixel;
+  cost_item_t                                                         blend_item;
+  logic                                                               blend_busy;
+  logic             [ LeftCodes-1:0][  CostLanes-1:0][Cost0Width-1:0] blend_cost;
 
   dgv_cost_window u_window (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .flush            (flush),
-      .advance          (advance),
-      .width_low        (job.width[BlockShift-1:0]),
-      .item_in          (read_item),
-      .right_data       (right_read_data),
-      .left_data        (left_read_data),
-      .item_out         (window_item),
-      .right_window     (right_window),
-      .left_window      (left_window),
-      .right_low_pixel  (right_low_pixel),
-      .right_high_pixel (right_high_pixel),
-      .right_low_select (right_low_select),
-      .right_high_select(right_high_select),
-      .left_low_pixel   (left_low_pixel),
-      .left_high_pixel  (left_high_pixel),
-      .left_low_select  (left_low_select),
-      .left_high_select (left_high_select),
-      .right_low_full   (right_low_full),
-      .right_high_empty (right_high_empty),
-      .left_low_full    (left_low_full),
-      .left_high_empty  (left_high_empty)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .advance     (advance),
+      .width_low   (job.width[BlockShift-1:0]),
+      .item_in     (read_item),
+      .right_data  (right_read_data),
+      .left_data   (left_read_data),
+      .item_out    (window_item),
+      .right_window(right_window),
+      .left_window (left_window),
+      .right_edge  (right_edge),
+      .left_edge   (left_edge)
   );
 
   dgv_cost_census u_census (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .flush            (flush),
-      .advance          (advance),
-      .job              (job),
-      .item_in          (window_item),
-      .right_window     (right_window),
-      .left_window      (left_window),
-      .right_low_pixel  (right_low_pixel),
-      .right_high_pixel (right_high_pixel),
-      .right_low_select (right_low_select),
-      .right_high_select(right_high_select),
-      .left_low_pixel   (left_low_pixel),
-      .left_high_pixel  (left_high_pixel),
-      .left_low_select  (left_low_select),
-      .left_high_select (left_high_select),
-      .right_low_full   (right_low_full),
-      .right_high_empty (right_high_empty),
-      .left_low_full    (left_low_full),
-      .left_high_empty  (left_high_empty),
-      .item_out         (census_item),
-      .right_code       (right_code),
-      .right_pixel      (right_pixel),
-      .left_code        (left_code),
-      .left_pixel       (left_pixel)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .advance     (advance),
+      .job         (job),
+      .item_in     (window_item),
+      .right_window(right_window),
+      .left_window (left_window),
+      .right_edge  (right_edge),
+      .left_edge   (left_edge),
+      .item_out    (census_item),
+      .right_code  (right_code),
+      .right_pixel (right_pixel),
+      .left_code   (left_code),
+      .left_pixel  (left_pixel)
   );
 
   dgv_cost_blend u_blend (

@@ -10,31 +10,21 @@ module dgv_cost_census
   import dgv_pkg::*;
   import dgv_cost_pkg::*;
 (
-    input  logic                                                          clk,
-    input  logic                                                          rst_n,
-    input  logic                                                          flush,
-    input  logic                                                          advance,
-    input  cost_job_t                                                     job,
-    input  cost_item_t                                                    item_in,
-    input  logic       [ WindowRows-1:0][RightWindow-1:0][PixelWidth-1:0] right_window,
-    input  logic       [ WindowRows-1:0][ LeftWindow-1:0][PixelWidth-1:0] left_window,
-    input  logic       [ WindowRows-1:0][ PixelWidth-1:0]                 right_low_pixel,
-    input  logic       [ WindowRows-1:0][ PixelWidth-1:0]                 right_high_pixel,
-    input  logic       [RightWindow-1:0]                                  right_low_select,
-    input  logic       [RightWindow-1:0]                                  right_high_select,
-    input  logic       [ WindowRows-1:0][ PixelWidth-1:0]                 left_low_pixel,
-    input  logic       [ WindowRows-1:0][ PixelWidth-1:0]                 left_high_pixel,
-    input  logic       [ LeftWindow-1:0]                                  left_low_select,
-    input  logic       [ LeftWindow-1:0]                                  left_high_select,
-    input  logic                                                          right_low_full,
-    input  logic                                                          right_high_empty,
-    input  logic                                                          left_low_full,
-    input  logic                                                          left_high_empty,
-    output cost_item_t                                                    item_out,
-    output logic       [ RightCodes-1:0][   CodeBits-1:0]                 right_code,
-    output logic       [ RightCodes-1:0][ PixelWidth-1:0]                 right_pixel,
-    output logic       [  LeftCodes-1:0][   CodeBits-1:0]                 left_code,
-    output logic       [  LeftCodes-1:0][ PixelWidth-1:0]                 left_pixel
+    input  logic                                                               clk,
+    input  logic                                                               rst_n,
+    input  logic                                                               flush,
+    input  logic                                                               advance,
+    input  cost_job_t                                                          job,
+    input  cost_item_t                                                         item_in,
+    input  logic             [WindowRows-1:0][RightWindow-1:0][PixelWidth-1:0] right_window,
+    input  logic             [WindowRows-1:0][ LeftWindow-1:0][PixelWidth-1:0] left_window,
+    input  cost_right_edge_t                                                   right_edge,
+    input  cost_left_edge_t                                                    left_edge,
+    output cost_item_t                                                         item_out,
+    output logic             [RightCodes-1:0][   CodeBits-1:0]                 right_code,
+    output logic             [RightCodes-1:0][ PixelWidth-1:0]                 right_pixel,
+    output logic             [ LeftCodes-1:0][   CodeBits-1:0]                 left_code,
+    output logic             [ LeftCodes-1:0][ PixelWidth-1:0]                 left_pixel
 );
 
   localparam int CentreRow = HaloRows;
@@ -89,27 +79,27 @@ module dgv_cost_census
 
   always_comb begin
     for (int window_row = 0; window_row < WindowRows; window_row++) begin
-      right_low[window_row] = right_low_full ? right_window[window_row][RightWindow-1]
-                                             : right_low_pixel[window_row];
-      right_high[window_row] = right_high_empty ? right_window[window_row][0]
-                                                : right_high_pixel[window_row];
-      left_low[window_row] = left_low_full ? left_window[window_row][LeftWindow-1]
-                                           : left_low_pixel[window_row];
-      left_high[window_row] = left_high_empty ? left_window[window_row][0]
-                                              : left_high_pixel[window_row];
+      right_low[window_row] = right_edge.low_full ? right_window[window_row][RightWindow-1]
+                                                  : right_edge.low_pixel[window_row];
+      right_high[window_row] = right_edge.high_empty ? right_window[window_row][0]
+                                                     : right_edge.high_pixel[window_row];
+      left_low[window_row] = left_edge.low_full ? left_window[window_row][LeftWindow-1]
+                                                : left_edge.low_pixel[window_row];
+      left_high[window_row] = left_edge.high_empty ? left_window[window_row][0]
+                                                   : left_edge.high_pixel[window_row];
       for (int position = 0; position < RightWindow; position++) begin
-        if (right_low_select[position]) begin
+        if (right_edge.low_select[position]) begin
           right_pixels[window_row][position] = right_low[window_row];
-        end else if (right_high_select[position]) begin
+        end else if (right_edge.high_select[position]) begin
           right_pixels[window_row][position] = right_high[window_row];
         end else begin
           right_pixels[window_row][position] = right_window[window_row][position];
         end
       end
       for (int position = 0; position < LeftWindow; position++) begin
-        if (left_low_select[position]) begin
+        if (left_edge.low_select[position]) begin
           left_pixels[window_row][position] = left_low[window_row];
-        end else if (left_high_select[position]) begin
+        end else if (left_edge.high_select[position]) begin
           left_pixels[window_row][position] = left_high[window_row];
         end else begin
           left_pixels[window_row][position] = left_window[window_row][position];

@@ -126,4 +126,25 @@ package dgv_cost_pkg;
     logic [EdgeWidth-1:0]         left_high_edge;
   } cost_item_t;
 
+  // ---------------------------------------------------------------------------
+  // Edge pixels and copy selects of one image's window
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [WindowRows-1:0][PixelWidth-1:0] low_pixel;
+    logic [WindowRows-1:0][PixelWidth-1:0] high_pixel;
+    logic [RightWindow-1:0]                low_select;
+    logic [RightWindow-1:0]                high_select;
+    logic                                  low_full;
+    logic                                  high_empty;
+  } cost_right_edge_t;
+
+  typedef struct packed {
+    logic [WindowRows-1:0][PixelWidth-1:0] low_pixel;
+    logic [WindowRows-1:0][PixelWidth-1:0] high_pixel;
+    logic [LeftWindow-1:0]                 low_select;
+    logic [LeftWindow-1:0]                 high_select;
+    logic                                  low_full;
+    logic                                  high_empty;
+  } cost_left_edge_t;
+
 endpackage

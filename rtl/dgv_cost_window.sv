@@ -10,29 +10,19 @@ module dgv_cost_window
   import dgv_pkg::*;
   import dgv_cost_pkg::*;
 (
-    input  logic                                                                 clk,
-    input  logic                                                                 rst_n,
-    input  logic                                                                 flush,
-    input  logic                                                                 advance,
-    input  logic       [ BlockShift-1:0]                                         width_low,
-    input  cost_item_t                                                           item_in,
-    input  logic       [   RowBanks-1:0][RightWordBanks-1:0][RightWordWidth-1:0] right_data,
-    input  logic       [   RowBanks-1:0][ LeftWordBanks-1:0][ LeftWordWidth-1:0] left_data,
-    output cost_item_t                                                           item_out,
-    output logic       [ WindowRows-1:0][   RightWindow-1:0][    PixelWidth-1:0] right_window,
-    output logic       [ WindowRows-1:0][    LeftWindow-1:0][    PixelWidth-1:0] left_window,
-    output logic       [ WindowRows-1:0][    PixelWidth-1:0]                     right_low_pixel,
-    output logic       [ WindowRows-1:0][    PixelWidth-1:0]                     right_high_pixel,
-    output logic       [RightWindow-1:0]                                         right_low_select,
-    output logic       [RightWindow-1:0]                                         right_high_select,
-    output logic       [ WindowRows-1:0][    PixelWidth-1:0]                     left_low_pixel,
-    output logic       [ WindowRows-1:0][    PixelWidth-1:0]                     left_high_pixel,
-    output logic       [ LeftWindow-1:0]                                         left_low_select,
-    output logic       [ LeftWindow-1:0]                                         left_high_select,
-    output logic                                                                 right_low_full,
-    output logic                                                                 right_high_empty,
-    output logic                                                                 left_low_full,
-    output logic                                                                 left_high_empty
+    input  logic                                                                      clk,
+    input  logic                                                                      rst_n,
+    input  logic                                                                      flush,
+    input  logic                                                                      advance,
+    input  logic             [BlockShift-1:0]                                         width_low,
+    input  cost_item_t                                                                item_in,
+    input  logic             [  RowBanks-1:0][RightWordBanks-1:0][RightWordWidth-1:0] right_data,
+    input  logic             [  RowBanks-1:0][ LeftWordBanks-1:0][ LeftWordWidth-1:0] left_data,
+    output cost_item_t                                                                item_out,
+    output logic             [WindowRows-1:0][   RightWindow-1:0][    PixelWidth-1:0] right_window,
+    output logic             [WindowRows-1:0][    LeftWindow-1:0][    PixelWidth-1:0] left_window,
+    output cost_right_edge_t                                                          right_edge,
+    output cost_left_edge_t                                                           left_edge
 );
 
   logic [RowBanks-1:0][BlockBytes-1:0][PixelWidth-1:0] right_block;
@@ -115,8 +105,20 @@ module dgv_cost_window
   // ---------------------------------------------------------------------------
   // Stage register
   // ---------------------------------------------------------------------------
-  logic       valid_q;
-  cost_item_t item_q;
+  logic                                         valid_q;
+  cost_item_t                                   item_q;
+  logic       [ WindowRows-1:0][PixelWidth-1:0] right_low_pixel;
+  logic       [ WindowRows-1:0][PixelWidth-1:0] right_high_pixel;
+  logic       [RightWindow-1:0]                 right_low_select;
+  logic       [RightWindow-1:0]                 right_high_select;
+  logic       [ WindowRows-1:0][PixelWidth-1:0] left_low_pixel;
+  logic       [ WindowRows-1:0][PixelWidth-1:0] left_high_pixel;
+  logic       [ LeftWindow-1:0]                 left_low_select;
+  logic       [ LeftWindow-1:0]                 left_high_select;
+  logic                                         right_low_full;
+  logic                                         right_high_empty;
+  logic                                         left_low_full;
+  logic                                         left_high_empty;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -150,5 +152,22 @@ module dgv_cost_window
     item_out       = item_q;
     item_out.valid = valid_q;
   end
+
+  assign right_edge = '{
+          low_pixel: right_low_pixel,
+          high_pixel: right_high_pixel,
+          low_select: right_low_select,
+          high_select: right_high_select,
+          low_full: right_low_full,
+          high_empty: right_high_empty
+      };
+  assign left_edge = '{
+          low_pixel: left_low_pixel,
+          high_pixel: left_high_pixel,
+          low_select: left_low_select,
+          high_select: left_high_select,
+          low_full: left_low_full,
+          high_empty: left_high_empty
+      };
 
 endmodule
