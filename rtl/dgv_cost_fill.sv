@@ -69,6 +69,7 @@ module dgv_cost_fill
 
   typedef enum logic [1:0] {
     FillIdle,
+    FillShare,
     FillRun,
     FillDone
   } fill_state_e;
@@ -204,6 +205,9 @@ module dgv_cost_fill
   // ---------------------------------------------------------------------------
   // Chunks shared with the tile filled before
   // ---------------------------------------------------------------------------
+  // The share is planned from the fetched context in the first cycle and
+  // checked against the slot ring in the second, so neither the context mux
+  // nor the ring reaches the fill counters in the same cycle.
   logic                              last_valid;
   logic                              last_ctx;
   logic        [       ChunkWidth:0] last_first;
@@ -212,28 +216,45 @@ module dgv_cost_fill
   logic        [    BufRowWidth-1:0] last_rows;
   logic signed [         YWidth+1:0] last_image_row;
   addr_t                             last_addr;
-  logic        [       ChunkWidth:0] share_end;
-  logic        [       ChunkWidth:0] first_high;
-  logic        [GroupCountWidth-1:0] group_chunks;
-  logic                              share_take;
   addr_t                             tile_start;
+  logic        [GroupCountWidth-1:0] group_chunks;
+  logic        [       ChunkWidth:0] first_high;
+  logic                              plan_share;
+  logic        [       ChunkWidth:0] plan_first;
+  logic        [       ChunkWidth:0] plan_chunks;
+  logic        [       ChunkWidth:0] plan_rest;
+  logic                              plan_first_group;
+  logic        [GroupCountWidth-1:0] plan_group_chunks;
+  logic        [      SlotWidth-1:0] plan_slot;
+  logic        [       ChunkWidth:0] plan_count;
+  logic                              share_take;
 
-  assign tile_start = Right ? fetch_ctx.right_row_addr : fetch_ctx.left_row_addr;
+  assign tile_start   = Right ? fetch_ctx.right_row_addr : fetch_ctx.left_row_addr;
   assign group_chunks = Right ? fetch_ctx.right_group : fetch_ctx.left_group;
-  assign first_high = first_chunk + (ChunkWidth + 1)'(group_chunks) - 1'b1;
-  assign share_end = last_end;
-  assign share_valid  = start && last_valid && last_ctx != fetch_index
-                      && last_rows == fetch_ctx.buf_rows
-                      && last_image_row == fetch_ctx.first_image_row && last_addr == tile_start
-                      && first_chunk >= last_first && first_chunk <= last_end
-                      && (ChunkWidth + 1)'(fetch_ctx.chunk_last) >= last_end;
-  assign share_slot = wrap(
-      (SlotWidth + 1)'(last_base) + (SlotWidth + 1)'(first_chunk - last_first)
-  );
-  assign share_count = last_end - first_chunk + 1'b1;
-  assign share_ctx = last_ctx;
-  assign share_chunk = ChunkWidth'(first_chunk);
-  assign share_take = share_valid && share_ready;
+  assign first_high   = first_chunk + (ChunkWidth + 1)'(group_chunks) - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (state == FillIdle) begin
+      plan_share <= last_valid && last_ctx != fetch_index && last_rows == fetch_ctx.buf_rows
+                  && last_image_row == fetch_ctx.first_image_row && last_addr == tile_start
+                  && first_chunk >= last_first && first_chunk <= last_end
+                  && (ChunkWidth + 1)'(fetch_ctx.chunk_last) >= last_end;
+      plan_first <= first_chunk;
+      plan_chunks <= (ChunkWidth + 1)'(fetch_ctx.chunk_last) - first_chunk + 1'b1;
+      plan_rest <= (ChunkWidth + 1)'(fetch_ctx.chunk_last) - last_end;
+      plan_first_group <= last_end < first_high;
+      plan_group_chunks <= GroupCountWidth'(first_high - last_end);
+      plan_slot <= wrap((SlotWidth + 1)'(last_base) + (SlotWidth + 1)'(first_chunk - last_first));
+      plan_count <= last_end - first_chunk + 1'b1;
+    end
+  end
+
+  assign share_valid = state == FillShare && plan_share;
+  assign share_slot  = plan_slot;
+  assign share_count = plan_count;
+  assign share_ctx   = last_ctx;
+  assign share_chunk = ChunkWidth'(plan_first);
+  assign share_take  = share_valid && share_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -245,13 +266,13 @@ module dgv_cost_fill
 
   always_ff @(posedge clk) begin
     if (start) begin
-      last_ctx       <= fetch_index;
-      last_first     <= first_chunk;
-      last_end       <= (ChunkWidth + 1)'(fetch_ctx.chunk_last);
+      last_ctx       <= ctx_index;
+      last_first     <= plan_first;
+      last_end       <= (ChunkWidth + 1)'(chunk_last);
       last_base      <= start_slot;
-      last_rows      <= fetch_ctx.buf_rows;
-      last_image_row <= fetch_ctx.first_image_row;
-      last_addr      <= tile_start;
+      last_rows      <= buf_rows;
+      last_image_row <= first_image_row;
+      last_addr      <= {tile_high, tile_low};
     end
   end
 
@@ -278,13 +299,15 @@ module dgv_cost_fill
       case (state)
         FillIdle: begin
           if (fetch_valid) begin
-            state <= FillRun;
-            first_group <= !share_take || share_end < first_high;
-            next_chunk <= share_take ? share_end + 1'b1 : first_chunk;
-            chunks_left <= (ChunkWidth + 1)'(fetch_ctx.chunk_last)
-                         - (share_take ? share_end + 1'b1 : first_chunk) + 1'b1;
+            state     <= FillShare;
             ctx_index <= fetch_index;
           end
+        end
+        FillShare: begin
+          state       <= FillRun;
+          first_group <= !share_take || plan_first_group;
+          next_chunk  <= share_take ? last_end + 1'b1 : plan_first;
+          chunks_left <= share_take ? plan_rest : plan_chunks;
         end
         FillRun: begin
           if (can_alloc) begin
@@ -306,21 +329,22 @@ module dgv_cost_fill
     end
   end
 
-
   always_ff @(posedge clk) begin
     if (state == FillIdle) begin
       chunk_last         <= fetch_ctx.chunk_last;
-      first_group_chunks <= share_take ? GroupCountWidth'(first_high - share_end) : group_chunks;
+      first_group_chunks <= group_chunks;
       buf_rows           <= fetch_ctx.buf_rows;
       first_image_row    <= fetch_ctx.first_image_row;
       tile_low           <= tile_start[HalfAddr-1:0];
       tile_high          <= tile_start[AddrWidth-1:HalfAddr];
       stride             <= job.img_stride;
+    end else if (share_take) begin
+      first_group_chunks <= plan_group_chunks;
     end
   end
 
-  assign start      = state == FillIdle && fetch_valid && !fetch_new;
-  assign start_slot = share_take ? share_slot : next_slot;
+  assign start      = state == FillShare;
+  assign start_slot = share_take ? plan_slot : next_slot;
   assign done       = state == FillDone;
 
   // The group and row registers load whenever no group is open, so can_alloc
