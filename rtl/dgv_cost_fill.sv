@@ -69,7 +69,6 @@ module dgv_cost_fill
 
   typedef enum logic [1:0] {
     FillIdle,
-    FillShare,
     FillRun,
     FillDone
   } fill_state_e;
@@ -205,9 +204,10 @@ module dgv_cost_fill
   // ---------------------------------------------------------------------------
   // Chunks shared with the tile filled before
   // ---------------------------------------------------------------------------
-  // The share is planned from the fetched context in the first cycle and
-  // checked against the slot ring in the second, so neither the context mux
-  // nor the ring reaches the fill counters in the same cycle.
+  // The share is planned from the fetched context while the fill waits to
+  // start, and from the new context in the cycle its entry is written, so the
+  // start cycle only checks the plan against the slot ring. Neither the
+  // context mux nor the ring then reaches the fill counters in one cycle.
   logic                              last_valid;
   logic                              last_ctx;
   logic        [       ChunkWidth:0] last_first;
@@ -234,7 +234,7 @@ module dgv_cost_fill
   assign first_high   = first_chunk + (ChunkWidth + 1)'(group_chunks) - 1'b1;
 
   always_ff @(posedge clk) begin
-    if (state == FillIdle) begin
+    if (state == FillIdle || fetch_new) begin
       plan_share <= last_valid && last_ctx != fetch_index && last_rows == fetch_ctx.buf_rows
                   && last_image_row == fetch_ctx.first_image_row && last_addr == tile_start
                   && first_chunk >= last_first && first_chunk <= last_end
@@ -249,7 +249,7 @@ module dgv_cost_fill
     end
   end
 
-  assign share_valid = state == FillShare && plan_share;
+  assign share_valid = start && plan_share;
   assign share_slot  = plan_slot;
   assign share_count = plan_count;
   assign share_ctx   = last_ctx;
@@ -266,13 +266,13 @@ module dgv_cost_fill
 
   always_ff @(posedge clk) begin
     if (start) begin
-      last_ctx       <= ctx_index;
-      last_first     <= plan_first;
-      last_end       <= (ChunkWidth + 1)'(chunk_last);
+      last_ctx       <= fetch_index;
+      last_first     <= first_chunk;
+      last_end       <= (ChunkWidth + 1)'(fetch_ctx.chunk_last);
       last_base      <= start_slot;
-      last_rows      <= buf_rows;
-      last_image_row <= first_image_row;
-      last_addr      <= {tile_high, tile_low};
+      last_rows      <= fetch_ctx.buf_rows;
+      last_image_row <= fetch_ctx.first_image_row;
+      last_addr      <= tile_start;
     end
   end
 
@@ -299,15 +299,12 @@ module dgv_cost_fill
       case (state)
         FillIdle: begin
           if (fetch_valid) begin
-            state     <= FillShare;
-            ctx_index <= fetch_index;
+            state       <= FillRun;
+            first_group <= !share_take || plan_first_group;
+            next_chunk  <= share_take ? last_end + 1'b1 : plan_first;
+            chunks_left <= share_take ? plan_rest : plan_chunks;
+            ctx_index   <= fetch_index;
           end
-        end
-        FillShare: begin
-          state       <= FillRun;
-          first_group <= !share_take || plan_first_group;
-          next_chunk  <= share_take ? last_end + 1'b1 : plan_first;
-          chunks_left <= share_take ? plan_rest : plan_chunks;
         end
         FillRun: begin
           if (can_alloc) begin
@@ -332,18 +329,16 @@ module dgv_cost_fill
   always_ff @(posedge clk) begin
     if (state == FillIdle) begin
       chunk_last         <= fetch_ctx.chunk_last;
-      first_group_chunks <= group_chunks;
+      first_group_chunks <= share_take ? plan_group_chunks : group_chunks;
       buf_rows           <= fetch_ctx.buf_rows;
       first_image_row    <= fetch_ctx.first_image_row;
       tile_low           <= tile_start[HalfAddr-1:0];
       tile_high          <= tile_start[AddrWidth-1:HalfAddr];
       stride             <= job.img_stride;
-    end else if (share_take) begin
-      first_group_chunks <= plan_group_chunks;
     end
   end
 
-  assign start      = state == FillShare;
+  assign start      = state == FillIdle && fetch_valid && !fetch_new;
   assign start_slot = share_take ? plan_slot : next_slot;
   assign done       = state == FillDone;
 
