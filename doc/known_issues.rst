@@ -49,21 +49,18 @@ there at present.
        not route.
    * - Hold slack at the fast corner is 10 to 28 ps in every routed unit.
      - make pnr-table. No unit misses, but the margin is thin.
-   * - The whole design meets 400 MHz in the layout estimate of synthesis by 10 ps only, and misses it by 80 ps
-       before buffering.
-     - make synth (2,260,694 cells, 1,164 macros), the second of two attempts in this release cycle. The
-       first attempt pipelined the cost channel's row address and the upsampler's line buffer writes (10 ps
-       short), the second kept each PE's own copy of the zigzag parameters, registered the store's norm
-       selects and split the boundary and layout address sums. The latest path of the estimate runs from a
-       PE's sum_start into its sums. Before buffering, the worst path runs in selection's slot tracker
-       (u_select.u_track.read_slot_q) through a fan-out of 130 and a 14-stage chain of AND-OR gates, which
-       has not been shortened. Layouts part from the estimate by up to 3 %, so a layout of the whole design
-       may still miss.
-   * - The cost channel misses its rate at L = 16 on levels 1 and 2.
-     - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
-       each need a fresh fill bound by read latency (cost_rate_l16). At T = 32 it costs no utilization
-       (cost waits 0.07 %, 87.30 % in top_util_hier_l16_t32). At T = 4 the cost channel is slower than the
-       PEs even at its nominal rate, and the hierarchical job reaches 49.12 % (top_util_hier_l16_t4).
+   * - The whole design misses 400 MHz in the layout estimate of synthesis by 22 ps, and by 62 ps before
+       buffering.
+     - make synth (2,273,730 cells, 434,040 flops, 639,341 µm², 1,164 macros) on the RTL of this release. The
+       estimate's worst path runs from a descriptor bit of the register block's shadow set through one
+       inverter into the descriptor port of an engine, which synthesis keeps as a hierarchy. The estimate
+       splits that flop-to-flop path at the port, and the engine's side of it has 150 ps to spare. The same
+       path had +1 ps in the previous run, and the 22 ps come from the launch clock latency that the estimate
+       now assumes for the register block. Before buffering, 94 endpoints miss, in the boundary unit's
+       layout divider (fan-out 32 from level_q), the pyramid's weigh_beat (fan-out 81 from in_beat) and
+       selection's layout multiplier (−43 ps). Selection's slot tracker, the worst path of the previous run
+       (−80 ps), is no longer among the 200 worst endpoints. No layout of the whole design has been made,
+       so the estimate is the only whole-design figure.
    * - Cost pixel buffers use 0.7 Mbit and 96 macros per channel.
      - The budget was about 0.6 Mbit.
    * - A held boundary read also holds the later image reads of its own engine.
@@ -104,9 +101,6 @@ there at present.
      - Verilator 5.052 does not substitute a hierarchical block with a parameter port (dgv_pe has
        BypassBeats), and its wrapper closes a false combinational loop through the PE interface. Every
        instance is compiled, so the engine testbench is built at -O1 to keep its build short.
-   * - One repeat in the code is not merged.
-     - dgv_cost_window and dgv_cost_census pass twelve edge signals port by port, where a packed struct per
-       image would do.
    * - The held-tile tests run on the RTL only.
      - top_held_export_error, top_held_map_error, top_held_read_error and top_held_abort count the tile
        commands that each engine takes inside dgv_top, so they cannot run on a gate-level netlist. A job of
