@@ -34,11 +34,13 @@ doc/known_issues.rst lists what is open):
   each with one recursion circuit per edge shared by both passes
 - tiles issued ahead of their release, so an engine prepares its next tile (costs, seeds) while the current
   one drains, and boundary exports staged per side into bursts of up to 16 beats
+- consecutive tiles over the same image rows share the cost channel's pixel chunks, so the cost channel
+  keeps ceil(L / 8) cycles per row at L = 16 on narrow coarse tiles
 - selection lends its result slots to the store as credits, so no write-port timing loses a node result;
   a read held behind a write in flight stops only its own read client
 - subpixel disparity in 12.4 fixed point, confidence, invalid marking at the left edge
 - register block with descriptor checks and reason codes, four-entry queue, shadow set, completion records,
-  interrupt, abort, and the error path for SLVERR and DECERR
+  interrupt, abort, and the error path for SLVERR and DECERR, also while both engines hold unfinished tiles
 - post-filter (uniqueness threshold, 3x3 median) and 2x joint bilateral upsampler, started by the
   scheduler after the final sweep
 
@@ -82,7 +84,7 @@ Verilator runs of the CI run recorded in doc/verification.rst unless a simulator
 | fixed point more than one disparity from double precision (model) | 0 % | at most 1 % | `make -C dv/model accuracy` |
 | non-occluded valid pixels within one disparity, 256x128 block / hierarchical job, L = 64 (RTL) | 99.8 % / 99.9 % | at least 95 % | `make test SUITE=top TEST=top_accuracy_block` / `TEST=top_accuracy_hier` |
 | zigzag period | 2L + 5 (133 cycles at L = 64) | 2L + 6 or less | `make test SUITE=engine` |
-| cost channel, cycles per level-0 row at levels 0 to 2, 200 cycles read latency | 8.00 at L = 64, 16.00 at L = 128, 2.00 to 2.34 at L = 16 | ceil(L / 8) | `make test SUITE=cost` |
+| cost channel, cycles per level-0 row at levels 0 to 2, 200 cycles read latency | 8.00 at L = 64, 16.00 at L = 128, 2.00 at L = 16 | ceil(L / 8) | `make test SUITE=cost` |
 | read DMA, 16-beat bursts at 200 cycles latency | 1 beat per cycle | | `make test SUITE=dma` |
 | line / branch coverage of every file of rtl/dgv_top.f, after written exclusions | 99.7 % / 99.4 % overall, every unit at 96.0 % / 97.4 % or more, 77 of 78 cover points hit and 1 waived | 90 % overall and per unit | `make coverage` |
 | formal proofs (doc/verification.rst, section 7) | 20 runs pass: FIFO and arbiter unbounded, the DMA, hazard, register and scheduler proofs bounded at 12 to 64 cycles | every run decided | `make formal` |
@@ -93,13 +95,13 @@ report before buffering, with the layout estimate of synthesis where the two dif
 
 | unit | worst slack | measured by |
 |---|---|---|
-| whole design (2,260,694 cells, 432,976 flops, 639,300 µm², 1,164 macros) | +10 ps in the layout estimate, −80 ps before buffering (see doc/known_issues.rst) | `make synth` |
-| register block / scheduler | +256 ps / +166 ps, +250 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` / `TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
+| whole design (2,273,730 cells, 434,040 flops, 639,341 µm², 1,164 macros) | −22 ps in the layout estimate, −62 ps before buffering (see doc/known_issues.rst) | `make synth` |
+| register block / scheduler | +256 ps / +164 ps, +249 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` / `TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
 | both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
-| cost channel / pyramid | +154 ps, +257 ps in the layout estimate / +83 ps | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
+| cost channel / pyramid | +154 ps, +238 ps in the layout estimate / +83 ps | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
 | node-plane store (64 rows, 450 macros, 45,166 flops) | +110 ps, +11 ps in the layout estimate | `make synth TOP=dgv_nodeplane_flat FILELIST=dv/unit/nodeplane/nodeplane_flat.f` |
 | message array (64 PEs) | −306 ps before buffering, +24 ps in the layout estimate | `make synth TOP=dgv_msg_array_flat FILELIST=dv/unit/pe/pe_flat.f` |
-| selection | +62 ps, +45 ps in the layout estimate | `make synth TOP=dgv_select_flat FILELIST=dv/unit/select/select_flat.f` |
+| selection | +187 ps, +305 ps in the layout estimate | `make synth TOP=dgv_select_flat FILELIST=dv/unit/select/select_flat.f` |
 | boundary unit | +85 ps, +217 ps in the layout estimate | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
 | post-filter / upsampler | +213 ps / +261 ps, +347 ps in the layout estimate | `make synth TOP=dgv_postfilter_flat FILELIST=dv/unit/post/post_flat.f` / `TOP=dgv_upsample_flat FILELIST=dv/unit/post/post_flat.f` |
 
@@ -111,11 +113,11 @@ routed netlist was proved equal to its RTL (`make equiv`). Slacks are in ps.
 |---|---|---|---|---|---|---|---|---|---|---|
 | dgv_pe | 8,381 | 0 | 1,111 | 43.5 % | +665 | +28 | +1,340 | +22 | 0 | 0 |
 | dgv_regs_flat | 33,788 | 0 | 4,722 | 43.2 % | +710 | +62 | +1,284 | +27 | 0 | 0 |
-| dgv_sched_flat | 9,055 | 0 | 1,182 | 17.6 % | +371 | +16 | +1,396 | +18 | 0 | 0 |
+| dgv_sched_flat | 9,010 | 0 | 1,178 | 17.6 % | +385 | +16 | +1,427 | +22 | 0 | 0 |
 | dgv_dma_flat | 76,423 | 0 | 10,091 | 46.9 % | +974 | +38 | +1,266 | +25 | 0 | 0 |
-| dgv_cost_flat | 135,722 | 96 | 43,756 | 42.1 % | +679 | +63 | +1,231 | +10 | 0 | 0 |
+| dgv_cost_flat | 138,569 | 96 | 43,986 | 42.1 % | +797 | +64 | +1,269 | +12 | 0 | 0 |
 | dgv_pyramid_flat | 42,903 | 0 | 5,642 | 44.7 % | +494 | +50 | +1,286 | +25 | 0 | 0 |
-| dgv_select_flat | 224,788 | 0 | 32,757 | 44.4 % | +400 | +41 | +1,214 | +17 | 0 | 0 |
+| dgv_select_flat | 219,049 | 0 | 32,218 | 43.7 % | +413 | +43 | +1,272 | +19 | 0 | 0 |
 | dgv_boundary_flat | 49,801 | 8 | 8,755 | 46.8 % | +339 | +27 | +1,203 | +14 | 0 | 0 |
 | dgv_postfilter_flat | 33,640 | 22 | 9,487 | 43.1 % | +591 | +38 | +1,262 | +17 | 0 | 0 |
 | dgv_upsample_flat | 57,780 | 34 | 15,973 | 43.1 % | +474 | +35 | +1,333 | +14 | 0 | 0 |
@@ -131,5 +133,6 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 ## Release status
 
 This is not release 1.0. The message array and the store do not route, dgv_engine and dgv_top have not been
-laid out, and the whole design meets 400 MHz in the layout estimate of synthesis by 10 ps only.
+laid out, and the whole design misses 400 MHz in the layout estimate of synthesis by 22 ps at a port of the
+engine hierarchy.
 doc/known_issues.rst lists each item with its figures. No data corruption or hang is known.
