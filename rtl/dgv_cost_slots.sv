@@ -89,12 +89,12 @@ module dgv_cost_slots
   logic [SlotEntries-1:0][ ChunkWidth-1:0] chunk_view;
   logic [SlotEntries-1:0][BufRowWidth-1:0] done_view;
 
-  assign owned_view  = SlotEntries'(owned);
-  assign ctx_view    = SlotEntries'(slot_ctx);
-  assign chase_view  = SlotEntries'(chase);
+  assign owned_view = SlotEntries'(owned);
+  assign ctx_view = SlotEntries'(slot_ctx);
+  assign chase_view = SlotEntries'(chase);
   assign shared_view = SlotEntries'(shared);
-  assign chunk_view  = (SlotEntries * ChunkWidth)'(slot_chunk);
-  assign done_view   = (SlotEntries * BufRowWidth)'(rows_done);
+  assign chunk_view = (SlotEntries * ChunkWidth)'(slot_chunk);
+  assign done_view = (SlotEntries * BufRowWidth)'(rows_done);
 
   function automatic logic [SlotWidth-1:0] wrap(input logic [SlotWidth:0] slot);
     return (slot >= (SlotWidth + 1)'(Slots)) ? SlotWidth'(slot - (SlotWidth + 1)'(Slots))
