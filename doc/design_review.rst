@@ -67,10 +67,9 @@ fix, and the test or run that covers it.
    * - R8
      - level 2 with 1 to 3 beat strided bursts: 16 bursts in flight cover only 195 cycles of latency
      - missed target
-     - pixel buffers hold 64-byte row chunks, so image reads are four beats or more, and a tile shares
-       the chunks that it has in common with the tile before it
-     - cost_rate_l64, cost_rate_l128 and cost_rate_l16 at 200 cycles mean read latency, passing at
-       ceil(L / 8) cycles per level-0 row at levels 0 to 2
+     - pixel buffers hold 64-byte row chunks, so image reads are four beats or more
+     - cost_rate_l64, cost_rate_l128 and cost_rate_l16 at 200 cycles mean read latency; L = 16 misses at
+       levels 1 and 2 (known issue)
    * - R9
      - the next zigzag needs norms formed after the previous zigzag's last disparity, and the truncation
        inside the recursion makes a 3.1 ns path

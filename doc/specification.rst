@@ -377,16 +377,6 @@ at the next step, so neither carries through more than 20 bits in a cycle. A fil
 the run of free slots ahead of its ring position, and its group and row registers load whenever no group is
 open, so the allocation decision drives only the ring state.
 
-Neighbouring tiles of a row band overlap by OV nodes, and their census windows and 64-byte chunks reach
-further, so a tile often needs chunks that the tile before it in the same channel has already read. A tile
-whose buffer rows and row address equal those of the tile filled before it, and whose chunks start within that
-tile's chunks and reach at least as far, shares the overlapping chunks and reads only those beyond them. A
-shared slot serves both contexts, and the release of the earlier tile hands it to the later one instead of
-freeing it. The fill unit plans the share from the fetched context in one cycle and checks it against the slot
-ring in the next. If the earlier tile has already released one of the chunks, the later tile reads all of its
-chunks. Without the share, the three chunks of a 128-column coarse tile fill the left ring until the tile's
-last pair, and the next tile's later chunks arrive too late to keep the rate at L = 16 (section 7.2).
-
 4.5 Selection
 -------------
 
@@ -695,28 +685,25 @@ more rows per step. The first tile's fill is charged to job start.
 7.2 Cost channel at L = 16
 --------------------------
 
-The cost channel keeps ceil(L / 8) = 2 cycles per level-0 row at levels 0 to 2 at L = 16 (cost_rate_l16,
-which fails a level that runs more than 1 % slower). Before tiles shared chunks (section 4.4), it took 2.15
-and 2.34 cycles at levels 1 and 2, because every narrow coarse tile read again the chunks of the tile before
-it, and the left ring freed those only at that tile's last pair. The accounts of the same hierarchical job at
-L = 16 are listed below, before and after the change. They were measured by make test SUITE=top
-TEST=top_util_hier_l16_t32 and TEST=top_util_hier_l16_t4 in Verilator.
+The cost channel takes 2.15 and 2.34 cycles per level-0 row at levels 1 and 2 at L = 16, against
+ceil(L / 8) = 2 (cost_rate_l16). The accounts of the same hierarchical job at L = 16 show where this
+matters. They were measured by make test SUITE=top TEST=top_util_hier_l16_t32 and TEST=top_util_hier_l16_t4
+in the team simulator.
 
-=====================================  ========  ========  ========  ========
-figure                                 T = 32    T = 32    T = 4     T = 4
-                                       before    after     before    after
-=====================================  ========  ========  ========  ========
-step at levels 1 and 2, cycles         1184      1184      148       148
-costs of a step at rate 2, cycles      256       256       256       256
-store waits for costs                  0.07 %    0.07 %    22.65 %   9.19 %
-utilization                            87.30 %   87.71 %   49.12 %   56.84 %
-=====================================  ========  ========  ========  ========
+=====================================  ===============  ===============
+figure                                 T = 32           T = 4
+=====================================  ===============  ===============
+step at levels 1 and 2, cycles         1184             148
+costs of a step at rate 2, cycles      256              256
+store waits for costs                  0.07 %           21.33 %
+utilization                            87.58 %          49.55 %
+=====================================  ===============  ===============
 
 At T = 32, which is the specification's pairing for L = 16, a step lasts more than four times as long as its
-costs take, and the only cost wait is the window fill of the first tile at level 2. At T = 4 the cost
-channel is slower than the PEs at levels 1 and 2 even at its nominal rate. There the shared chunks shortened
-level 1 of the job from 26,488 to 14,068 cycles, and the cost waits that remain come from the nominal rate
-and from the first fill of each tile.
+costs take even at the missed rate, and the only cost wait is the window fill of the first tile at level 2.
+The missed rate therefore costs no utilization there, nor at the other pairs (T = 8 at L = 64 and T = 4 at
+L = 128), which do not miss. At T = 4 the cost channel is slower than the PEs at levels 1 and 2 even at its
+nominal rate, and the missed rate lengthens those levels by about 7 % and 17 %.
 
 7.3 Frame rate
 --------------

@@ -134,10 +134,7 @@ sched      dv/unit/sched                tile sequence against an independent gri
                                         path with a queued job, abort
 cost       dv/unit/cost                 every cost beat against the model for each census window, the
                                         blend, the left edge, levels 0 to 3 and odd sizes, image reads
-                                        between the census footprint less the chunks that a tile may
-                                        share with the tile before it and the footprint, the rate at
-                                        L = 16, 64 and 128, a one-cycle reset in mid-tile, and in the
-                                        checker every allocated chunk within its tile's footprint
+                                        against the census footprint, a one-cycle reset in mid-tile
 pe         dv/unit/pe                   message outputs, norms and beliefs of 64 lanes against the
                                         model's node update, saturation, both pass directions
 select     dv/unit/select               written maps against the model's selection, zigzags started

@@ -201,12 +201,6 @@ module dgv_cost
   logic  [    BufRowWidth-1:0] right_alloc_rows;
   logic                        right_fill_valid;
   logic  [ RightSlotWidth-1:0] right_fill_slot;
-  logic                        right_share_valid;
-  logic  [ RightSlotWidth-1:0] right_share_slot;
-  logic  [       ChunkWidth:0] right_share_count;
-  logic                        right_share_ctx;
-  logic  [     ChunkWidth-1:0] right_share_chunk;
-  logic                        right_share_ready;
   logic  [      LeftSlots-1:0] left_available;
   logic  [      LeftSlots-1:0] left_chase;
   logic                        left_alloc_valid;
@@ -217,12 +211,6 @@ module dgv_cost
   logic  [    BufRowWidth-1:0] left_alloc_rows;
   logic                        left_fill_valid;
   logic  [  LeftSlotWidth-1:0] left_fill_slot;
-  logic                        left_share_valid;
-  logic  [  LeftSlotWidth-1:0] left_share_slot;
-  logic  [       ChunkWidth:0] left_share_count;
-  logic                        left_share_ctx;
-  logic  [     ChunkWidth-1:0] left_share_chunk;
-  logic                        left_share_ready;
   logic  [GroupCountWidth-1:0] fill_count;
 
   logic                        right_req_valid;
@@ -258,12 +246,6 @@ module dgv_cost
       .alloc_rows       (right_alloc_rows),
       .available        (right_available),
       .chase            (right_chase),
-      .share_valid      (right_share_valid),
-      .share_slot       (right_share_slot),
-      .share_count      (right_share_count),
-      .share_ctx        (right_share_ctx),
-      .share_chunk      (right_share_chunk),
-      .share_ready      (right_share_ready),
       .fill_valid       (right_fill_valid),
       .fill_slot        (right_fill_slot),
       .fill_count       (fill_count),
@@ -299,12 +281,6 @@ module dgv_cost
       .alloc_rows       (left_alloc_rows),
       .available        (left_available),
       .chase            (left_chase),
-      .share_valid      (left_share_valid),
-      .share_slot       (left_share_slot),
-      .share_count      (left_share_count),
-      .share_ctx        (left_share_ctx),
-      .share_chunk      (left_share_chunk),
-      .share_ready      (left_share_ready),
       .fill_valid       (left_fill_valid),
       .fill_slot        (left_fill_slot),
       .fill_count       (fill_count),
@@ -343,12 +319,6 @@ module dgv_cost
       .done          (right_done),
       .available     (right_available),
       .chase         (right_chase),
-      .share_valid   (right_share_valid),
-      .share_slot    (right_share_slot),
-      .share_count   (right_share_count),
-      .share_ctx     (right_share_ctx),
-      .share_chunk   (right_share_chunk),
-      .share_ready   (right_share_ready),
       .alloc_valid   (right_alloc_valid),
       .alloc_slot    (right_alloc_slot),
       .alloc_count   (right_alloc_count),
@@ -387,12 +357,6 @@ module dgv_cost
       .done          (left_done),
       .available     (left_available),
       .chase         (left_chase),
-      .share_valid   (left_share_valid),
-      .share_slot    (left_share_slot),
-      .share_count   (left_share_count),
-      .share_ctx     (left_share_ctx),
-      .share_chunk   (left_share_chunk),
-      .share_ready   (left_share_ready),
       .alloc_valid   (left_alloc_valid),
       .alloc_slot    (left_alloc_slot),
       .alloc_count   (left_alloc_count),

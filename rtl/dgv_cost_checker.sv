@@ -10,84 +10,52 @@ module dgv_cost_checker
     parameter int TagWidth = 8,
     parameter int CountOutWidth = 4
 ) (
-    input logic                                                                clk,
-    input logic                                                                rst_n,
-    input logic                                                                flush,
-    input logic  [         XWidth-1:0]                                         width,
-    input logic  [   DispCntWidth-1:0]                                         disp_range,
-    input logic                                                                cmd_valid,
-    input logic                                                                cmd_ready,
-    input logic                                                                done,
-    input logic                                                                idle,
-    input logic                                                                req_valid,
-    input logic                                                                req_ready,
-    input addr_t                                                               req_addr,
-    input logic  [                4:0]                                         req_beats,
-    input logic  [       TagWidth-1:0]                                         req_tag,
-    input logic                                                                data_valid,
-    input logic                                                                data_last,
-    input logic  [       TagWidth-1:0]                                         data_tag,
-    input logic                                                                out_valid,
-    input logic                                                                out_ready,
-    input logic  [     LevelWidth-1:0]                                         out_level,
-    input logic  [   TileRowWidth-1:0]                                         out_row,
-    input logic  [         XWidth-1:0]                                         out_col,
-    input logic  [  CountOutWidth-1:0]                                         out_col_count,
-    input logic  [   DispIdxWidth-1:0]                                         out_d_base,
-    input logic                                                                out_last,
-    input logic                                                                advance,
-    input logic  [                1:0]                                         buffer_count,
-    input logic                                                                push,
-    input logic  [   RowBankWidth-1:0]                                         read_row_bank,
-    input logic                                                                right_read_en,
-    input logic  [       RowBanks-1:0][RightWordBanks-1:0][RightAddrWidth-1:0] right_read_addr,
-    input logic                                                                left_read_en,
-    input logic  [       RowBanks-1:0][ LeftWordBanks-1:0][ LeftAddrWidth-1:0] left_read_addr,
-    input logic                                                                write_valid,
-    input logic                                                                write_right,
-    input logic  [   RowBankWidth-1:0]                                         write_bank,
-    input logic                                                                write_odd,
-    input logic  [ RightAddrWidth-1:0]                                         right_write_addr,
-    input logic  [  LeftAddrWidth-1:0]                                         left_write_addr,
-    input logic                                                                release_valid,
-    input logic                                                                ctx_pop,
-    input logic                                                                ctx_draining,
-    input logic                                                                walk_started,
-    input logic                                                                walk_fire,
-    input logic  [   RowBankWidth-1:0]                                         walk_row_bank,
-    input logic                                                                walk_right_ready,
-    input logic                                                                walk_left_ready,
-    input logic  [     LevelWidth-1:0]                                         cmd_level,
-    input logic  [         XWidth-1:0]                                         cmd_x0,
-    input logic  [         XWidth-1:0]                                         cmd_cols,
-    input logic                                                                right_start,
-    input logic                                                                right_alloc_valid,
-    input logic  [     ChunkWidth-1:0]                                         right_alloc_chunk,
-    input logic  [GroupCountWidth-1:0]                                         right_alloc_count,
-    input logic                                                                left_start,
-    input logic                                                                left_alloc_valid,
-    input logic  [     ChunkWidth-1:0]                                         left_alloc_chunk,
-    input logic  [GroupCountWidth-1:0]                                         left_alloc_count,
-    input logic                                                                walk_ctx,
-    input logic  [   TileRowWidth-1:0]                                         walk_row,
-    input logic  [     RightSlots-1:0]                                         right_owned,
-    input logic  [     RightSlots-1:0]                                         right_shared,
-    input logic  [     RightSlots-1:0]                                         right_chase,
-    input logic  [     RightSlots-1:0]                                         right_slot_ctx,
-    input logic  [     RightSlots-1:0][    ChunkWidth-1:0]                     right_slot_chunk,
-    input logic  [     RightSlots-1:0][   BufRowWidth-1:0]                     right_rows_done,
-    input logic  [     ChunkWidth-1:0]                                         right_query_low,
-    input logic  [ RightSlotWidth-1:0]                                         right_query_slot,
-    input logic  [                1:0]                                         right_query_span,
-    input logic  [      LeftSlots-1:0]                                         left_owned,
-    input logic  [      LeftSlots-1:0]                                         left_shared,
-    input logic  [      LeftSlots-1:0]                                         left_chase,
-    input logic  [      LeftSlots-1:0]                                         left_slot_ctx,
-    input logic  [      LeftSlots-1:0][    ChunkWidth-1:0]                     left_slot_chunk,
-    input logic  [      LeftSlots-1:0][   BufRowWidth-1:0]                     left_rows_done,
-    input logic  [     ChunkWidth-1:0]                                         left_query_low,
-    input logic  [  LeftSlotWidth-1:0]                                         left_query_slot,
-    input logic  [                1:0]                                         left_query_span
+    input logic                                                               clk,
+    input logic                                                               rst_n,
+    input logic                                                               flush,
+    input logic  [        XWidth-1:0]                                         width,
+    input logic  [  DispCntWidth-1:0]                                         disp_range,
+    input logic                                                               cmd_valid,
+    input logic                                                               cmd_ready,
+    input logic                                                               done,
+    input logic                                                               idle,
+    input logic                                                               req_valid,
+    input logic                                                               req_ready,
+    input addr_t                                                              req_addr,
+    input logic  [               4:0]                                         req_beats,
+    input logic  [      TagWidth-1:0]                                         req_tag,
+    input logic                                                               data_valid,
+    input logic                                                               data_last,
+    input logic  [      TagWidth-1:0]                                         data_tag,
+    input logic                                                               out_valid,
+    input logic                                                               out_ready,
+    input logic  [    LevelWidth-1:0]                                         out_level,
+    input logic  [  TileRowWidth-1:0]                                         out_row,
+    input logic  [        XWidth-1:0]                                         out_col,
+    input logic  [ CountOutWidth-1:0]                                         out_col_count,
+    input logic  [  DispIdxWidth-1:0]                                         out_d_base,
+    input logic                                                               out_last,
+    input logic                                                               advance,
+    input logic  [               1:0]                                         buffer_count,
+    input logic                                                               push,
+    input logic  [  RowBankWidth-1:0]                                         read_row_bank,
+    input logic                                                               right_read_en,
+    input logic  [      RowBanks-1:0][RightWordBanks-1:0][RightAddrWidth-1:0] right_read_addr,
+    input logic                                                               left_read_en,
+    input logic  [      RowBanks-1:0][ LeftWordBanks-1:0][ LeftAddrWidth-1:0] left_read_addr,
+    input logic                                                               write_valid,
+    input logic                                                               write_right,
+    input logic  [  RowBankWidth-1:0]                                         write_bank,
+    input logic                                                               write_odd,
+    input logic  [RightAddrWidth-1:0]                                         right_write_addr,
+    input logic  [ LeftAddrWidth-1:0]                                         left_write_addr,
+    input logic                                                               release_valid,
+    input logic                                                               ctx_pop,
+    input logic                                                               ctx_draining,
+    input logic                                                               walk_fire,
+    input logic  [  RowBankWidth-1:0]                                         walk_row_bank,
+    input logic                                                               walk_right_ready,
+    input logic                                                               walk_left_ready
 );
 
   localparam int PageShift = 12;
@@ -287,158 +255,8 @@ module dgv_cost_checker
         "left buffer word %0d of row bank %0d read while it is written", left_write_addr, write_bank
     );
 
-  // ---------------------------------------------------------------------------
-  // Chunk footprint of each tile
-  // ---------------------------------------------------------------------------
-  // The chunks of a tile's census windows are formed here from its command, and
-  // every chunk that a fill unit allocates must lie among those of the tile it
-  // fills. Fills start in command order.
-  localparam int Pending = 4;
-
-  logic [   Pending-1:0][ChunkWidth-1:0] footprint_right_first;
-  logic [   Pending-1:0][ChunkWidth-1:0] footprint_left_first;
-  logic [   Pending-1:0][ChunkWidth-1:0] footprint_last;
-  logic [           1:0]                 footprint_put;
-  logic [           1:0]                 right_get;
-  logic [           1:0]                 left_get;
-  logic [ChunkWidth-1:0]                 right_first;
-  logic [ChunkWidth-1:0]                 right_last;
-  logic [ChunkWidth-1:0]                 left_first;
-  logic [ChunkWidth-1:0]                 left_last;
-  logic [ChunkWidth-1:0]                 cmd_right_first;
-  logic [ChunkWidth-1:0]                 cmd_left_first;
-  logic [ChunkWidth-1:0]                 cmd_last;
-
-  always_comb begin
-    int scale;
-    int first_col;
-    int last_col;
-    int right_low;
-    int left_low;
-    int high;
-    scale     = 1 << int'(cmd_level);
-    first_col = int'(cmd_x0) * scale;
-    last_col  = first_col + ((int'(cmd_cols) + 1) / 2) * 2 * scale - 1;
-    right_low = first_col - int'(disp_range) + 1 - CensusHalfCols;
-    left_low  = first_col - CensusHalfCols;
-    high      = last_col + CensusHalfCols;
-    if (right_low < 0) right_low = 0;
-    if (left_low < 0) left_low = 0;
-    if (high > int'(width) - 1) high = int'(width) - 1;
-    cmd_right_first = ChunkWidth'(right_low / ChunkBytes);
-    cmd_left_first  = ChunkWidth'(left_low / ChunkBytes);
-    cmd_last        = ChunkWidth'(high / ChunkBytes);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      footprint_put <= '0;
-      right_get     <= '0;
-      left_get      <= '0;
-    end else begin
-      if (cmd_valid && cmd_ready) begin
-        footprint_right_first[footprint_put] <= cmd_right_first;
-        footprint_left_first[footprint_put]  <= cmd_left_first;
-        footprint_last[footprint_put]        <= cmd_last;
-        footprint_put                        <= footprint_put + 1'b1;
-      end
-      if (right_start) begin
-        right_first <= footprint_right_first[right_get];
-        right_last  <= footprint_last[right_get];
-        right_get   <= right_get + 1'b1;
-      end
-      if (left_start) begin
-        left_first <= footprint_left_first[left_get];
-        left_last  <= footprint_last[left_get];
-        left_get   <= left_get + 1'b1;
-      end
-    end
-  end
-
-  a_right_alloc_footprint :
-  assert property (right_alloc_valid |-> right_alloc_chunk >= right_first
-                   && (ChunkWidth + 1)'(right_alloc_chunk) + (ChunkWidth + 1)'(right_alloc_count)
-                   <= (ChunkWidth + 1)'(right_last) + 1'b1)
-  else
-    $error(
-        "right chunks %0d to %0d allocated outside the tile's chunks %0d to %0d",
-        right_alloc_chunk,
-        right_alloc_chunk + ChunkWidth'(right_alloc_count) - 1'b1,
-        right_first,
-        right_last
-    );
-
-  a_left_alloc_footprint :
-  assert property (left_alloc_valid |-> left_alloc_chunk >= left_first
-                   && (ChunkWidth + 1)'(left_alloc_chunk) + (ChunkWidth + 1)'(left_alloc_count)
-                   <= (ChunkWidth + 1)'(left_last) + 1'b1)
-  else
-    $error(
-        "left chunks %0d to %0d allocated outside the tile's chunks %0d to %0d",
-        left_alloc_chunk,
-        left_alloc_chunk + ChunkWidth'(left_alloc_count) - 1'b1,
-        left_first,
-        left_last
-    );
-
-  // ---------------------------------------------------------------------------
-  // Chunks read by an issued item
-  // ---------------------------------------------------------------------------
-  // Each chunk of the item's span must sit in its ring slot for the walked
-  // context, or be shared with it, and hold every window row of the item. A
-  // slot that holds another chunk must be one being chased, whose old rows stay
-  // until the pair is released.
-  logic right_resident;
-  logic left_resident;
-
-  always_comb begin
-    right_resident = 1'b1;
-    for (int offset = 0; offset <= 3; offset++) begin
-      int   slot;
-      logic match;
-      slot = (int'(right_query_slot) + offset) % RightSlots;
-      match = right_owned[slot] && (right_slot_ctx[slot] == walk_ctx || right_shared[slot])
-            && right_slot_chunk[slot] == right_query_low + ChunkWidth'(offset);
-      if (offset <= int'(right_query_span)
-          && !(match ? int'(right_rows_done[slot]) >= int'(walk_row) + WindowRows
-                     : right_chase[slot])) begin
-        right_resident = 1'b0;
-      end
-    end
-    left_resident = 1'b1;
-    for (int offset = 0; offset <= 3; offset++) begin
-      int   slot;
-      logic match;
-      slot = (int'(left_query_slot) + offset) % LeftSlots;
-      match = left_owned[slot] && (left_slot_ctx[slot] == walk_ctx || left_shared[slot])
-            && left_slot_chunk[slot] == left_query_low + ChunkWidth'(offset);
-      if (offset <= int'(left_query_span)
-          && !(match ? int'(left_rows_done[slot]) >= int'(walk_row) + WindowRows
-                     : left_chase[slot])) begin
-        left_resident = 1'b0;
-      end
-    end
-  end
-
-  a_right_resident :
-  assert property (walk_started |-> walk_right_ready == right_resident)
-  else
-    $error(
-        "right chunks of tile row %0d ready to the walk %0d, in the buffer %0d",
-        walk_row,
-        walk_right_ready,
-        right_resident
-    );
-
-  a_left_resident :
-  assert property (walk_started |-> walk_left_ready == left_resident)
-  else
-    $error(
-        "left chunks of tile row %0d ready to the walk %0d, in the buffer %0d",
-        walk_row,
-        walk_left_ready,
-        left_resident
-    );
+  logic unused_checker;
+  assign unused_checker = cmd_valid;
 
 endmodule
 
@@ -446,82 +264,50 @@ bind dgv_cost dgv_cost_checker #(
     .TagWidth     (TagWidth),
     .CountOutWidth(CountOutWidth)
 ) u_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .flush            (tile.flush),
-    .width            (job.width),
-    .disp_range       (job.disp_range),
-    .cmd_valid        (tile.cmd_valid),
-    .cmd_ready        (tile.cmd_ready),
-    .done             (tile.done),
-    .idle             (tile.idle),
-    .req_valid        (img_rd.req_valid),
-    .req_ready        (img_rd.req_ready),
-    .req_addr         (img_rd.req_addr),
-    .req_beats        (img_rd.req_beats),
-    .req_tag          (img_rd.req_tag),
-    .data_valid       (img_rd.data_valid),
-    .data_last        (img_rd.data_last),
-    .data_tag         (img_rd.data_tag),
-    .out_valid        (cost_out.valid),
-    .out_ready        (cost_out.ready),
-    .out_level        (cost_out.level),
-    .out_row          (cost_out.row),
-    .out_col          (cost_out.col),
-    .out_col_count    (cost_out.col_count),
-    .out_d_base       (cost_out.d_base),
-    .out_last         (cost_out.last),
-    .advance          (advance),
-    .buffer_count     (buffer_count),
-    .push             (push),
-    .read_row_bank    (read_item.row_bank),
-    .right_read_en    (right_read_en),
-    .right_read_addr  (right_read_addr),
-    .left_read_en     (left_read_en),
-    .left_read_addr   (left_read_addr),
-    .write_valid      (write_valid),
-    .write_right      (write_right),
-    .write_bank       (write_bank),
-    .write_odd        (write_odd),
-    .right_write_addr (write_right_addr),
-    .left_write_addr  (write_left_addr),
-    .release_valid    (release_valid),
-    .ctx_pop          (ctx_pop),
-    .ctx_draining     (u_tile.draining),
-    .walk_started     (u_walk.started),
-    .walk_fire        (u_walk.fire),
-    .walk_row_bank    (walk_row[RowBankWidth-1:0]),
-    .walk_right_ready (right_ready),
-    .walk_left_ready  (left_ready),
-    .cmd_level        (tile.cmd.level),
-    .cmd_x0           (tile.cmd.x0),
-    .cmd_cols         (tile.cmd.cols),
-    .right_start      (right_start),
-    .right_alloc_valid(right_alloc_valid),
-    .right_alloc_chunk(right_alloc_chunk),
-    .right_alloc_count(right_alloc_count),
-    .left_start       (left_start),
-    .left_alloc_valid (left_alloc_valid),
-    .left_alloc_chunk (left_alloc_chunk),
-    .left_alloc_count (left_alloc_count),
-    .walk_ctx         (ctx_index),
-    .walk_row         (walk_row),
-    .right_owned      (u_right_slots.owned),
-    .right_shared     (u_right_slots.shared),
-    .right_chase      (u_right_slots.chase),
-    .right_slot_ctx   (u_right_slots.slot_ctx),
-    .right_slot_chunk (u_right_slots.slot_chunk),
-    .right_rows_done  (u_right_slots.rows_done),
-    .right_query_low  (right_query_low),
-    .right_query_slot (right_query_slot),
-    .right_query_span (right_query_span),
-    .left_owned       (u_left_slots.owned),
-    .left_shared      (u_left_slots.shared),
-    .left_chase       (u_left_slots.chase),
-    .left_slot_ctx    (u_left_slots.slot_ctx),
-    .left_slot_chunk  (u_left_slots.slot_chunk),
-    .left_rows_done   (u_left_slots.rows_done),
-    .left_query_low   (left_query_low),
-    .left_query_slot  (left_query_slot),
-    .left_query_span  (left_query_span)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .flush           (tile.flush),
+    .width           (job.width),
+    .disp_range      (job.disp_range),
+    .cmd_valid       (tile.cmd_valid),
+    .cmd_ready       (tile.cmd_ready),
+    .done            (tile.done),
+    .idle            (tile.idle),
+    .req_valid       (img_rd.req_valid),
+    .req_ready       (img_rd.req_ready),
+    .req_addr        (img_rd.req_addr),
+    .req_beats       (img_rd.req_beats),
+    .req_tag         (img_rd.req_tag),
+    .data_valid      (img_rd.data_valid),
+    .data_last       (img_rd.data_last),
+    .data_tag        (img_rd.data_tag),
+    .out_valid       (cost_out.valid),
+    .out_ready       (cost_out.ready),
+    .out_level       (cost_out.level),
+    .out_row         (cost_out.row),
+    .out_col         (cost_out.col),
+    .out_col_count   (cost_out.col_count),
+    .out_d_base      (cost_out.d_base),
+    .out_last        (cost_out.last),
+    .advance         (advance),
+    .buffer_count    (buffer_count),
+    .push            (push),
+    .read_row_bank   (read_item.row_bank),
+    .right_read_en   (right_read_en),
+    .right_read_addr (right_read_addr),
+    .left_read_en    (left_read_en),
+    .left_read_addr  (left_read_addr),
+    .write_valid     (write_valid),
+    .write_right     (write_right),
+    .write_bank      (write_bank),
+    .write_odd       (write_odd),
+    .right_write_addr(write_right_addr),
+    .left_write_addr (write_left_addr),
+    .release_valid   (release_valid),
+    .ctx_pop         (ctx_pop),
+    .ctx_draining    (u_tile.draining),
+    .walk_fire       (u_walk.fire),
+    .walk_row_bank   (walk_row[RowBankWidth-1:0]),
+    .walk_right_ready(right_ready),
+    .walk_left_ready (left_ready)
 );

@@ -8,12 +8,6 @@
 // least the chunks of the first pair, so the walk can follow its rows as they
 // arrive. Later groups wait for two free slots, which halves the reads in
 // flight for the same latency, unless the walk already needs the next chunk.
-//
-// A tile over the same buffer rows as the tile filled before it, whose chunks
-// start within that tile's and reach at least as far, takes the overlapping
-// chunks from their slots and reads only the chunks beyond them. Narrow coarse
-// tiles then fill ahead of their walk instead of waiting for the slots that
-// the tile before them holds until its end.
 module dgv_cost_fill
   import dgv_pkg::*;
   import dgv_cost_pkg::*;
@@ -38,12 +32,6 @@ module dgv_cost_fill
     // Slot ring
     input  logic      [          Slots-1:0] available,
     input  logic      [          Slots-1:0] chase,
-    output logic                            share_valid,
-    output logic      [      SlotWidth-1:0] share_slot,
-    output logic      [       ChunkWidth:0] share_count,
-    output logic                            share_ctx,
-    output logic      [     ChunkWidth-1:0] share_chunk,
-    input  logic                            share_ready,
     output logic                            alloc_valid,
     output logic      [      SlotWidth-1:0] alloc_slot,
     output logic      [GroupCountWidth-1:0] alloc_count,
@@ -202,81 +190,6 @@ module dgv_cost_fill
   assign group_low = {1'b0, tile_low} + (HalfAddr + 1)'({next_chunk, 6'b0});
 
   // ---------------------------------------------------------------------------
-  // Chunks shared with the tile filled before
-  // ---------------------------------------------------------------------------
-  // The share is planned from the fetched context while the fill waits to
-  // start, and from the new context in the cycle its entry is written, so the
-  // start cycle only checks the plan against the slot ring. Neither the
-  // context mux nor the ring then reaches the fill counters in one cycle.
-  logic                              last_valid;
-  logic                              last_ctx;
-  logic        [       ChunkWidth:0] last_first;
-  logic        [       ChunkWidth:0] last_end;
-  logic        [      SlotWidth-1:0] last_base;
-  logic        [    BufRowWidth-1:0] last_rows;
-  logic signed [         YWidth+1:0] last_image_row;
-  addr_t                             last_addr;
-  addr_t                             tile_start;
-  logic        [GroupCountWidth-1:0] group_chunks;
-  logic        [       ChunkWidth:0] first_high;
-  logic                              plan_share;
-  logic        [       ChunkWidth:0] plan_first;
-  logic        [       ChunkWidth:0] plan_chunks;
-  logic        [       ChunkWidth:0] plan_rest;
-  logic                              plan_first_group;
-  logic        [GroupCountWidth-1:0] plan_group_chunks;
-  logic        [      SlotWidth-1:0] plan_slot;
-  logic        [       ChunkWidth:0] plan_count;
-  logic                              share_take;
-
-  assign tile_start   = Right ? fetch_ctx.right_row_addr : fetch_ctx.left_row_addr;
-  assign group_chunks = Right ? fetch_ctx.right_group : fetch_ctx.left_group;
-  assign first_high   = first_chunk + (ChunkWidth + 1)'(group_chunks) - 1'b1;
-
-  always_ff @(posedge clk) begin
-    if (state == FillIdle || fetch_new) begin
-      plan_share <= last_valid && last_ctx != fetch_index && last_rows == fetch_ctx.buf_rows
-                  && last_image_row == fetch_ctx.first_image_row && last_addr == tile_start
-                  && first_chunk >= last_first && first_chunk <= last_end
-                  && (ChunkWidth + 1)'(fetch_ctx.chunk_last) >= last_end;
-      plan_first <= first_chunk;
-      plan_chunks <= (ChunkWidth + 1)'(fetch_ctx.chunk_last) - first_chunk + 1'b1;
-      plan_rest <= (ChunkWidth + 1)'(fetch_ctx.chunk_last) - last_end;
-      plan_first_group <= last_end < first_high;
-      plan_group_chunks <= GroupCountWidth'(first_high - last_end);
-      plan_slot <= wrap((SlotWidth + 1)'(last_base) + (SlotWidth + 1)'(first_chunk - last_first));
-      plan_count <= last_end - first_chunk + 1'b1;
-    end
-  end
-
-  assign share_valid = start && plan_share;
-  assign share_slot  = plan_slot;
-  assign share_count = plan_count;
-  assign share_ctx   = last_ctx;
-  assign share_chunk = ChunkWidth'(plan_first);
-  assign share_take  = share_valid && share_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      last_valid <= 1'b0;
-    end else if (start) begin
-      last_valid <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      last_ctx       <= fetch_index;
-      last_first     <= first_chunk;
-      last_end       <= (ChunkWidth + 1)'(fetch_ctx.chunk_last);
-      last_base      <= start_slot;
-      last_rows      <= fetch_ctx.buf_rows;
-      last_image_row <= fetch_ctx.first_image_row;
-      last_addr      <= tile_start;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
   logic row_done;
@@ -300,9 +213,9 @@ module dgv_cost_fill
         FillIdle: begin
           if (fetch_valid) begin
             state       <= FillRun;
-            first_group <= !share_take || plan_first_group;
-            next_chunk  <= share_take ? last_end + 1'b1 : plan_first;
-            chunks_left <= share_take ? plan_rest : plan_chunks;
+            first_group <= 1'b1;
+            next_chunk  <= first_chunk;
+            chunks_left <= (ChunkWidth + 1)'(fetch_ctx.chunk_last) - first_chunk + 1'b1;
             ctx_index   <= fetch_index;
           end
         end
@@ -326,10 +239,14 @@ module dgv_cost_fill
     end
   end
 
+  addr_t tile_start;
+
+  assign tile_start = Right ? fetch_ctx.right_row_addr : fetch_ctx.left_row_addr;
+
   always_ff @(posedge clk) begin
     if (state == FillIdle) begin
       chunk_last         <= fetch_ctx.chunk_last;
-      first_group_chunks <= share_take ? plan_group_chunks : group_chunks;
+      first_group_chunks <= Right ? fetch_ctx.right_group : fetch_ctx.left_group;
       buf_rows           <= fetch_ctx.buf_rows;
       first_image_row    <= fetch_ctx.first_image_row;
       tile_low           <= tile_start[HalfAddr-1:0];
@@ -339,7 +256,7 @@ module dgv_cost_fill
   end
 
   assign start      = state == FillIdle && fetch_valid && !fetch_new;
-  assign start_slot = share_take ? plan_slot : next_slot;
+  assign start_slot = next_slot;
   assign done       = state == FillDone;
 
   // The group and row registers load whenever no group is open, so can_alloc

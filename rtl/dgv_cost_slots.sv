@@ -10,10 +10,6 @@
 // A slot whose chunk is read for the last time by the current pair may be handed
 // to the next chunk early ("chase"). Its rows are then refilled only behind the
 // walk, and the walk keeps reading the old chunk until the pair is released.
-//
-// A tile over the same buffer rows as the tile before it may share that tile's
-// chunks from its own first chunk on. A shared slot serves both contexts, and
-// the older context's release hands it to the newer one instead of freeing it.
 module dgv_cost_slots
   import dgv_pkg::*;
   import dgv_cost_pkg::*;
@@ -34,13 +30,6 @@ module dgv_cost_slots
     input  logic [    BufRowWidth-1:0] alloc_rows,
     output logic [          Slots-1:0] available,
     output logic [          Slots-1:0] chase,
-    // Chunks of the older context shared with the newer one
-    input  logic                       share_valid,
-    input  logic [      SlotWidth-1:0] share_slot,
-    input  logic [       ChunkWidth:0] share_count,
-    input  logic                       share_ctx,
-    input  logic [     ChunkWidth-1:0] share_chunk,
-    output logic                       share_ready,
     // Rows completed, in order, for a group of slots
     input  logic                       fill_valid,
     input  logic [      SlotWidth-1:0] fill_slot,
@@ -72,11 +61,6 @@ module dgv_cost_slots
   logic [      Slots-1:0][BufRowWidth-1:0] rows_done;
   logic [      Slots-1:0][BufRowWidth-1:0] rows_total;
   logic [      Slots-1:0]                  chase_bit;
-  logic [      Slots-1:0]                  shared;
-  logic [      Slots-1:0]                  releasing;
-  logic                                    share_take;
-  logic [SlotEntries-1:0]                  share_mask;
-  logic [SlotEntries-1:0][ ChunkWidth-1:0] share_chunks;
   logic [SlotEntries-1:0]                  alloc_mask;
   logic [SlotEntries-1:0]                  fill_mask;
   logic [SlotEntries-1:0][ ChunkWidth-1:0] alloc_chunks;
@@ -85,16 +69,14 @@ module dgv_cost_slots
   logic [SlotEntries-1:0]                  owned_view;
   logic [SlotEntries-1:0]                  ctx_view;
   logic [SlotEntries-1:0]                  chase_view;
-  logic [SlotEntries-1:0]                  shared_view;
   logic [SlotEntries-1:0][ ChunkWidth-1:0] chunk_view;
   logic [SlotEntries-1:0][BufRowWidth-1:0] done_view;
 
   assign owned_view = SlotEntries'(owned);
-  assign ctx_view = SlotEntries'(slot_ctx);
+  assign ctx_view   = SlotEntries'(slot_ctx);
   assign chase_view = SlotEntries'(chase);
-  assign shared_view = SlotEntries'(shared);
   assign chunk_view = (SlotEntries * ChunkWidth)'(slot_chunk);
-  assign done_view = (SlotEntries * BufRowWidth)'(rows_done);
+  assign done_view  = (SlotEntries * BufRowWidth)'(rows_done);
 
   function automatic logic [SlotWidth-1:0] wrap(input logic [SlotWidth:0] slot);
     return (slot >= (SlotWidth + 1)'(Slots)) ? SlotWidth'(slot - (SlotWidth + 1)'(Slots))
@@ -108,8 +90,6 @@ module dgv_cost_slots
     alloc_mask   = '0;
     fill_mask    = '0;
     alloc_chunks = '0;
-    share_mask   = '0;
-    share_chunks = '0;
     for (int offset = 0; offset < MaxGroupChunks; offset++) begin
       if (offset < int'(alloc_count)) begin
         alloc_mask[wrap(alloc_slot+(SlotWidth+1)'(offset))]   = 1'b1;
@@ -119,34 +99,12 @@ module dgv_cost_slots
         fill_mask[wrap(fill_slot+(SlotWidth+1)'(offset))] = 1'b1;
       end
     end
-    for (int offset = 0; offset < Slots; offset++) begin
-      if (offset < int'(share_count)) begin
-        share_mask[wrap(share_slot+(SlotWidth+1)'(offset))]   = 1'b1;
-        share_chunks[wrap(share_slot+(SlotWidth+1)'(offset))] = share_chunk + ChunkWidth'(offset);
-      end
-    end
   end
-
-  // Every slot of a share must still hold its chunk for the older context and
-  // stay held this cycle, or the newer tile reads all of its chunks itself
-  always_comb begin
-    share_ready = 1'b1;
-    for (int slot = 0; slot < Slots; slot++) begin
-      if (share_mask[slot] && !(owned[slot] && slot_ctx[slot] == share_ctx && !chase[slot]
-                                && !shared[slot] && !releasing[slot]
-                                && slot_chunk[slot] == share_chunks[slot])) begin
-        share_ready = 1'b0;
-      end
-    end
-  end
-
-  assign share_take = share_valid && share_ready;
 
   if (SlotEntries > Slots) begin : g_pad
     logic unused_pad;
     assign unused_pad = ^{alloc_mask[SlotEntries-1:Slots], fill_mask[SlotEntries-1:Slots],
-                          alloc_chunks[SlotEntries-1:Slots], share_mask[SlotEntries-1:Slots],
-                          share_chunks[SlotEntries-1:Slots]};
+                          alloc_chunks[SlotEntries-1:Slots]};
   end
 
   // ---------------------------------------------------------------------------
@@ -158,13 +116,11 @@ module dgv_cost_slots
     logic complete;
 
     assign complete = rows_done[slot] == rows_total[slot];
-    assign retiring = walk_active && owned[slot] && !chase[slot] && !shared[slot]
-                    && slot_ctx[slot] == walk_ctx
+    assign retiring = walk_active && owned[slot] && !chase[slot] && slot_ctx[slot] == walk_ctx
                     && (walk_last_pair || slot_chunk[slot] < walk_next_low);
     assign released = release_valid && owned[slot] && !chase[slot]
                     && slot_ctx[slot] == release_ctx
                     && (release_last_pair || slot_chunk[slot] < release_next_low);
-    assign releasing[slot] = released;
     // The fill unit sees availability one cycle late, which cuts a path from the
     // walk through the ring to the allocation. A slot it has just taken is held
     // back, and a group then blocks the next allocation for many cycles.
@@ -173,26 +129,20 @@ module dgv_cost_slots
         available[slot] <= 1'b0;
       end else begin
         available[slot] <= (!owned[slot] || (retiring && complete))
-                         && !(alloc_valid && alloc_mask[slot]) && !(share_take && share_mask[slot]);
+                         && !(alloc_valid && alloc_mask[slot]);
       end
     end
 
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
-        owned[slot]  <= 1'b0;
-        chase[slot]  <= 1'b0;
-        shared[slot] <= 1'b0;
+        owned[slot] <= 1'b0;
+        chase[slot] <= 1'b0;
       end else if (alloc_valid && alloc_mask[slot]) begin
         owned[slot]     <= 1'b1;
         chase[slot]     <= owned[slot];
         chase_bit[slot] <= walk_pair_bit;
       end else begin
-        if (share_take && share_mask[slot]) begin
-          shared[slot] <= 1'b1;
-        end
-        if (released && shared[slot]) begin
-          shared[slot] <= 1'b0;
-        end else if (released) begin
+        if (released) begin
           owned[slot] <= 1'b0;
         end
         if (release_valid && chase[slot] && chase_bit[slot] == release_pair_bit) begin
@@ -207,13 +157,8 @@ module dgv_cost_slots
         slot_chunk[slot] <= alloc_chunks[slot];
         rows_total[slot] <= alloc_rows;
         rows_done[slot]  <= '0;
-      end else begin
-        if (released && shared[slot]) begin
-          slot_ctx[slot] <= !slot_ctx[slot];
-        end
-        if (fill_valid && fill_mask[slot]) begin
-          rows_done[slot] <= rows_done[slot] + 1'b1;
-        end
+      end else if (fill_valid && fill_mask[slot]) begin
+        rows_done[slot] <= rows_done[slot] + 1'b1;
       end
     end
   end
@@ -230,8 +175,6 @@ module dgv_cost_slots
       logic                 match;
       slot = wrap(query_slot + (SlotWidth + 1)'(offset));
       match = owned_view[slot] && ctx_view[slot] == query_ctx
-            && chunk_view[slot] == query_low + ChunkWidth'(offset)
-            || owned_view[slot] && shared_view[slot]
             && chunk_view[slot] == query_low + ChunkWidth'(offset);
       if (offset <= int'(query_span)) begin
         if (match) begin

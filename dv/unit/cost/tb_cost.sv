@@ -416,59 +416,6 @@ module tb_cost;
     return longint'(rows0 + 2 * WindowHalfRows) * (left_beats + right_beats);
   endfunction
 
-  // Beats per row of the chunks that a tile may take from the tile before it:
-  // its chunks from its own first one up to the earlier tile's last, when they
-  // start within the earlier tile's chunks and reach at least as far
-  function automatic longint span_shared(int prev_low, int prev_high, int low, int high);
-    int prev_first;
-    int prev_last;
-    int first;
-    int last;
-    prev_first = ((prev_low < 0) ? 0 : prev_low) / ChunkBytes;
-    prev_last  = ((prev_high > width - 1) ? width - 1 : prev_high) / ChunkBytes;
-    first      = ((low < 0) ? 0 : low) / ChunkBytes;
-    last       = ((high > width - 1) ? width - 1 : high) / ChunkBytes;
-    if (first < prev_first || first > prev_last || last < prev_last) return 0;
-    return span_beats(first * ChunkBytes, prev_last * ChunkBytes);
-  endfunction
-
-  // Beats that a tile over the same rows as the command before it need not read.
-  // Whether it does depends on how far the earlier tile's walk has gone, so the
-  // reads of a set of tiles lie between the footprint less these and the footprint.
-  function automatic longint tile_shared_beats(tile_cmd_t prev, tile_cmd_t cmd);
-    int     scale       [2];
-    int     first_col   [2];
-    int     last_col    [2];
-    int     first_row   [2];
-    int     rows0       [2];
-    longint left_beats;
-    longint right_beats;
-    foreach (scale[index]) begin
-      tile_cmd_t tile;
-      tile             = (index == 0) ? prev : cmd;
-      scale[index]     = 1 << int'(tile.level);
-      first_col[index] = int'(tile.x0) * scale[index];
-      last_col[index]  = first_col[index] + ((int'(tile.cols) + 1) / 2) * 2 * scale[index] - 1;
-      first_row[index] = int'(tile.y0) * scale[index];
-      rows0[index]     = int'(tile.rows) * scale[index];
-      if (rows0[index] > height - first_row[index]) rows0[index] = height - first_row[index];
-    end
-    if (first_row[0] != first_row[1] || rows0[0] != rows0[1]) return 0;
-    left_beats = span_shared(
-        first_col[0] - WindowHalfCols,
-        last_col[0] + WindowHalfCols,
-        first_col[1] - WindowHalfCols,
-        last_col[1] + WindowHalfCols
-    );
-    right_beats = span_shared(
-        first_col[0] - disp_range + 1 - WindowHalfCols,
-        last_col[0] + WindowHalfCols,
-        first_col[1] - disp_range + 1 - WindowHalfCols,
-        last_col[1] + WindowHalfCols
-    );
-    return longint'(rows0[1] + 2 * WindowHalfRows) * (left_beats + right_beats);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Command drivers
   // ---------------------------------------------------------------------------
@@ -720,7 +667,6 @@ module tb_cost;
   longint start_beats;
   longint ideal_cycles;
   longint expected_beats;
-  longint shared_beats;
 
   initial begin
     void'($urandom(seed));
@@ -815,20 +761,10 @@ module tb_cost;
 
     if (check_reads != 0) begin
       expected_beats = 0;
-      shared_beats   = 0;
-      foreach (tiles[index]) begin
-        expected_beats += tile_read_beats(tiles[index]);
-        if (index > 0) shared_beats += tile_shared_beats(tiles[index-1], tiles[index]);
-      end
-      $display("tb_cost: %0d beats read for the tiles, footprint %0d, of which %0d may be shared",
-               u_mem.beats - start_beats, expected_beats, shared_beats);
-      if (u_mem.beats - start_beats > expected_beats
-          || u_mem.beats - start_beats < expected_beats - shared_beats) begin
+      foreach (tiles[index]) expected_beats += tile_read_beats(tiles[index]);
+      if (u_mem.beats - start_beats != expected_beats) begin
         fail($sformatf(
-             "%0d beats read for the tiles, %0d to %0d expected",
-             u_mem.beats - start_beats,
-             expected_beats - shared_beats,
-             expected_beats
+             "%0d beats read for the tiles, %0d expected", u_mem.beats - start_beats, expected_beats
              ));
       end
     end
