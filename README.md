@@ -34,8 +34,6 @@ doc/known_issues.rst lists what is open):
   each with one recursion circuit per edge shared by both passes
 - tiles issued ahead of their release, so an engine prepares its next tile (costs, seeds) while the current
   one drains, and boundary exports staged per side into bursts of up to 16 beats
-- consecutive tiles over the same image rows share the cost channel's pixel chunks, so the cost channel
-  keeps ceil(L / 8) cycles per row at L = 16 on narrow coarse tiles
 - selection lends its result slots to the store as credits, so no write-port timing loses a node result;
   a read held behind a write in flight stops only its own read client
 - subpixel disparity in 12.4 fixed point, confidence, invalid marking at the left edge
@@ -84,7 +82,7 @@ Verilator runs of the CI run recorded in doc/verification.rst unless a simulator
 | fixed point more than one disparity from double precision (model) | 0 % | at most 1 % | `make -C dv/model accuracy` |
 | non-occluded valid pixels within one disparity, 256x128 block / hierarchical job, L = 64 (RTL) | 99.8 % / 99.9 % | at least 95 % | `make test SUITE=top TEST=top_accuracy_block` / `TEST=top_accuracy_hier` |
 | zigzag period | 2L + 5 (133 cycles at L = 64) | 2L + 6 or less | `make test SUITE=engine` |
-| cost channel, cycles per level-0 row at levels 0 to 2, 200 cycles read latency | 8.00 at L = 64, 16.00 at L = 128, 2.00 at L = 16 | ceil(L / 8) | `make test SUITE=cost` |
+| cost channel, cycles per level-0 row at levels 0 to 2, 200 cycles read latency | 8.00 at L = 64, 16.00 at L = 128, 2.00 to 2.34 at L = 16 | ceil(L / 8) | `make test SUITE=cost` |
 | read DMA, 16-beat bursts at 200 cycles latency | 1 beat per cycle | | `make test SUITE=dma` |
 | line / branch coverage of every file of rtl/dgv_top.f, after written exclusions | 99.7 % / 99.4 % overall, every unit at 96.0 % / 97.4 % or more, 77 of 78 cover points hit and 1 waived | 90 % overall and per unit | `make coverage` |
 | formal proofs (doc/verification.rst, section 7) | 19 runs pass: the FIFO, arbiter, register, read DMA and hazard proofs unbounded, the write DMA and scheduler proofs bounded at 12 to 64 cycles | every run decided | `make formal` |
