@@ -96,7 +96,7 @@ report before buffering, with the layout estimate of synthesis where the two dif
 | whole design (2,273,730 cells, 434,040 flops, 639,341 µm², 1,164 macros) | −22 ps in the layout estimate, −62 ps before buffering (see doc/known_issues.rst) | `make synth` |
 | register block / scheduler | +256 ps / +164 ps, +249 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` / `TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
 | both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
-| cost channel / pyramid | +154 ps, +238 ps in the layout estimate / +83 ps | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
+| cost channel / pyramid | +154 ps, +257 ps in the layout estimate / +83 ps | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
 | node-plane store (64 rows, 450 macros, 45,166 flops) | +110 ps, +11 ps in the layout estimate | `make synth TOP=dgv_nodeplane_flat FILELIST=dv/unit/nodeplane/nodeplane_flat.f` |
 | message array (64 PEs) | −306 ps before buffering, +24 ps in the layout estimate | `make synth TOP=dgv_msg_array_flat FILELIST=dv/unit/pe/pe_flat.f` |
 | selection | +187 ps, +305 ps in the layout estimate | `make synth TOP=dgv_select_flat FILELIST=dv/unit/select/select_flat.f` |
