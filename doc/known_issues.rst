@@ -49,18 +49,17 @@ there at present.
        not route.
    * - Hold slack at the fast corner is 12 to 27 ps in every routed unit.
      - make pnr-table. No unit misses, but the margin is thin.
-   * - The whole design misses 400 MHz in the layout estimate of synthesis by 22 ps, and by 62 ps before
+   * - The whole design misses 400 MHz in the layout estimate of synthesis by 2 ps, and by 94 ps before
        buffering.
-     - make synth (2,273,730 cells, 434,040 flops, 639,341 µm², 1,164 macros) on the RTL of this release. The
+     - make synth (2,271,599 cells, 433,602 flops, 639,187 µm², 1,164 macros) on the RTL of this release. The
        estimate's worst path runs from a descriptor bit of the register block's shadow set through one
        inverter into the descriptor port of an engine, which synthesis keeps as a hierarchy. The estimate
-       splits that flop-to-flop path at the port, and the engine's side of it has 150 ps to spare. The same
-       path had +1 ps in the previous run, and the 22 ps come from the launch clock latency that the estimate
-       now assumes for the register block. Before buffering, 94 endpoints miss, in the boundary unit's
-       layout divider (fan-out 32 from level_q), the pyramid's weigh_beat (fan-out 81 from in_beat) and
-       selection's layout multiplier (−43 ps). Selection's slot tracker, the worst path of the previous run
-       (−80 ps), is no longer among the 200 worst endpoints. No layout of the whole design has been made,
-       so the estimate is the only whole-design figure.
+       splits that flop-to-flop path at the port, and the engine's side of it has 150 ps to spare; the same
+       path had +1 ps in the release before. Before buffering, 44 endpoints miss, in the boundary unit's
+       layout divider (fan-out 33 from level_q, −94 ps), the pyramid's weigh_beat (fan-out 81 from in_beat)
+       and selection's layout multiplier. Selection's slot tracker, the worst path of the release before
+       (−80 ps), is no longer among the 200 worst endpoints. No layout of the whole design has been made, so
+       the estimate is the only whole-design figure.
    * - The cost channel misses its rate at L = 16 on levels 1 and 2.
      - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
        each need a fresh fill bound by read latency (cost_rate_l16). At T = 32 it costs no utilization

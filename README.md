@@ -93,7 +93,7 @@ report before buffering, with the layout estimate of synthesis where the two dif
 
 | unit | worst slack | measured by |
 |---|---|---|
-| whole design (2,273,730 cells, 434,040 flops, 639,341 µm², 1,164 macros) | −22 ps in the layout estimate, −62 ps before buffering (see doc/known_issues.rst) | `make synth` |
+| whole design (2,271,599 cells, 433,602 flops, 639,187 µm², 1,164 macros) | −2 ps in the layout estimate, −94 ps before buffering (see doc/known_issues.rst) | `make synth` |
 | register block / scheduler | +256 ps / +164 ps, +249 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` / `TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
 | both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
 | cost channel / pyramid | +154 ps, +257 ps in the layout estimate / +83 ps | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
@@ -131,6 +131,6 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 ## Release status
 
 This is not release 1.0. The message array and the store do not route, dgv_engine and dgv_top have not been
-laid out, and the whole design misses 400 MHz in the layout estimate of synthesis by 22 ps at a port of the
+laid out, and the whole design misses 400 MHz in the layout estimate of synthesis by 2 ps at a port of the
 engine hierarchy.
 doc/known_issues.rst lists each item with its figures. No data corruption or hang is known.
