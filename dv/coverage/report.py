@@ -153,9 +153,16 @@ def read_units(root, path, files, errors):
 
 
 def has_logic(path):
-    """Only procedural code has points, so an interface of signals and assigns has none."""
+    """Only procedural code has points, so an interface of signals and assigns has none.
+
+    The simulator places a function's points at its branches, and a function of
+    plain assignments runs inside its caller's points, so it has none of its own.
+    """
     text = re.sub(r"//.*", "", path.read_text())
-    return re.search(r"\b(always\w*|function|task|initial)\b", text) is not None
+    if re.search(r"\b(always\w*|task|initial)\b", text):
+        return True
+    bodies = re.findall(r"\bfunction\b(.*?)\bendfunction\b", text, re.S)
+    return any(re.search(r"\b(if|case\w*)\b|\?", body) for body in bodies)
 
 
 # -----------------------------------------------------------------------------
