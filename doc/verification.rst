@@ -489,7 +489,7 @@ c_zigzag_at_full_rate       a zigzag that starts 2L + 5 cycles or less after the
 6.1.3 Results
 .............
 
-The figures below were measured by make coverage JOBS=2 on the RTL of this release, where the step passed
+The figures below were measured by make coverage in the eight-core CI run of this release (section 8.2),
 with 37 tests. Excluded lines and branches are not part of the totals.
 
 ==========  ======  =======  ========  ==========  ========  ==========
@@ -503,14 +503,14 @@ rdma        67      100 %    26        100 %       0         0
 wdma        124     100 %    42        100 %       0         0
 cost        790     99.6 %   262       99.6 %      0         0
 pyramid     193     100 %    57        100 %       0         0
-store       1291    99.8 %   443       100 %       0         0
+store       1281    99.8 %   443       100 %       0         0
 msg_array   259     100 %    154       100 %       0         0
-select      554     100 %    189       100 %       6         3
+select      623     100 %    195       99.5 %      6         3
 boundary    628     99.4 %   263       98.5 %      2         1
 postfilter  390     100 %    183       100 %       3         3
 upsample    396     100 %    170       100 %       1         2
-top         48      100 %    24        100 %       0         0
-all units   5559    99.8 %   2126      99.6 %      20        16
+top         48      100 %    24        95.8 %      0         0
+all units   5618    99.8 %   2132      99.5 %      20        16
 ==========  ======  =======  ========  ==========  ========  ==========
 
 The points still missed are listed below (build/coverage/missed.txt).
@@ -524,10 +524,14 @@ dgv_regs_check 381 to 382       a multiply operand with bits above the product w
 dgv_np_seq 291 to 292           flush_q in StateWait
 dgv_sched 286                   a level turn in the cycle that a tile tag moves down its queue
 dgv_sched 694                   the last outer iteration above the finest level, which level_turn takes first
+dgv_select_layout 93            the doubled page sum, a function that returns from its branches
+dgv_request_mux 41              both clients of an engine's request mux asking in one cycle
 ==============================  ======================================================================
 
 Verilator 5.052 may leave the points of a function that returns from its branches at 0 although they run, so
-the first two rows may be a limit of the counting rather than of the tests. They are not excluded, because
+the first two rows and dgv_select_layout 93 may be a limit of the counting rather than of the tests. Both
+request mux clients asked in one cycle in the coverage selection before selection's queue flags were
+registered, and no test of the selection reaches it now. They are not excluded, because
 no run shows that they are taken. The clamps of sat16 in dgv_pkg are excluded on that ground, because the PE
 cover points c_incoming_clamped_high and c_incoming_clamped_low show them taken.
 
@@ -624,7 +628,7 @@ c_slave_error              dgv_rdma_cover.sv            440
 c_decode_error             dgv_rdma_cover.sv            595
 c_flush_pending            dgv_rdma_cover.sv              6
 c_idle_after_stop          dgv_rdma_cover.sv             14
-c_reset_in_traffic         dgv_rdma_cover.sv              6
+c_reset_in_traffic         dgv_rdma_cover.sv              4
 c_token_started            dgv_regs_checker.sv        18029
 c_records_full             dgv_regs_checker.sv          281
 c_record_read              dgv_regs_props.sv             23
@@ -638,7 +642,7 @@ c_abort                    dgv_sched_cover.sv             5
 c_errors_together          dgv_sched_cover.sv             2
 c_fault_in_post            dgv_sched_cover.sv             4
 c_start_after_failure      dgv_sched_cover.sv             8
-c_job_ok                   dgv_sched_props.sv        waived
+c_job_ok                   dgv_sched_props.sv             0
 c_best_first               dgv_select_cover.sv       158471
 c_best_last                dgv_select_cover.sv         2913
 c_offset_negative          dgv_select_cover.sv        68110
@@ -674,7 +678,7 @@ c_slave_error              dgv_wdma_cover.sv             23
 c_decode_error             dgv_wdma_cover.sv             20
 c_flush_with_table         dgv_wdma_cover.sv           1117
 c_idle_after_stop          dgv_wdma_cover.sv             12
-c_reset_in_traffic         dgv_wdma_cover.sv             11
+c_reset_in_traffic         dgv_wdma_cover.sv              9
 c_response_owner           dgv_wdma_props.sv            408
 =========================  =======================  =======
 
