@@ -118,3 +118,7 @@ there at present.
        once each in the coverage selection. With held export beats not cleared on a flush,
        nodeplane_export_flush_t8_l64 still passes, because no beat is held at its flushes, and only
        nodeplane_export_flush_t4_l16 fails through a_export_flush.
+   * - No test of the coverage selection makes both clients of an engine's request mux ask in one cycle.
+     - The branch of dgv_request_mux that alternates between two requests at once was hit before this
+       release's changes to selection's timing and is missed now (make coverage, doc/verification.rst
+       section 6.1.3). The top-level unit keeps 95.8 % of its branches.

@@ -530,8 +530,8 @@ dgv_request_mux 41              both clients of an engine's request mux asking i
 
 Verilator 5.052 may leave the points of a function that returns from its branches at 0 although they run, so
 the first two rows and dgv_select_layout 93 may be a limit of the counting rather than of the tests. Both
-request mux clients asked in one cycle in the coverage selection before selection's queue flags were
-registered, and no test of the selection reaches it now. They are not excluded, because
+request mux clients asked in one cycle in the coverage selection before this release's changes to
+selection's timing, and no test of the selection reaches it now. They are not excluded, because
 no run shows that they are taken. The clamps of sat16 in dgv_pkg are excluded on that ground, because the PE
 cover points c_incoming_clamped_high and c_incoming_clamped_low show them taken.
 
