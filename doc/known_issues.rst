@@ -47,7 +47,7 @@ there at present.
        dgv_top, which has no logic of its own, would be a floorplan of the register block, scheduler, both
        DMAs, two engines, post-filter and upsampler. Neither can be built while the store and the array do
        not route.
-   * - Hold slack at the fast corner is 12 to 27 ps in every routed unit.
+   * - Hold slack at the fast corner is 10 to 27 ps in every routed unit.
      - make pnr-table. No unit misses, but the margin is thin.
    * - The whole design misses 400 MHz in the layout estimate of synthesis by 2 ps, and by 94 ps before
        buffering.
