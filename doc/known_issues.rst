@@ -86,12 +86,10 @@ there at present.
        check refuses (rows 37, 40, 44, 45, 46, 48, 54 and 57). Replacement rows were drawn for the other
        units.
    * - The final tree has not been run through CI on two cores.
-     - A two-core run (taskset -c 0,1, the other six cores loaded) of f567882, which holds the RTL of this
-       release, took 1 h 12 min 33 s with 8,655 s of processor time and failed only on mutant row 41, whose
-       line the PE's kept registers had moved onto one of two identical lines. The row was corrected and
-       make mutants MUTANT=41 kills it, and the corrected tree passed .ci/run on eight cores in 26 min 49 s
-       (doc/verification.rst, section 8.2). An earlier two-core run, before the object cache, took 1 h 44
-       min.
+     - A two-core run (taskset -c 0,1, the other six cores loaded) of 2d59c79, before this release's changes
+       to selection, the store, the cost channel's ports and the proofs, passed in 1 h 17 min 23 s with
+       9,196 s of processor time. The final tree passed .ci/run on eight cores in 17 min 48 s with 7,076 s
+       of processor time (doc/verification.rst, section 8.2), against 10,709 s for the release before.
    * - The write DMA and scheduler proofs are bounded at 12 to 64 cycles.
      - The register, read DMA and hazard proofs are unbounded by k-induction (make formal,
        doc/verification.rst section 7.7). The write DMA's request, beat and response tracking has no

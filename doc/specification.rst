@@ -715,9 +715,9 @@ count of the completion record. It runs outside CI.
 
 The job took 12,458,447 cycles, which is 32.11 frames/s at 400 MHz against the target of 30, at a PE
 utilization of 89.00 %. Its maps matched the model and its loss account left a residue of 0. It was
-measured by make framerate in the team simulator (tools/README.rst), with issue ahead of release. A later
-run with selection's registered queue flags, and with cost chunks shared between tiles (since withdrawn),
-gave the same cycle count. The largest causes of its account are listed below.
+measured by make framerate in the team simulator (tools/README.rst) on the RTL of this release, and a run
+with cost chunks shared between tiles (since withdrawn) gave the same cycle count. The largest causes of
+its account are listed below.
 
 =====================================  ========
 cause                                  share

@@ -1225,6 +1225,28 @@ elab           pass    16
 formal         pass    3725
 =============  ======  =========
 
+A run of the next tree, restricted by mistake to six cores, failed only on coverage, because the new
+inner-edge function of dgv_np_pkg made the report expect coverage points in that file. The simulator places
+a function's points at its branches, and that function has none, so the report now counts a package
+function as code only where it branches.
+
+The final tree was timed on 2026-12-21 on eight cores (taskset -c 0-7), on commit e826993, while one core
+ran the 1280x800 job of make framerate-team-sim. It passed in 17 min 48 s of wall-clock time with 7,076 s
+of processor time (6,786 s user, 289 s system), and build/ held 3.4 GB at the most. mutants-ci killed all 40
+rows. A two-core run of that commit was not made.
+
+=============  ======  =========
+step           result  wall, s
+=============  ======  =========
+test           pass    734
+test-team-sim  pass    54
+coverage       pass    185
+mutants        pass    95
+lint           pass    121
+elab           pass    11
+formal         pass    762
+=============  ======  =========
+
 8.3 Mutant builds
 -----------------
 
