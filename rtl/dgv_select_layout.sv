@@ -88,10 +88,11 @@ module dgv_select_layout
                                                           addr_t bytes, logic twice);
     logic [PageCountWidth-1:0] whole;
     logic                      part;
-    whole = bytes[AddrWidth-1:PageBits];
-    part  = |bytes[PageBits-1:0];
-    if (twice) return total + {whole[PageCountWidth-2:0], part} + PageCountWidth'(part);
-    return total + whole + PageCountWidth'(part);
+    logic [PageCountWidth-1:0] addend;
+    whole  = bytes[AddrWidth-1:PageBits];
+    part   = |bytes[PageBits-1:0];
+    addend = twice ? {whole[PageCountWidth-2:0], part} : whole;
+    return total + addend + PageCountWidth'(part);
   endfunction
 
   function automatic addr_t pad_row(addr_t bytes);
