@@ -489,8 +489,8 @@ c_zigzag_at_full_rate       a zigzag that starts 2L + 5 cycles or less after the
 6.1.3 Results
 .............
 
-The figures below were measured by make coverage in the eight-core CI run of this release (section 8.2),
-with 37 tests. Excluded lines and branches are not part of the totals.
+The figures below were measured by make coverage JOBS=4 on the RTL of this release, with 37 tests, after
+the eight-core CI run of section 8.2, which gave the same figures but for one branch of dgv_select_layout. Excluded lines and branches are not part of the totals.
 
 ==========  ======  =======  ========  ==========  ========  ==========
 unit        lines   lines    branches  branches    excluded  excluded
@@ -505,12 +505,12 @@ cost        790     99.6 %   262       99.6 %      0         0
 pyramid     193     100 %    57        100 %       0         0
 store       1281    99.8 %   443       100 %       0         0
 msg_array   259     100 %    154       100 %       0         0
-select      623     100 %    195       99.5 %      6         3
+select      624     100 %    195       100 %       6         3
 boundary    628     99.4 %   263       98.5 %      2         1
 postfilter  390     100 %    183       100 %       3         3
 upsample    396     100 %    170       100 %       1         2
 top         48      100 %    24        95.8 %      0         0
-all units   5618    99.8 %   2132      99.5 %      20        16
+all units   5619    99.8 %   2132      99.6 %      20        16
 ==========  ======  =======  ========  ==========  ========  ==========
 
 The points still missed are listed below (build/coverage/missed.txt).
@@ -524,12 +524,11 @@ dgv_regs_check 381 to 382       a multiply operand with bits above the product w
 dgv_np_seq 291 to 292           flush_q in StateWait
 dgv_sched 286                   a level turn in the cycle that a tile tag moves down its queue
 dgv_sched 694                   the last outer iteration above the finest level, which level_turn takes first
-dgv_select_layout 93            the doubled page sum, a function that returns from its branches
 dgv_request_mux 41              both clients of an engine's request mux asking in one cycle
 ==============================  ======================================================================
 
 Verilator 5.052 may leave the points of a function that returns from its branches at 0 although they run, so
-the first two rows and dgv_select_layout 93 may be a limit of the counting rather than of the tests. Both
+the first two rows may be a limit of the counting rather than of the tests. Both
 request mux clients asked in one cycle in the coverage selection before this release's changes to
 selection's timing, and no test of the selection reaches it now. They are not excluded, because
 no run shows that they are taken. The clamps of sat16 in dgv_pkg are excluded on that ground, because the PE

@@ -84,7 +84,7 @@ Verilator runs of the CI run recorded in doc/verification.rst unless a simulator
 | zigzag period | 2L + 5 (133 cycles at L = 64) | 2L + 6 or less | `make test SUITE=engine` |
 | cost channel, cycles per level-0 row at levels 0 to 2, 200 cycles read latency | 8.00 at L = 64, 16.00 at L = 128, 2.00 to 2.34 at L = 16 | ceil(L / 8) | `make test SUITE=cost` |
 | read DMA, 16-beat bursts at 200 cycles latency | 1 beat per cycle | | `make test SUITE=dma` |
-| line / branch coverage of every file of rtl/dgv_top.f, after written exclusions | 99.8 % / 99.5 % overall, every unit at 99.4 % / 95.8 % or more, 138 of 139 cover points hit and 1 waived | 90 % overall and per unit | `make coverage` |
+| line / branch coverage of every file of rtl/dgv_top.f, after written exclusions | 99.8 % / 99.6 % overall, every unit at 99.4 % / 95.8 % or more, 138 of 139 cover points hit and 1 waived | 90 % overall and per unit | `make coverage` |
 | formal proofs (doc/verification.rst, section 7) | 19 runs pass: the FIFO, arbiter, register, read DMA and hazard proofs unbounded, the write DMA and scheduler proofs bounded at 12 to 64 cycles | every run decided | `make formal` |
 | mutants (dv/mutants/mutants.tsv) | 55 rows over nine units: 40 killed, 5 proved equivalent, 2 waived, 8 that do not build; 40 run in CI and are killed | 30 rows, at most two waived | `make mutants`, `make mutants-ci` |
 
