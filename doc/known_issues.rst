@@ -88,7 +88,7 @@ there at present.
    * - The final tree has not been run through CI on two cores.
      - A two-core run (taskset -c 0,1, the other six cores loaded) of 2d59c79, before this release's changes
        to selection, the store, the cost channel's ports and the proofs, passed in 1 h 17 min 23 s with
-       9,196 s of processor time. The final tree passed .ci/run on eight cores in 17 min 48 s with 7,076 s
+       9,196 s of processor time. The final tree passed .ci/run on eight cores in 16 min 12 s with 6,825 s
        of processor time (doc/verification.rst, section 8.2), against 10,709 s for the release before.
    * - The write DMA and scheduler proofs are bounded at 12 to 64 cycles.
      - The register, read DMA and hazard proofs are unbounded by k-induction (make formal,

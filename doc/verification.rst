@@ -489,8 +489,8 @@ c_zigzag_at_full_rate       a zigzag that starts 2L + 5 cycles or less after the
 6.1.3 Results
 .............
 
-The figures below were measured by make coverage JOBS=4 on the RTL of this release, with 37 tests, after
-the eight-core CI run of section 8.2, which gave the same figures but for one branch of dgv_select_layout. Excluded lines and branches are not part of the totals.
+The figures below were measured by make coverage in the final eight-core CI run of section 8.2, with 37
+tests. Excluded lines and branches are not part of the totals.
 
 ==========  ======  =======  ========  ==========  ========  ==========
 unit        lines   lines    branches  branches    excluded  excluded
@@ -1229,21 +1229,23 @@ inner-edge function of dgv_np_pkg made the report expect coverage points in that
 a function's points at its branches, and that function has none, so the report now counts a package
 function as code only where it branches.
 
-The final tree was timed on 2026-12-21 on eight cores (taskset -c 0-7), on commit e826993, while one core
-ran the 1280x800 job of make framerate-team-sim. It passed in 17 min 48 s of wall-clock time with 7,076 s
-of processor time (6,786 s user, 289 s system), and build/ held 3.4 GB at the most. mutants-ci killed all 40
+The tree before the last change to the scratch layout's page sum passed on 2026-12-21 on eight cores
+(taskset -c 0-7), on commit e826993, in 17 min 48 s of wall-clock time with 7,076 s of processor time, while
+one core ran the 1280x800 job of make framerate-team-sim. The final tree was then timed on eight cores on
+commit b55879c, while three cores ran make synth. It passed in 16 min 12 s of wall-clock time with 6,825 s of
+processor time (6,551 s user, 274 s system), and build/ held 2.6 GB at the most. mutants-ci killed all 40
 rows. A two-core run of that commit was not made.
 
 =============  ======  =========
 step           result  wall, s
 =============  ======  =========
-test           pass    734
-test-team-sim  pass    54
-coverage       pass    185
-mutants        pass    95
-lint           pass    121
-elab           pass    11
-formal         pass    762
+test           pass    686
+test-team-sim  pass    47
+coverage       pass    159
+mutants        pass    80
+lint           pass    97
+elab           pass    12
+formal         pass    764
 =============  ======  =========
 
 8.3 Mutant builds

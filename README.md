@@ -63,7 +63,7 @@ of the units that have joined CI. Outside CI, `make synth`, `make pnr`, `make pn
 check, the gate-level checks, the 1280x800 job and the mutant proofs (`make help` lists every target). The
 tools behind each step are described in tools/README.rst. Synthesis and layout take the unit wrappers in syn/.
 
-.ci/run passed on this tree in 17 min 48 s on an eight-core machine with 7,076 s of processor time. On two
+.ci/run passed on this tree in 16 min 12 s on an eight-core machine with 6,825 s of processor time. On two
 cores (the other cores loaded) it passed in 1 h 17 min 23 s with 9,196 s of processor time on an earlier
 commit of this release, before selection's and the scratch layout's timing changes (doc/verification.rst,
 section 8.2). Finished builds delete their objects, so build/ stays under 3.5 GB.
