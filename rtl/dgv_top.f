@@ -62,6 +62,7 @@ rtl/dgv_boundary_seed.sv
 rtl/dgv_boundary_export.sv
 rtl/dgv_boundary.sv
 rtl/dgv_request_mux.sv
+rtl/dgv_engine_ctrl.sv
 rtl/dgv_engine.sv
 rtl/dgv_post_fifo.sv
 rtl/dgv_post_rob.sv
