@@ -15,6 +15,7 @@ rtl/dgv_regs_checker.sv
 rtl/dgv_sched_checker.sv
 rtl/dgv_select_checker.sv
 rtl/dgv_request_mux_checker.sv
+rtl/dgv_engine_ctrl_checker.sv
 rtl/dgv_cost_checker.sv
 rtl/dgv_pyramid_checker.sv
 rtl/dgv_boundary_checker.sv

@@ -22,6 +22,18 @@ module dgv_engine_ctrl
 );
 
   // ---------------------------------------------------------------------------
+  // Descriptor register
+  // ---------------------------------------------------------------------------
+  // The shadow set changes only between jobs, while every unit is idle, and
+  // the first command of a job reaches a unit several cycles after its start.
+  // One register here takes the register block's wires off the units' paths.
+  job_desc_t desc_q;
+
+  always_ff @(posedge clk) begin
+    desc_q <= tile.desc;
+  end
+
+  // ---------------------------------------------------------------------------
   // Unit command queues
   // ---------------------------------------------------------------------------
   // Each unit pops its own copy of the tile command, so the cost channel can run
@@ -93,31 +105,31 @@ module dgv_engine_ctrl
 
   assign cost_tile.cmd_valid = unit_valid[UnitCost];
   assign cost_tile.cmd       = unit_cmd[UnitCost];
-  assign cost_tile.desc      = tile.desc;
+  assign cost_tile.desc      = desc_q;
   assign cost_tile.proceed   = 1'b0;
   assign cost_tile.flush     = tile.flush;
 
   assign pyramid_tile.cmd_valid = unit_valid[UnitPyramid];
   assign pyramid_tile.cmd       = unit_cmd[UnitPyramid];
-  assign pyramid_tile.desc      = tile.desc;
+  assign pyramid_tile.desc      = desc_q;
   assign pyramid_tile.proceed   = 1'b0;
   assign pyramid_tile.flush     = tile.flush;
 
   assign store_tile.cmd_valid = unit_valid[UnitStore];
   assign store_tile.cmd       = unit_cmd[UnitStore];
-  assign store_tile.desc      = tile.desc;
+  assign store_tile.desc      = desc_q;
   assign store_tile.proceed   = 1'b0;
   assign store_tile.flush     = tile.flush;
 
   assign select_tile.cmd_valid = unit_valid[UnitSelect];
   assign select_tile.cmd       = unit_cmd[UnitSelect];
-  assign select_tile.desc      = tile.desc;
+  assign select_tile.desc      = desc_q;
   assign select_tile.proceed   = 1'b0;
   assign select_tile.flush     = tile.flush;
 
   assign boundary_tile.cmd_valid = unit_valid[UnitBoundary];
   assign boundary_tile.cmd       = unit_cmd[UnitBoundary];
-  assign boundary_tile.desc      = tile.desc;
+  assign boundary_tile.desc      = desc_q;
   assign boundary_tile.proceed   = tile.proceed;
   assign boundary_tile.flush     = tile.flush;
 
