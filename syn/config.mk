@@ -63,6 +63,12 @@ export CORE_UTILIZATION  = 20
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 endif
 
+# Six copies of the descriptor at its flat ports need more edge than its logic gives
+ifeq ($(DESIGN_NAME),dgv_engine_ctrl_flat)
+export CORE_UTILIZATION  = 10
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+endif
+
 # -----------------------------------------------------------------------------
 # Node-plane store
 # -----------------------------------------------------------------------------
