@@ -259,12 +259,19 @@ message array          dgv_msg_array, dgv_pe      64 buffer-free PEs per engine
 selection              dgv_select                 argmin, subpixel fit, confidence, map writes
 boundary unit          dgv_boundary               per engine: boundary record reads and writes,
                                                   seed reads, scratch addresses
+engine control         dgv_engine_ctrl            per engine: unit command queues, read and write
+                                                  request multiplexers, write-order FIFO,
+                                                  completion counters, descriptor register
 engine                 dgv_engine                 one cost channel, pyramid unit, store, message
-                                                  array, selection and boundary unit
+                                                  array, selection, boundary unit and engine control
 post-filter            dgv_postfilter             uniqueness threshold and 3x3 median over the raw
                                                   maps, 4 pixels per cycle
 upsampler              dgv_upsample               joint bilateral upsampling, 1 pixel per cycle
 =====================  =========================  ====================================================
+
+dgv_engine and dgv_top have no logic of their own. They hold interface and unit instances and, at the top,
+the assignments between the flat ports and the interfaces, so every cell of the design lies in one of the
+units above.
 
 RAMs sit behind dgv_ram_1r1w and dgv_ram_1rw, which map arrays above 4096 bits onto the ASAP7 fakeram and
 fakeregfile macros and keep smaller arrays in flops. dgv_ram_1r1w has a write mask of MaskWidth bits (1 by
@@ -500,6 +507,41 @@ import comes several cycles after its side is marked loaded, so the write lands 
 In a seeded tile the store forms the initial message min(s · abs(d − seed), K) with a norm of 0 for every
 level-1 read and every SideInit edge, from the parent seed of the sending node. The seed window spans the
 parent columns and rows of the tile and of its outside neighbours, at most NumPe / 2 + 2 parent rows.
+
+4.7 Engine control
+------------------
+
+The engine control (dgv_engine_ctrl) sits between the engine's tile port and its units. It copies each
+tile command into five command queues of two entries, one for each of the cost channel, pyramid unit,
+store, selection and boundary unit, and accepts a command only while every queue has room. Each unit pops
+its own queue, so the cost channel and the pyramid unit can prepare the next tile while the store and
+selection finish the current one. Only the boundary unit receives the tile's release.
+
+The read requests of the cost channel and the boundary unit, and the write requests of selection and the
+boundary unit, are merged by two request multiplexers (dgv_request_mux). Ties go to the client not taken
+last, and the top tag bit names the client (1 for the boundary unit). Read data and write responses are
+routed back by that bit. A write-order FIFO of four entries records the client of every write request taken,
+and the data channel serves the head client until the last beat of its request. The multiplexer holds
+further write requests while the FIFO is full.
+
+A tile is done when the store has finished its sweep, selection has a write response for every map write and
+the boundary unit one for every export write. Each of the three reports its tiles in command order, and a
+counter per unit pairs them. The store's update count of each tile is held in a FIFO of two entries until
+the tile is done. The engine is idle when every unit is idle, every queue is empty and no done is pending.
+A flush empties the queues, the multiplexers, the write-order FIFO and the counters.
+
+The job descriptor is registered once in the engine control, and every unit reads the registered copy,
+which keeps the register block's shadow set off the units' paths. The copy is one cycle behind the shadow
+set, which is safe because the shadow set changes only between jobs. It is loaded only after the scheduler
+has reported the previous job done, which the scheduler does only once both engines are idle, and it then
+stays unchanged until the new job is done. The registered copy holds the new descriptor from the second
+cycle in which the shadow set holds it. The first command of the job reaches the engine no earlier than the
+fifth such cycle (one cycle for the start, two for the level set-up and one in the scheduler's command
+register) and a unit one cycle later. Units that copy job fields every cycle while idle (the cost channel's
+job register and selection's divider constants) therefore hold the new job's values before its first
+command. The checker dgv_engine_ctrl_checker asserts that the registered and the incoming descriptors are
+equal in every cycle in which the engine is offered a command, a queue holds one or a unit is not idle
+(a_desc_current).
 
 5 Scheduling and ordering
 =========================
