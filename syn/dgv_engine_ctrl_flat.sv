@@ -22,7 +22,7 @@ module dgv_engine_ctrl_flat
     output logic      [    NumUnits-1:0]                   unit_cmd_valid,
     input  logic      [    NumUnits-1:0]                   unit_cmd_ready,
     output tile_cmd_t [    NumUnits-1:0]                   unit_cmd,
-    output job_desc_t [    NumUnits-1:0]                   unit_desc,
+    output job_desc_t                                      unit_desc,
     output logic      [    NumUnits-1:0]                   unit_proceed,
     input  logic      [    NumUnits-1:0]                   unit_done,
     input  logic      [    NumUnits-1:0][  CountWidth-1:0] unit_updates,
@@ -110,13 +110,16 @@ module dgv_engine_ctrl_flat
     assign unit_cmd_valid[unit]      = unit_tile[unit].cmd_valid;
     assign unit_tile[unit].cmd_ready = unit_cmd_ready[unit];
     assign unit_cmd[unit]            = unit_tile[unit].cmd;
-    assign unit_desc[unit]           = unit_tile[unit].desc;
     assign unit_proceed[unit]        = unit_tile[unit].proceed;
     assign unit_tile[unit].done      = unit_done[unit];
     assign unit_tile[unit].updates   = unit_updates[unit];
     assign unit_flush[unit]          = unit_tile[unit].flush;
     assign unit_tile[unit].idle      = unit_idle[unit];
   end
+
+  // Every unit receives the same registered descriptor, so the unit takes
+  // one copy out instead of five identical sets of pins
+  assign unit_desc = unit_tile[UnitCost].desc;
 
   // ---------------------------------------------------------------------------
   // Engine clients
