@@ -60,13 +60,19 @@ module tb_pe;
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  int zigzags;
-  int store_delay;
-  int norm_forward;
-  int errors;
+  int    zigzags;
+  int    store_delay;
+  int    norm_forward;
+  int    errors;
+  int    clamp_range;
+  string clamp_reach;
 
   initial begin
     if (!$value$plusargs("zigzags=%d", zigzags)) zigzags = 40;
+    // Range of the directed norm saturation zigzags, and whether the mean must
+    // pass the 16-bit limits (beyond) or only meet them (bound)
+    if (!$value$plusargs("norm_clamp=%d", clamp_range)) clamp_range = 0;
+    if (!$value$plusargs("norm_reach=%s", clamp_reach)) clamp_reach = "beyond";
     // Cycles from a write-back beat until the store can return the value
     if (!$value$plusargs("store_delay=%d", store_delay)) store_delay = 2 * PeBypassBeats - 2;
     // Cycles from norm_valid until the store presents the new norms (0 or 1)
@@ -164,6 +170,128 @@ module tb_pe;
           endcase
         end
       end
+    end
+  endtask
+
+  // Norm saturation: lanes 0 to 31 have every outgoing message at the limit,
+  // lanes 32 to 63 step the message value away from it one lane at a time.
+  // All messages of a lane are equal, so the norm is that value times
+  // L * RECIP(L) / 2^18, which passes the limit where L * RECIP(L) > 2^18.
+  localparam int ClampLanes = NumPe / 2;
+  localparam int StepSum = -10923;
+
+  function automatic int pick_zero_mask(int most);
+    logic [NumEdges-1:0] mask;
+    do begin
+      mask = NumEdges'($urandom_range(0, 15));
+    end while ($countones(
+        mask
+    ) > most);
+    return int'(mask);
+  endfunction
+
+  task automatic make_clamp_zigzag(input bit slot, input int range, input bit low,
+                                   input int descending);
+    zz[slot].range      = range;
+    zz[slot].descending = descending;
+    zz[slot].slope      = pick_value(0, 255);
+    zz[slot].trunc      = pick_value(0, 32767);
+    zz[slot].pass_gap   = 0;
+    zz[slot].dependent  = 0;
+    zz[slot].lanes      = '1;
+    zz[slot].info       = node_info_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    for (int lane = 0; lane < NumPe; lane++) begin
+      bit full;
+      int step;
+      full = (lane < ClampLanes);
+      step = lane - ClampLanes;
+
+      // Top: costs and incoming messages at 32767, or cost 32767 - step with
+      // every incoming message 0
+      if (!low) begin
+        zz[slot].zero[lane] = $urandom_range(0, 15);
+        for (int j = 0; j < NumEdges; j++) begin
+          zz[slot].norm[lane][j] = full ? -int'($urandom_range(0, 32768)) : pick_msg(0);
+        end
+        for (int d = 0; d < ModelDisp; d++) begin
+          zz[slot].cost[lane][d] = full ? 32767 : 32767 - step;
+          for (int j = 0; j < NumEdges; j++) begin
+            zz[slot].msg[lane][j*ModelDisp+d] = full ? 32767 : zz[slot].norm[lane][j];
+          end
+        end
+
+        // Bottom: incoming messages at -32768 with at most two zero edges, or
+        // every incoming message at StepSum, so that three edges and the cost
+        // give step - 32769
+      end else begin
+        zz[slot].zero[lane] = full ? pick_zero_mask(2) : 0;
+        for (int j = 0; j < NumEdges; j++) begin
+          zz[slot].norm[lane][j] = full ? int'($urandom_range(0, 32767)) :
+              int'($urandom_range(0, 65535 + StepSum)) - 32768 - StepSum;
+        end
+        for (int d = 0; d < ModelDisp; d++) begin
+          zz[slot].cost[lane][d] = full ? 0 : step;
+          for (int j = 0; j < NumEdges; j++) begin
+            zz[slot].msg[lane][j*ModelDisp+d] = full ? -32768 : zz[slot].norm[lane][j] + StepSum;
+          end
+        end
+      end
+    end
+  endtask
+
+  // The model's norm before saturation, from its own messages and RECIP(L)
+  task automatic check_clamp_reached(input bit slot, input bit low);
+    longint recip;
+    int     beyond;
+    int     at_limit;
+    int     limit;
+    recip    = longint'(dgv_dpi_recip(zz[slot].range));
+    limit    = low ? -32768 : 32767;
+    beyond   = 0;
+    at_limit = 0;
+    for (int lane = 0; lane < NumPe; lane++) begin
+      for (int j = 0; j < NumEdges; j++) begin
+        longint sum;
+        longint mean;
+        int     clamped;
+        sum = 0;
+        for (int d = 0; d < zz[slot].range; d++) begin
+          sum += longint'(zz[slot].exp_msg[lane][j*ModelDisp+d]);
+        end
+        mean    = (sum * recip) >>> 18;
+        clamped = (mean > 32767) ? 32767 : (mean < -32768) ? -32768 : int'(mean);
+        if (clamped != zz[slot].exp_norm[lane][j]) begin
+          fail($sformatf(
+               "lane %0d edge %0d: model norm %0d, mean of its messages %0d",
+               lane,
+               j,
+               zz[slot].exp_norm[lane][j],
+               mean
+               ));
+        end
+        if (low ? mean < -32768 : mean > 32767) beyond++;
+        if (mean == longint'(limit)) at_limit++;
+      end
+    end
+    $display("L = %0d, %s, %s: %0d lane edges beyond %0d, %0d at it", zz[slot].range,
+             low ? "bottom" : "top", (zz[slot].descending != 0) ? "descending" : "ascending",
+             beyond, limit, at_limit);
+    if (clamp_reach == "beyond" && beyond < ClampLanes) begin
+      fail($sformatf(
+           "norm clamp at %0d reached in %0d lane edges, expected %0d or more",
+           limit,
+           beyond,
+           ClampLanes
+           ));
+    end
+    if (clamp_reach == "bound" && (beyond != 0 || at_limit < ClampLanes)) begin
+      fail($sformatf(
+           "norm at %0d in %0d lane edges and beyond it in %0d, expected %0d and 0",
+           limit,
+           at_limit,
+           beyond,
+           ClampLanes
+           ));
     end
   endtask
 
@@ -530,12 +658,33 @@ module tb_pe;
 
     // Directed zigzags at every range, both directions and every input kind;
     // the ranges of a chain change between zigzags
-    for (int r = 0; r < Ranges; r++) begin
-      for (int kind = 0; kind < Kinds; kind++) begin
+    if (clamp_range == 0) begin
+      for (int r = 0; r < Ranges; r++) begin
+        for (int kind = 0; kind < Kinds; kind++) begin
+          for (int descending = 0; descending <= 1; descending++) begin
+            slot = zigzag_count[0];
+            make_zigzag(slot, RangeList[r], kind, descending);
+            run_zigzag(slot, int'(kind > 0), 0);
+          end
+        end
+      end
+    end
+
+    // Norm saturation at both limits, each followed by a zigzag that takes the
+    // saturated norms
+    if (clamp_range != 0) begin
+      if (clamp_range < MinDisp || clamp_range > MaxDisp) begin
+        $fatal(1, "norm_clamp=%0d outside the ranges", clamp_range);
+      end
+      for (int low = 0; low <= 1; low++) begin
         for (int descending = 0; descending <= 1; descending++) begin
           slot = zigzag_count[0];
-          make_zigzag(slot, RangeList[r], kind, descending);
-          run_zigzag(slot, int'(kind > 0), 0);
+          make_clamp_zigzag(slot, clamp_range, 1'(low), descending);
+          run_zigzag(slot, 0, 0);
+          check_clamp_reached(slot, 1'(low));
+          slot = zigzag_count[0];
+          make_zigzag(slot, clamp_range, 0, 1 - descending);
+          run_zigzag(slot, 1, 0);
         end
       end
     end
