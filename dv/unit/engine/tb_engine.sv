@@ -946,8 +946,10 @@ module tb_engine;
     end
   end
 
+  logic export_held;
+
   always @(negedge clk) begin
-    bnd_if.exp_ready <= !boundary_gaps || $urandom_range(0, 3) != 0;
+    bnd_if.exp_ready <= (!boundary_gaps || $urandom_range(0, 3) != 0) && !export_held;
   end
 
   // One record beat on the vertical or horizontal import port, after random gaps
@@ -1660,6 +1662,93 @@ module tb_engine;
     run_tile();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Flush with an export beat held
+  // ---------------------------------------------------------------------------
+  localparam int ExportBackup = 2000;
+  localparam int ExportWait = 200_000;
+  localparam int FlushQuiet = 200;
+
+  // The boundary side takes no export beat from the tile's start, so the
+  // store's records back up behind its first beat. The flush comes once that
+  // beat has waited ExportBackup cycles, with the tile still running.
+  task automatic wait_held_export();
+    int limit;
+    limit = cycle + ExportWait;
+    while (!bnd_if.exp_valid && cycle < limit) @(negedge clk);
+    if (!bnd_if.exp_valid) begin
+      fail($sformatf("no export beat offered within %0d cycles", ExportWait));
+      return;
+    end
+    repeat (ExportBackup) @(negedge clk);
+    if (!bnd_if.exp_valid || bnd_if.exp_ready) begin
+      fail($sformatf("export beat not held in cycle %0d", cycle));
+    end
+  endtask
+
+  task automatic flush_engine();
+    int limit;
+    tile_store.flush  <= 1'b1;
+    tile_select.flush <= 1'b1;
+    @(negedge clk);
+    limit = cycle + ExportWait;
+    while (!(tile_store.idle && tile_select.idle) && cycle < limit) @(negedge clk);
+    if (cycle >= limit) fail("store or selection not idle after the flush");
+    repeat (3) @(negedge clk);
+    tile_store.flush  <= 1'b0;
+    tile_select.flush <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic run_flushed(tile_cfg_t c, int tile_width, int outer, int outer_iter, int tile_col,
+                             int tile_row);
+    int limit;
+    export_held = 1'b1;
+    fork
+      run_traced(c, tile_width, outer, outer_iter, tile_col, tile_row);
+      wait_held_export();
+    join_any
+    disable fork;
+
+    // The tile's drivers stop with the flush
+    $display(
+        "%s: flush in cycle %0d with side %0d position %0d beat %0d held, %0d zigzags, done %0d",
+        tile_name, cycle, bnd_if.exp_side, bnd_if.exp_pos, bnd_if.exp_beat, zigzag_starts,
+        store_done);
+    tile_store.cmd_valid  <= 1'b0;
+    tile_select.cmd_valid <= 1'b0;
+    cost_bus.valid        <= 1'b0;
+    bnd_if.vert_valid     <= 1'b0;
+    bnd_if.horiz_valid    <= 1'b0;
+    bnd_if.seed_valid     <= 1'b0;
+    flush_engine();
+
+    // Zigzags already launched run to their end
+    limit = cycle + ExportWait;
+    while ((belief_queue.size() != 0 || msg_queue.size() != 0 || norm_queue.size() != 0)
+           && cycle < limit) begin
+      @(negedge clk);
+    end
+    if (cycle >= limit) fail("zigzags left open after the flush");
+
+    // Nothing of the flushed tile leaves the store once the ready returns
+    export_held = 1'b0;
+    repeat (FlushQuiet) begin
+      @(negedge clk);
+      if (bnd_if.exp_valid) begin
+        fail($sformatf(
+             "export beat side %0d position %0d beat %0d offered in cycle %0d after the flush",
+             bnd_if.exp_side,
+             bnd_if.exp_pos,
+             bnd_if.exp_beat,
+             cycle
+             ));
+        break;
+      end
+    end
+    if (errors != 0) $fatal(1, "%s: %0d errors", tile_name, errors);
+  endtask
+
   // Deterministic draws, the same in every simulator
   longint unsigned draw_state;
 
@@ -1742,6 +1831,7 @@ module tb_engine;
     // checked only on request
     skip_zero_out         = !$test$plusargs("check_zero_out");
     draw_state            = longint'(draw_seed);
+    export_held           = 1'b0;
 
     // Idle scheduler, cost channel and write port
     tile_store.cmd_valid  = 1'b0;
@@ -1820,6 +1910,14 @@ module tb_engine;
         c.level = 3;
         c.slope = 0;
         run_at(c, 2, 0, 30, 16);
+      end
+      "export_flush": begin
+        // The middle tile of tile_ov4, flushed with its exports backed up,
+        // then run again in full and followed by its second outer iteration
+        c = base_cfg("export_flush", 7, 0, 0, 8, 64);
+        run_flushed(c, 48, 2, 1, 1, 1);
+        run_traced(c, 48, 2, 1, 1, 1);
+        run_traced(c, 48, 2, 2, 1, 1);
       end
       "tile_ov4": begin
         // A middle tile: every side starts from the initial message and
