@@ -136,7 +136,8 @@ cost       dv/unit/cost                 every cost beat against the model for ea
                                         blend, the left edge, levels 0 to 3 and odd sizes, image reads
                                         against the census footprint, a one-cycle reset in mid-tile
 pe         dv/unit/pe                   message outputs, norms and beliefs of 64 lanes against the
-                                        model's node update, saturation, both pass directions
+                                        model's node update, saturation, both pass directions, the
+                                        norm at its 16-bit limits (section 4.5)
 select     dv/unit/select               written maps against the model's selection, zigzags started
                                         against credits, a write port that takes 10 % of cycles
 nodeplane  dv/unit/nodeplane            access order against textbook bipartite order, with the
@@ -149,7 +150,8 @@ engine     dv/unit/engine               store, PEs and selection against the mod
                                         and seeds against the model's tile trace (OV = 0 and 4, edge
                                         tiles at L = 128, 2048-column north and south records, a
                                         seeded finer level), a write port that takes 10 % of cycles
-                                        at L = 16 and T = 4
+                                        at L = 16 and T = 4, a flush while the store holds an export
+                                        beat (section 4.4)
 boundary   dv/unit/boundary             every boundary read and write address against the scratch
                                         layout, every side combination, both parities, flush, no
                                         access before the tile's release, export burst lengths
@@ -205,10 +207,12 @@ in 4000 a hold of up to a given length begins. With +done_hold the ready is also
 cycles from the done of every exporting tile, so that the next tile reaches its final levels while records of
 the tile before are still unsent. With +flush_export two flushes run ahead of the other tiles, one 3000 cycles
 after the command of a tile that imports and one 30000 cycles after that of a short tile, which at T = 4 and
-in the hold of a slow ready finds the tile done and its records unsent. Nothing of a flushed tile may leave
-the store after the flush, and the store's checker asserts the hold, flush and reset rules of the export
-stream (design specification, section 4.6) in every run. +trace_exports prints the cycle of every
-export beat. The tests are listed below.
+in the hold of a slow ready finds the tile done and its records unsent. With +flush_held=N the second flush
+comes instead once N export beats of the short tile have been taken and the next one is offered. The ready is
+then held low from six cycles before the flush until the flush ends, so the flush meets a beat not yet taken.
+Nothing of a flushed tile may leave the store after the flush, and the store's checker asserts the hold,
+flush and reset rules of the export stream (design specification, section 4.6) in every run. +trace_exports
+prints the cycle of every export beat. The tests are listed below.
 
 =============================  ====  ====  ====  ======  =========  ============  ============
 test                           T     L     OV    pauses  ready low  hold up to    done hold
@@ -266,6 +270,42 @@ bound for the drain (section 6), so the tests require only that it ends within t
 each prints the cycles from the release of the responses to the record or to ABORT_DONE. A job set by
 plusargs must have at least four tile commands, or the engines are never both full. The tile command count
 reads signals inside dgv_top, so these tests run on the RTL only.
+
+4.4 Engine flush with a held export beat
+----------------------------------------
+
+In engine_export_flush the middle tile of tile_ov4 (T = 8, L = 64, OV = 4, first of two outer iterations)
+starts with the export ready low, as the boundary unit holds it when its writes do not drain. The records
+back up behind the first export beat, and 2000 cycles after that beat is offered the store and selection
+are flushed together while the tile still runs. The drivers of the tile stop at the flush, and the zigzags
+already launched must end. Once the flush ends the ready returns, and no export beat may be offered in the
+next 200 cycles. The same tile then runs again in full, followed by its second outer iteration, and both are
+checked against the model's tile trace with every export beat.
+
+4.5 PE norm saturation
+----------------------
+
+The norm is the mean of the outgoing messages formed with RECIP(L), saturated to 16 bits (design
+specification, section 2.3). Where L · RECIP(L) = 2^18, which holds for L = 16, 64 and 128, the mean of
+16-bit messages is exact and never passes the limits, so the clamp can only be reached at a range for which
+RECIP(L) is rounded up. The clamp is passed at the top for L · RECIP(L) − 2^18 of 9 or more, and at the bottom
+for 1 or more. With +norm_clamp=L the testbench runs four directed zigzags at range L, one for each limit and
+pass direction. Lanes 0 to 31 have every outgoing message at the limit, and lanes 32 to 63 step the messages
+away from it one lane at a time. Each is followed by a random zigzag that takes its norms. The testbench
+recomputes the mean from the model's messages and RECIP(L), and with +norm_reach=beyond requires it outside
+the 16-bit range in at least 32 lane edges at each limit. With +norm_reach=bound it requires the mean at the
+limit in at least 32 lane edges and never beyond it. The tests are listed below.
+
+==================  =====  ====================  ===============
+test                L      L · RECIP(L) − 2^18   requirement
+==================  =====  ====================  ===============
+pe_norm_clamp_l16   16     0                     bound
+pe_norm_clamp_l64   64     0                     bound
+pe_norm_clamp_l128  128    0                     bound
+pe_norm_clamp_l23   23     10                    beyond
+pe_norm_clamp_l67   67     27                    beyond
+pe_norm_clamp_l126  126    62                    beyond
+==================  =====  ====================  ===============
 
 5 Targets and measurements
 ==========================
