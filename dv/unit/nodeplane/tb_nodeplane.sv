@@ -33,6 +33,9 @@ module tb_nodeplane;
   int    export_hold;
   int    done_hold;
   bit    trace_exports;
+  int    held_flush_tile;
+  int    held_flush_beats;
+  bit    ready_held;
 
   // ---------------------------------------------------------------------------
   // Design, behavioural PE
@@ -334,7 +337,9 @@ module tb_nodeplane;
 
   // Ready drops at random, with a rare hold of up to export_hold cycles
   always @(negedge clk) begin
-    if (hold_left > 0) begin
+    if (ready_held) begin
+      bnd_if.exp_ready = 1'b0;
+    end else if (hold_left > 0) begin
       hold_left--;
       bnd_if.exp_ready = 1'b0;
     end else if (export_hold > 0 && $urandom_range(3999) == 0) begin
@@ -451,14 +456,54 @@ module tb_nodeplane;
   // group with a flush that drops every tile still in the store
   // ---------------------------------------------------------------------------
   bit flush_started;
+  int flush_cycle;
   int done_cycle;
+
+  localparam int HeldBeforeFlush = 6;
+
+  // Ready goes low once the tile has had held_flush_beats export beats taken
+  // and offers the next one, so that the flush meets a beat not yet taken
+  task automatic hold_export_beat(tile_t t);
+    int first_beat;
+    int waited;
+    first_beat = export_beats;
+    waited     = 0;
+    while (!(export_beats - first_beat >= held_flush_beats && bnd_if.exp_valid)) begin
+      if (waited++ >= t.flush_after) begin
+        fail($sformatf(
+             "tile %0d: no export beat offered after %0d beats within %0d cycles",
+             t.id,
+             held_flush_beats,
+             t.flush_after
+             ));
+        return;
+      end
+      @(negedge clk);
+    end
+    ready_held       = 1;
+    bnd_if.exp_ready = 1'b0;
+    repeat (HeldBeforeFlush) @(negedge clk);
+    if (!bnd_if.exp_valid) begin
+      fail($sformatf("tile %0d: export beat withdrawn before the flush", t.id));
+      return;
+    end
+    $display("tile %0d: flush with side %0d position %0d beat %0d held, %0d beats taken", t.id,
+             bnd_if.exp_side, bnd_if.exp_pos, bnd_if.exp_beat, export_beats - first_beat);
+  endtask
 
   task automatic issue_commands(tile_t group[$]);
     foreach (group[i]) begin
       repeat ($urandom_range(4)) @(negedge clk);
       command(group[i]);
       if (group[i].flush_after > 0) begin
-        repeat (group[i].flush_after) @(negedge clk);
+        int command_cycle;
+        command_cycle = now_cycle;
+        if (group[i].id == held_flush_tile) begin
+          hold_export_beat(group[i]);
+        end else begin
+          repeat (group[i].flush_after) @(negedge clk);
+        end
+        flush_cycle   = now_cycle;
         flush_started = 1;
         checking      = 0;
         stop_costs    = 1;
@@ -473,8 +518,9 @@ module tb_nodeplane;
         end
         repeat (3) @(negedge clk);
         tile_if.flush = 1'b0;
+        ready_held    = 0;
         $display("tile %0d flushed %0d cycles after its command", group[i].id,
-                 group[i].flush_after);
+                 flush_cycle - command_cycle);
         return;
       end
     end
@@ -661,7 +707,9 @@ module tb_nodeplane;
                            ));
 
       // Flushes ahead of the run: one in the sweep of a tile that imports,
-      // one late enough to find a short tile done with records still unsent
+      // one late enough to find a short tile done with records still unsent.
+      // With +flush_held the second flush instead meets an export beat held
+      // after the given number of beats, waiting at most flush_after cycles.
       if ($test$plusargs("flush_export")) begin
         tile_t t;
         t             = candidates[1];
@@ -671,6 +719,9 @@ module tb_nodeplane;
         t             = candidates[11];
         t.id          = id++;
         t.flush_after = 30000;
+        if ($value$plusargs("flush_held=%d", held_flush_beats)) begin
+          held_flush_tile = t.id;
+        end
         tiles.push_back(t);
       end
 
@@ -761,6 +812,8 @@ module tb_nodeplane;
       done_hold = 0;
     end
     trace_exports     = $test$plusargs("trace_exports");
+    held_flush_tile   = -1;
+    ready_held        = 0;
 
     rst_n             = 1'b0;
     tile_if.cmd_valid = 1'b0;
