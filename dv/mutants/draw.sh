@@ -26,6 +26,8 @@ table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 random_source() { yes "$1"; }
 
 # Fault operators: name and Perl substitution, tried on the text right of any assignment
+# const-inc passes over constants inside brackets and in a cast width, because a
+# changed part-select bound or cast width fails the simulator's width check.
 operators=(
   'eq-ne     s/==/!=/'
   'ne-eq     s/!=/==/'
@@ -38,7 +40,7 @@ operators=(
   'or-and    s/\|\|/&&/'
   'band-bor  s/(?<!&)&(?![&=])/|/'
   'bor-band  s/(?<!\|)\|(?![|=])/&/'
-  'const-inc s/(?<![\w\x27.])(\d+)(?![\w\x27.])/$1+1/e'
+  'const-inc s/(\[(?:[^\[\]]++|(?1))*+\])(*SKIP)(*FAIL)|(\((?:[^()]++|(?2))*+\))(?=\x27)(*SKIP)(*FAIL)|(?<![\w\x27.])(\d+)(?![\w\x27.])/$3+1/e'
   'zero-one  s/\x271\x27b0|\x270(?!\w)/$& eq "\x270" ? "\x271" : "1\x27b1"/e'
   'one-zero  s/\x271\x27b1|\x271(?!\w)/$& eq "\x271" ? "\x270" : "1\x27b0"/e'
   'invert-if s/\bif\s*(\((?:[^()]++|(?1))*\))/if (!$1)/'
