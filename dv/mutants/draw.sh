@@ -62,17 +62,22 @@ mutate() {
 
 # Logic lines of the units: assignments, conditions and case items. A unit is
 # named by its test suite, and PREFIX picks its files when the names differ.
+# A PREFIX ending in .sv picks that one file and not the files named after it.
 # Each line is classed as control or datapath from its kind: conditions, case
 # labels, single-bit decisions, counters and assignments to a state, handshake,
 # address or enable name are control, other assignments datapath.
 candidates() {
-  local spec unit prefixes prefix file
+  local spec unit prefixes prefix file files
   for spec in "$@"; do
     spec=${spec%%:*}
     unit=${spec%%=*}
     prefixes=${spec#*=}
     for prefix in ${prefixes//,/ }; do
-      for file in rtl/dgv_"$prefix".sv rtl/dgv_"$prefix"_*.sv; do
+      case $prefix in
+        *.sv) files=(rtl/dgv_"$prefix") ;;
+        *) files=(rtl/dgv_"$prefix".sv rtl/dgv_"$prefix"_*.sv) ;;
+      esac
+      for file in "${files[@]}"; do
         [ -f "$file" ] || continue
         case $file in *_checker.sv|*_cover.sv|*_if.sv|*_flat.sv|*_pkg.sv) continue ;; esac
         awk -v unit="$unit" -v file="$file" '
