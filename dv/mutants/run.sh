@@ -14,6 +14,7 @@ jobs=${MUTANT_JOBS:-4}
 timeout=${MUTANT_TIMEOUT:-300}
 sim=${SIM:-verilator}
 python=${PYTHON:-python3}
+object_cache=${OBJECT_CACHE:-$root/build/ccache}
 
 # -----------------------------------------------------------------------------
 # One mutant
@@ -45,11 +46,12 @@ run_one() {
   indent=$(sed -e 's/[^[:space:]].*//' <<< "$current")
   NEW="$indent$new" perl -i -pe 'if ($. == '"$number"') { $_ = "$ENV{NEW}\n" }' "$copy/$file"
 
-  # The copy compiles through the object cache of the tree, so its unchanged
-  # files reuse the objects of the test builds. Its objects are deleted after
-  # the run, because the whole table would otherwise fill several gigabytes.
+  # The copy compiles through the object cache (OBJECT_CACHE, else the tree's
+  # own), so its unchanged files reuse the objects of the test builds. Its
+  # objects are deleted after the run, because the whole table would otherwise
+  # fill several gigabytes.
   "$python" tools/run_tests.py --root "$copy" --sim "$sim" --test "$test_name" --jobs 2 \
-    --timeout "$timeout" --summary "$copy/summary.txt" --object-cache "$root/build/ccache" --prune \
+    --timeout "$timeout" --summary "$copy/summary.txt" --object-cache "$object_cache" --prune \
     > "$copy/run.log" 2>&1 || true
   status=$(awk -v name="$test_name" '$2 == name { print $5 }' "$copy/summary.txt" 2>/dev/null || true)
   case $status in
@@ -61,7 +63,7 @@ run_one() {
   esac
 }
 export -f run_one
-export root python sim timeout
+export root python sim timeout object_cache
 
 # -----------------------------------------------------------------------------
 # Selection
