@@ -38,6 +38,25 @@ module dgv_fifo_checker #(
   assign checking = rst_n && settled;
 
   // ---------------------------------------------------------------------------
+  // Reset state
+  // ---------------------------------------------------------------------------
+  // Until it settles the checker sees the FIFO as reset left it. The proofs
+  // read the immediate form, which the induction step needs to rule out a
+  // FIFO holding words just after its reset.
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n && !settled) begin
+      i_reset_state : assert (count == '0 && read_pointer == '0 && write_pointer == '0);
+    end
+  end
+`else
+  a_reset_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !settled -> count == '0 && read_pointer == '0 && write_pointer == '0)
+  else $error("FIFO count or pointers not cleared by reset");
+`endif
+
+  // ---------------------------------------------------------------------------
   // Handshake rules
   // ---------------------------------------------------------------------------
   a_push_full :

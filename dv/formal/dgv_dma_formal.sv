@@ -296,41 +296,64 @@ module dgv_dma_formal
   // ---------------------------------------------------------------------------
   // State that outlives the depth of an induction step and that the checkers
   // cannot see, so that the read DMA and hazard proofs close by k-induction
+  localparam int PageWidth = AddrWidth - PageShift;
   localparam int BeatIndexWidth = PageShift - $clog2(BeatBytes);
   localparam int LenWidth = $clog2(MaxBurstBeats);
   localparam int ReadClientWidth = (NumReadClients > 1) ? $clog2(NumReadClients) : 1;
-  localparam int LenLsb = TagWidth + ReadClientWidth;
-  localparam int LastLsb = LenLsb + LenWidth;
-  localparam int FirstLsb = LastLsb + BeatIndexWidth;
-  localparam int EntryBits = FirstLsb + BeatIndexWidth;
+
+  // Queue entries of the DMAs, in the field order of their request structs
+  typedef struct packed {
+    logic [PageWidth-1:0]       page;
+    logic [BeatIndexWidth-1:0]  first;
+    logic [BeatIndexWidth-1:0]  last;
+    logic [LenWidth-1:0]        len;
+    logic [ReadClientWidth-1:0] client;
+    logic [TagWidth-1:0]        tag;
+  } read_entry_t;
+
+  typedef struct packed {
+    logic [PageWidth-1:0]      page;
+    logic [BeatIndexWidth-1:0] first;
+    logic [BeatIndexWidth-1:0] last;
+    logic [LenWidth-1:0]       len;
+    logic [TagWidth-1:0]       tag;
+  } write_entry_t;
 
   // Requests waiting for AR end in their own page
   for (genvar index = 0; index < NumReadClients; index++) begin : g_pending
-    logic [1:0][EntryBits-1:0] storage;
-    logic                      read_pointer;
-    logic [1:0]                count;
+    read_entry_t       head;
+    read_entry_t [1:0] entries;
+    logic              read_pointer;
+    logic        [1:0] count;
 
-    assign storage[0] = u_dma.u_rdma.g_client_request[index].u_pending.storage[0][EntryBits-1:0];
-    assign storage[1] = u_dma.u_rdma.g_client_request[index].u_pending.storage[1][EntryBits-1:0];
+    assign head = read_entry_t'(u_dma.u_rdma.g_client_request[index].u_pending.pop_data);
+    assign entries[0] = read_entry_t'(u_dma.u_rdma.g_client_request[index].u_pending.storage[0]);
+    assign entries[1] = read_entry_t'(u_dma.u_rdma.g_client_request[index].u_pending.storage[1]);
     assign read_pointer = u_dma.u_rdma.g_client_request[index].u_pending.read_pointer;
     assign count = u_dma.u_rdma.g_client_request[index].u_pending.count;
 
-    for (genvar entry = 0; entry < 2; entry++) begin : g_entry
-      logic [      LenWidth-1:0] len;
-      logic [BeatIndexWidth-1:0] first;
-      logic [BeatIndexWidth-1:0] last;
-      logic                      position;
+    // The harness struct must read the FIFO word as the read DMA does. A
+    // changed request layout fails here rather than in the range rule.
+    always_comb begin
+      i_pending_fields :
+      assert (head.page == u_dma.u_rdma.queue_head[index].page
+          && head.first == u_dma.u_rdma.queue_head[index].first
+          && head.last == u_dma.u_rdma.queue_head[index].last
+          && head.len == u_dma.u_rdma.queue_head[index].len
+          && head.client == u_dma.u_rdma.queue_head[index].client
+          && head.tag == u_dma.u_rdma.queue_head[index].tag);
+    end
 
-      assign len      = storage[entry][LastLsb-1:LenLsb];
-      assign last     = storage[entry][FirstLsb-1:LastLsb];
-      assign first    = storage[entry][FirstLsb+:BeatIndexWidth];
+    for (genvar entry = 0; entry < 2; entry++) begin : g_entry
+      logic position;
+
       assign position = 1'(entry) - read_pointer;
 
       always_comb begin
         if (rst_n && (2'(position) < count)) begin
           i_pending_range :
-          assert (last == first + BeatIndexWidth'(len)
-              && 32'(first) + 32'(len) < 32'(1 << BeatIndexWidth));
+          assert (entries[entry].last == entries[entry].first + BeatIndexWidth'(entries[entry].len)
+              && 32'(entries[entry].first) + 32'(entries[entry].len) < 32'(1 << BeatIndexWidth));
         end
       end
     end
@@ -360,31 +383,12 @@ module dgv_dma_formal
     end
   end
 
-  for (genvar index = 0; index < NumReadClients; index++) begin : g_pending_reset
-    always_comb begin
-      if (rst_n && !u_dma.u_rdma.g_client_request[index].u_pending.u_checker.settled) begin
-        i_pending_reset :
-        assert (u_dma.u_rdma.g_client_request[index].u_pending.count == '0
-            && u_dma.u_rdma.g_client_request[index].u_pending.read_pointer == '0
-            && u_dma.u_rdma.g_client_request[index].u_pending.write_pointer == '0);
-      end
-    end
-  end
-
+  // The FIFOs state their own reset state. A beat buffer that has not settled
+  // also has no complete request counted.
   for (genvar index = 0; index < NumWriteClients; index++) begin : g_buffer_reset
     always_comb begin
-      if (rst_n && !u_dma.u_wdma.g_client[index].u_requests.u_checker.settled) begin
-        i_requests_reset :
-        assert (u_dma.u_wdma.g_client[index].u_requests.count == '0
-            && u_dma.u_wdma.g_client[index].u_requests.read_pointer == '0
-            && u_dma.u_wdma.g_client[index].u_requests.write_pointer == '0);
-      end
       if (rst_n && !u_dma.u_wdma.g_client[index].u_beats.u_checker.settled) begin
-        i_beats_reset :
-        assert (u_dma.u_wdma.g_client[index].u_beats.count == '0
-            && u_dma.u_wdma.g_client[index].u_beats.read_pointer == '0
-            && u_dma.u_wdma.g_client[index].u_beats.write_pointer == '0
-            && u_dma.u_wdma.g_client[index].complete_q == '0);
+        i_complete_reset : assert (u_dma.u_wdma.g_client[index].complete_q == '0);
       end
     end
   end
@@ -412,27 +416,32 @@ module dgv_dma_formal
   // ---------------------------------------------------------------------------
   // Write requests waiting for selection end in their own page, so that
   // every table entry does
-  localparam int WriteLenLsb = TagWidth;
-  localparam int WriteLastLsb = WriteLenLsb + LenWidth;
-  localparam int WriteFirstLsb = WriteLastLsb + BeatIndexWidth;
-
   for (genvar index = 0; index < NumWriteClients; index++) begin : g_requests
-    for (genvar entry = 0; entry < 4; entry++) begin : g_entry
-      logic [      LenWidth-1:0] len;
-      logic [BeatIndexWidth-1:0] first;
-      logic [BeatIndexWidth-1:0] last;
-      logic [               1:0] position;
+    write_entry_t head;
 
-      assign len = u_dma.u_wdma.g_client[index].u_requests.storage[entry][WriteLastLsb-1:WriteLenLsb];
-      assign last = u_dma.u_wdma.g_client[index].u_requests.storage[entry][WriteFirstLsb-1:WriteLastLsb];
-      assign first = u_dma.u_wdma.g_client[index].u_requests.storage[entry][WriteFirstLsb+:BeatIndexWidth];
+    assign head = write_entry_t'(u_dma.u_wdma.g_client[index].u_requests.pop_data);
+
+    always_comb begin
+      i_request_fields :
+      assert (head.page == u_dma.u_wdma.request_head[index].page
+          && head.first == u_dma.u_wdma.request_head[index].first
+          && head.last == u_dma.u_wdma.request_head[index].last
+          && head.len == u_dma.u_wdma.request_head[index].len
+          && head.tag == u_dma.u_wdma.request_head[index].tag);
+    end
+
+    for (genvar entry = 0; entry < 4; entry++) begin : g_entry
+      write_entry_t       request;
+      logic         [1:0] position;
+
+      assign request  = write_entry_t'(u_dma.u_wdma.g_client[index].u_requests.storage[entry]);
       assign position = 2'(entry) - u_dma.u_wdma.g_client[index].u_requests.read_pointer;
 
       always_comb begin
         if (rst_n && (3'(position) < u_dma.u_wdma.g_client[index].u_requests.count)) begin
           i_request_range :
-          assert (last == first + BeatIndexWidth'(len)
-              && 32'(first) + 32'(len) < 32'(1 << BeatIndexWidth));
+          assert (request.last == request.first + BeatIndexWidth'(request.len)
+              && 32'(request.first) + 32'(request.len) < 32'(1 << BeatIndexWidth));
         end
       end
     end

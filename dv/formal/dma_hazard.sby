@@ -26,7 +26,7 @@ chformal -assert2assume c:*.a_request_* c:*.a_flush_with_stop c:*.a_r_id_known c
 # harness invariants as the lemmas that the induction step needs. The write
 # DMA checker, the beat buffers, the arbiters and the R routing rules are
 # proved by their own runs.
-chformal -remove -assert c:u_dma.u_wdma.u_checker.* c:u_dma.u_wdma.g_client[*].u_beats.* %u
+chformal -remove -assert c:u_dma.u_wdma.u_checker.* c:u_dma.u_wdma.g_client[*].u_beats.* %u c:*.i_reset_state %d
 chformal -remove -assert c:*.u_checker.a_token_* c:*.u_checker.a_first_word %u c:*.u_arbiter.u_checker.* %u
 chformal -remove -assert c:*.a_beat_source c:*.a_beat_delivered %u c:*.a_error_raised %u c:*.a_error_source %u c:*.a_data_copy %u
 chformal -remove -cover c:* c:u_dma.u_dma_props.* %d

@@ -26,8 +26,9 @@ prep -top dgv_dma_formal
 # Client, scheduler and AXI slave rules are the environment
 chformal -assert2assume c:*.a_request_* c:*.a_flush_with_stop c:*.a_r_id_known c:*.a_r_last c:*.a_b_expected
 
-# The write DMA and its FIFOs are proved by dma_write
-chformal -remove -assert c:u_dma.u_wdma.*
+# The write DMA and its FIFOs are proved by dma_write. The FIFOs' reset
+# state stays, as a lemma for the harness invariants.
+chformal -remove -assert c:u_dma.u_wdma.* c:*.i_reset_state %d
 # The read FIFOs keep their handshake, count and pointer rules here, which the
 # induction step needs, and their own proof covers the tracked word. The
 # arbiter's own proof covers the arbiter.
