@@ -421,7 +421,10 @@ c_output_stalled            an output beat held by the store
 c_flush_busy                a flush while the unit is busy
 ==========================  ==========================================================================
 
-The cover points of the store (dgv_nodeplane_cover) are listed below.
+The four record sides of the port between the store and the boundary unit are covered once, by the store's
+cover module at its own end of the port, in both directions (c_import_* and c_export_*). In an engine these
+are the same handshakes that the boundary unit sees, so its cover module does not repeat them. The cover
+points of the store (dgv_nodeplane_cover) are listed below.
 
 ==========================  ==========================================================================
 cover point                 event
@@ -446,15 +449,7 @@ The cover points of the boundary unit (dgv_boundary_cover) are listed below.
 ==========================  ==========================================================================
 cover point                 event
 ==========================  ==========================================================================
-c_fetch_west                a west record beat read from scratch taken by the store
-c_fetch_east                the same on the east side
-c_fetch_north               the same on the north side
-c_fetch_south               the same on the south side
 c_fetch_seed                a seed beat taken by the store
-c_write_north               the last beat of the north records taken for writing
-c_write_east                the same on the east side
-c_write_south               the same on the south side
-c_write_west                the same on the west side
 c_read_held                 a scratch read request held by the read DMA
 c_write_held                a write request or write data beat held by the write DMA
 c_store_holds_import        a record beat held by the store
