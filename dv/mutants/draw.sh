@@ -26,6 +26,8 @@ table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 random_source() { yes "$1"; }
 
 # Fault operators: name and Perl substitution, tried on the text right of any assignment
+# const-inc passes over constants inside brackets and in a cast width, because a
+# changed part-select bound or cast width fails the simulator's width check.
 operators=(
   'eq-ne     s/==/!=/'
   'ne-eq     s/!=/==/'
@@ -38,7 +40,7 @@ operators=(
   'or-and    s/\|\|/&&/'
   'band-bor  s/(?<!&)&(?![&=])/|/'
   'bor-band  s/(?<!\|)\|(?![|=])/&/'
-  'const-inc s/(?<![\w\x27.])(\d+)(?![\w\x27.])/$1+1/e'
+  'const-inc s/(\[(?:[^\[\]]++|(?1))*+\])(*SKIP)(*FAIL)|(\((?:[^()]++|(?2))*+\))(?=\x27)(*SKIP)(*FAIL)|(?<![\w\x27.])(\d+)(?![\w\x27.])/$3+1/e'
   'zero-one  s/\x271\x27b0|\x270(?!\w)/$& eq "\x270" ? "\x271" : "1\x27b1"/e'
   'one-zero  s/\x271\x27b1|\x271(?!\w)/$& eq "\x271" ? "\x270" : "1\x27b0"/e'
   'invert-if s/\bif\s*(\((?:[^()]++|(?1))*\))/if (!$1)/'
@@ -60,17 +62,22 @@ mutate() {
 
 # Logic lines of the units: assignments, conditions and case items. A unit is
 # named by its test suite, and PREFIX picks its files when the names differ.
+# A PREFIX ending in .sv picks that one file and not the files named after it.
 # Each line is classed as control or datapath from its kind: conditions, case
 # labels, single-bit decisions, counters and assignments to a state, handshake,
 # address or enable name are control, other assignments datapath.
 candidates() {
-  local spec unit prefixes prefix file
+  local spec unit prefixes prefix file files
   for spec in "$@"; do
     spec=${spec%%:*}
     unit=${spec%%=*}
     prefixes=${spec#*=}
     for prefix in ${prefixes//,/ }; do
-      for file in rtl/dgv_"$prefix".sv rtl/dgv_"$prefix"_*.sv; do
+      case $prefix in
+        *.sv) files=(rtl/dgv_"$prefix") ;;
+        *) files=(rtl/dgv_"$prefix".sv rtl/dgv_"$prefix"_*.sv) ;;
+      esac
+      for file in "${files[@]}"; do
         [ -f "$file" ] || continue
         case $file in *_checker.sv|*_cover.sv|*_if.sv|*_flat.sv|*_pkg.sv) continue ;; esac
         awk -v unit="$unit" -v file="$file" '
