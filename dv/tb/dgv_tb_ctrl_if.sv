@@ -2,8 +2,9 @@
 // dgv_tb_ctrl_if.sv  Reset, interrupt and cycle count of the testbench
 // =============================================================================
 
-// The testbench classes drive these signals through virtual interfaces
+// The testbench classes drive and read these signals through virtual interfaces
 /* verilator lint_off UNDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
 
 interface dgv_tb_ctrl_if
   import dgv_pkg::*;
@@ -19,6 +20,15 @@ interface dgv_tb_ctrl_if
   // ---------------------------------------------------------------------------
   logic        [NumEngines-1:0] tile_taken;
   int unsigned                  tiles_taken[NumEngines];
+
+  // ---------------------------------------------------------------------------
+  // Request mux monitors, read then write mux of each engine
+  // ---------------------------------------------------------------------------
+  localparam int NumMuxes = 2 * NumEngines;
+
+  int unsigned mux_both  [NumMuxes];
+  int unsigned mux_grants[NumMuxes];
+  int unsigned mux_faults[NumMuxes];
 
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;

@@ -8,5 +8,6 @@ dv/tb/dgv_tb_axi_if.sv
 dv/tb/dgv_tb_loss_pkg.sv
 dv/tb/dgv_tb_pkg.sv
 dv/tb/dgv_tb_loss.sv
+dv/tb/dgv_tb_mux_monitor.sv
 dv/tb/dgv_tb_top_wrap.sv
 dv/tb/tb_top.sv

@@ -91,6 +91,73 @@ module tb_top;
 `endif
 
   // ---------------------------------------------------------------------------
+  // Request muxes of each engine
+  // ---------------------------------------------------------------------------
+  `define DGV_TB_MUX_HOME(engine) dut.u_top.g_engine[engine].u_engine
+
+`ifndef DGV_GATE_NETLIST
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_mux
+    dgv_tb_mux_monitor #(
+        .Engine(engine),
+        .Kind  ("read")
+    ) u_read_monitor (
+        .clk(clk),
+        .rst_n(ctrl.rst_n),
+        .clear(`DGV_TB_MUX_HOME(engine).u_read_mux.clear),
+        .valid(`DGV_TB_MUX_HOME(engine).u_read_mux.in_valid),
+        .ready(`DGV_TB_MUX_HOME(engine).u_read_mux.in_ready),
+        .address({
+          `DGV_TB_MUX_HOME(engine).u_read_mux.in_addr[1],
+          `DGV_TB_MUX_HOME(engine).u_read_mux.in_addr[0]
+        }),
+        .beats({
+          `DGV_TB_MUX_HOME(engine).u_read_mux.in_beats[1],
+          `DGV_TB_MUX_HOME(engine).u_read_mux.in_beats[0]
+        }),
+        .tag({
+          16'(`DGV_TB_MUX_HOME(engine).u_read_mux.in_tag[1]),
+          16'(`DGV_TB_MUX_HOME(engine).u_read_mux.in_tag[0])
+        }),
+        .both_cycles(ctrl.mux_both[2*engine]),
+        .shared_grants(ctrl.mux_grants[2*engine]),
+        .faults(ctrl.mux_faults[2*engine])
+    );
+
+    dgv_tb_mux_monitor #(
+        .Engine(engine),
+        .Kind  ("write")
+    ) u_write_monitor (
+        .clk(clk),
+        .rst_n(ctrl.rst_n),
+        .clear(`DGV_TB_MUX_HOME(engine).u_write_mux.clear),
+        .valid(`DGV_TB_MUX_HOME(engine).u_write_mux.in_valid),
+        .ready(`DGV_TB_MUX_HOME(engine).u_write_mux.in_ready),
+        .address({
+          `DGV_TB_MUX_HOME(engine).u_write_mux.in_addr[1],
+          `DGV_TB_MUX_HOME(engine).u_write_mux.in_addr[0]
+        }),
+        .beats({
+          `DGV_TB_MUX_HOME(engine).u_write_mux.in_beats[1],
+          `DGV_TB_MUX_HOME(engine).u_write_mux.in_beats[0]
+        }),
+        .tag({
+          16'(`DGV_TB_MUX_HOME(engine).u_write_mux.in_tag[1]),
+          16'(`DGV_TB_MUX_HOME(engine).u_write_mux.in_tag[0])
+        }),
+        .both_cycles(ctrl.mux_both[2*engine+1]),
+        .shared_grants(ctrl.mux_grants[2*engine+1]),
+        .faults(ctrl.mux_faults[2*engine+1])
+    );
+  end
+`else
+  assign ctrl.mux_both   = '{default: 0};
+  assign ctrl.mux_grants = '{default: 0};
+  assign ctrl.mux_faults = '{default: 0};
+`endif
+
+  `undef DGV_TB_MUX_HOME
+
+  // ---------------------------------------------------------------------------
   // Ports in reset
   // ---------------------------------------------------------------------------
   // The block resets synchronously, so its outputs are checked from the second reset edge
