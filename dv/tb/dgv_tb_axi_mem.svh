@@ -65,6 +65,8 @@ class dgv_tb_axi_mem;
   int unsigned                             scratch_hold_max;
   bit                                      interleave;
   bit                                      hold_requests;
+  bit                                      hold_reads;
+  bit                                      hold_writes;
   bit                                      hold_write_responses;
 
   // ---------------------------------------------------------------------------
@@ -117,10 +119,11 @@ class dgv_tb_axi_mem;
   int unsigned                             unwritten_scratch_reads;
   int unsigned                             violations;
 
-  // Read bursts that touch a window set by a test
+  // Bursts that touch a window set by a test
   longint                                  watch_low;
   longint                                  watch_high;
   int unsigned                             watch_reads;
+  int unsigned                             watch_writes;
 
   function new(virtual dgv_tb_axi_if bus);
     vif = bus;
@@ -137,11 +140,14 @@ class dgv_tb_axi_mem;
     if (!$value$plusargs("MEM_HOLD_MIN=%d", scratch_hold_min)) scratch_hold_min = 0;
     if (!$value$plusargs("MEM_HOLD_MAX=%d", scratch_hold_max)) scratch_hold_max = 0;
     hold_requests         = 0;
+    hold_reads            = 0;
+    hold_writes           = 0;
     hold_write_responses  = 0;
     write_responses       = 0;
     watch_low             = 0;
     watch_high            = 0;
     watch_reads           = 0;
+    watch_writes          = 0;
     serving               = -1;
     cycle                 = 0;
     violations            = 0;
@@ -587,6 +593,7 @@ class dgv_tb_axi_mem;
       end
       writes_in_flight[line] = writes_in_flight.exists(line) ? writes_in_flight[line] + 1 : 1;
     end
+    if (first < watch_high && last >= watch_low) watch_writes++;
 
     burst.addr      = vif.awaddr;
     burst.len       = vif.awlen;
@@ -768,8 +775,8 @@ class dgv_tb_axi_mem;
       end
     end
 
-    vif.awready <= !hold_requests && chance(write_ready_percent);
-    vif.wready  <= !hold_requests && chance(write_ready_percent);
-    vif.arready <= !hold_requests && chance(ready_percent);
+    vif.awready <= !hold_requests && !hold_writes && chance(write_ready_percent);
+    vif.wready  <= !hold_requests && !hold_writes && chance(write_ready_percent);
+    vif.arready <= !hold_requests && !hold_reads && chance(ready_percent);
   endtask
 endclass
