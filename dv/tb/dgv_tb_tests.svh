@@ -1263,6 +1263,7 @@ class dgv_tb_tests extends dgv_tb_env;
       "boundary_scoreboard": test_boundary_scoreboard();
       "write_pressure":      test_write_pressure();
       "held_exports":        test_held_exports();
+      "request_mux":         test_request_mux();
       "held_error":          test_held_error();
       "held_abort":          test_held_abort();
       "reject":              test_reject();
