@@ -1266,6 +1266,7 @@ class dgv_tb_tests extends dgv_tb_env;
       "request_mux":         test_request_mux();
       "held_error":          test_held_error();
       "held_abort":          test_held_abort();
+      "flush_points":        test_flush_points();
       "reject":              test_reject();
       "reset":               test_reset();
       "regs":                test_regs();

@@ -245,3 +245,156 @@ task test_held_abort();
   submit_ok(after);
   collect_all();
 endtask
+
+// ---------------------------------------------------------------------------
+// flush_points: jobs ended by an error or an abort at chosen points of a tile
+// ---------------------------------------------------------------------------
+// Each point is found from the memory traffic of the job:
+//   cost     a read of the middle rows of the right image in a tile-based job
+//   pyramid  one of the first reads of a hierarchical job, whose coarsest tile is
+//            summed by the pyramid unit ahead of every finer one
+//   import   a scratch read of a tile-based job without a post-pass, always an import
+//   export   a scratch write of the same kind of job, always an export
+// Every point is taken with an SLVERR and with an abort, and a job queued behind
+// the failed one must run bit-exact.
+function dgv_tb_job flush_point_job(input string point);
+  dgv_tb_job job = new_job(128, 64, 16, 4);
+  job.outer = '{2, 2, 2, 2, 2};
+  if (point == "pyramid") begin
+    job.algorithm  = AlgoHierarchical;
+    job.levels     = 3;
+    job.tile_width = '{64, 32, 32, 32, 32};
+  end else begin
+    job.algorithm  = AlgoTile;
+    job.tile_width = '{32, 32, 32, 32, 32};
+  end
+  return job;
+endfunction
+
+function bit flush_point_reached(input string point, input int unsigned reads_before,
+                                 input int count);
+  case (point)
+    "pyramid": return mem.read_bursts - reads_before >= count;
+    "export":  return mem.watch_writes > 0;
+    default:   return mem.watch_reads > 0;
+  endcase
+endfunction
+
+task flush_point(input string point, input bit by_abort);
+  dgv_tb_job          victim;
+  dgv_tb_job          queued;
+  dgv_tb_job          ended;
+  dgv_tb_job          after;
+  longint             low = 0;
+  longint             high = 0;
+  longint             deadline;
+  int                 count = random_range(2, 12);
+  int                 injected_before;
+  int unsigned        reads_before;
+  int unsigned        writes_before;
+  logic        [31:0] value;
+
+  victim = flush_point_job(point);
+  if (by_abort) victim.expect_status = StatusAborted;
+  else if (point == "export") victim.expect_status = StatusWriteError;
+  else victim.expect_status = StatusReadError;
+  place_job(victim);
+  queued            = new_job(96, 48, 16, 4);
+  queued.algorithm  = AlgoTile;
+  queued.outer      = '{2, 2, 2, 2, 2};
+  queued.tile_width = '{48, 48, 48, 48, 48};
+  place_job(queued, victim);
+
+  if (point == "cost") begin
+    low  = victim.right_base + longint'(victim.height / 2) * victim.img_stride;
+    high = low + 2 * victim.img_stride;
+  end else if (point != "pyramid") begin
+    if (victim.scratch_size == 0) fail("the job has no scratch area");
+    low  = victim.scratch_base;
+    high = victim.scratch_base + victim.scratch_size;
+  end
+
+  // Arm the error, or the window that the abort waits for
+  injected_before  = mem.read_errors_injected + mem.write_errors_injected;
+  mem.watch_low    = low;
+  mem.watch_high   = high;
+  mem.watch_reads  = 0;
+  mem.watch_writes = 0;
+  reads_before     = mem.read_bursts;
+  writes_before    = mem.write_bursts;
+  if (!by_abort) begin
+    if (point == "pyramid") mem.inject_read_error(0, 0, count, RespSlverr);
+    else if (point == "export") mem.inject_write_error(low, high, 0, RespSlverr);
+    else mem.inject_read_error(low, high, 0, RespSlverr);
+  end
+
+  submit_ok(victim);
+  submit_ok(queued);
+
+  if (!by_abort) begin
+    collect(1);
+    if (mem.read_errors_injected + mem.write_errors_injected == injected_before) begin
+      fail($sformatf("%s: the error response was never given", point));
+    end
+    $display("[cycle %0d] %s: error after %0d read and %0d write bursts of the job", ctrl.cycle,
+             point, mem.read_bursts - reads_before, mem.write_bursts - writes_before);
+    collect(1);
+  end else begin
+    deadline = ctrl.cycle + pending_bound();
+    while (!flush_point_reached(
+        point, reads_before, count
+    ) && ctrl.cycle < deadline) begin
+      @(posedge ctrl.clk);
+    end
+    if (!flush_point_reached(point, reads_before, count)) begin
+      fail($sformatf("%s: the job never reached the point of the abort", point));
+    end
+    reg_write(RegCtrl, 32'(1 << CtrlAbortBit));
+    void'(pending.pop_back());
+    mem.remove_regions(queued.job_id);
+    $display("[cycle %0d] %s: abort written after %0d read and %0d write bursts of the job",
+             ctrl.cycle, point, mem.read_bursts - reads_before, mem.write_bursts - writes_before);
+
+    // The aborted job gets its record, the queued one none
+    wait_records(1, ctrl.cycle + pending_bound());
+    wait_interrupt_bit(IntAbortDoneBit, ctrl.cycle + pending_bound());
+    if (!mem.idle()) begin
+      fail($sformatf(
+           "%s: ABORT_DONE with %0d reads and %0d writes outstanding",
+           point,
+           mem.reads_outstanding(),
+           mem.writes_outstanding()
+           ));
+    end
+    read_status(value);
+    if (value[8] || value[0] || status_queued(value) != 0 || status_records(value) != 1) begin
+      fail($sformatf("%s: STATUS %h after ABORT_DONE", point, value));
+    end
+    take_record(ended);
+    reg_expect(RegStatus, 0);
+    reg_write(RegIntStatus, 32'hF);
+
+    // The discarded job runs normally on the aborted job's scratch area
+    after = fresh_copy(queued);
+    submit_ok(after);
+    collect(1);
+  end
+
+  mem.read_error_armed  = 0;
+  mem.write_error_armed = 0;
+  mem.watch_low         = 0;
+  mem.watch_high        = 0;
+endtask
+
+task test_flush_points();
+  string points[4] = '{"cost", "pyramid", "import", "export"};
+  int    rounds = 1;
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  enable_interrupts();
+  for (int round = 0; round < rounds; round++) begin
+    foreach (points[i]) begin
+      flush_point(points[i], 0);
+      flush_point(points[i], 1);
+    end
+  end
+endtask
