@@ -178,11 +178,26 @@ top_write_pressure_block  block-based, 64x64, TW = 32, L = 16,       AW and W re
 top_write_pressure_tile   tile-based, the same frame, K = 2          the same
 top_held_exports          tile-based, 128x96, TW = 48, OV = 4,       every scratch write response held for
                           K = 3, L = 16, T = 4                       2000 to 5000 cycles
+top_request_mux           tile-based, 128x64, TW = 32, K = 3,        AR, AW and W shut for 150 to 600
+                          L = 16, T = 4                              cycles at a time and then open for 1
+                                                                     to 80 cycles, reads and writes apart,
+                                                                     every scratch write response held for
+                                                                     1000 to 3000 cycles
 ========================  =========================================  =======================================
 
 The job of top_held_exports has no post-pass, so every scratch write is a boundary export. Write
 responses return in order, so a held export also holds every write behind it. A job that stops making
 progress ends at the watchdog of its completion record.
+
+In top_request_mux the cost channel and the boundary unit of an engine wait together at its read request
+mux while AR is shut, and selection and the boundary exports at its write request mux while AW and W are
+shut. A monitor in the testbench watches the client side of all four muxes. When both clients ask, the
+grant must go to the client not taken last, and a request that waits must keep its valid, address, beats
+and tag until it is taken, except across a flush. The test fails when both clients of the read muxes asked
+in fewer than 200 cycles, summed over both engines, or both clients of the write muxes in none. A tile
+either exports or writes maps, so the write clients ask together only when the exports of one tile still
+wait as the next tile on the same engine writes its first results, which happens in a few cycles per job.
+The monitor reads the muxes inside the engine, so the test runs on the RTL only.
 
 4.2 Node-plane boundary exchange
 --------------------------------
@@ -251,6 +266,9 @@ top_held_map_error     block-based, 128x32, TW = 32          DECERR on the first
 top_held_read_error    tile-based, 64x32, TW = 32, K = 2     SLVERR on a beat of the first read burst after
                                                              both engines are full
 top_held_abort         tile-based, 64x32, TW = 32, K = 2     CTRL.ABORT
+top_flush_points       eight jobs of 128x64, K = 2, with a   SLVERR or CTRL.ABORT during a cost fill, a pyramid
+                       tile-based job of 96x48 queued        sum, a boundary import and an export, each once
+                       behind each                           with either event
 =====================  ====================================  ==================================================
 
 The failed job must end with WRITE_ERROR, READ_ERROR or ABORTED in its record, with INT_STATUS.DONE and
@@ -266,6 +284,26 @@ bound for the drain (section 6), so the tests require only that it ends within t
 each prints the cycles from the release of the responses to the record or to ABORT_DONE. A job set by
 plusargs must have at least four tile commands, or the engines are never both full. The tile command count
 reads signals inside dgv_top, so these tests run on the RTL only.
+
+top_flush_points holds no write response. It ends each job at a point of a tile found from the memory
+traffic, so the flush of the cost channel, the pyramid unit and the boundary unit meets each of them busy.
+The points are listed below.
+
+=========  ==================================================  =============================================
+point      job                                                 error, or the burst that the abort waits for
+=========  ==================================================  =============================================
+cost       tile-based, TW = 32                                 first read of the two middle rows of the right
+                                                               image
+pyramid    hierarchical, N = 3, TW = 64, 32 and 32             the 2nd to 12th read burst of the job, while
+                                                               the coarsest tile is summed
+import     tile-based, TW = 32, no post-pass                   first scratch read, always an import
+export     tile-based, TW = 32, no post-pass                   first scratch write, always an export
+=========  ==================================================  =============================================
+
+Each failed job must end with READ_ERROR, WRITE_ERROR or ABORTED and leave its guard bytes unwritten. After
+an error the queued job runs. After an abort the queued job gets no record, no burst is outstanding at
+ABORT_DONE, and the discarded job then runs as a new one. Every job that runs to its end must match the
+model bit-exact.
 
 5 Targets and measurements
 ==========================
@@ -314,7 +352,9 @@ arm, and a line is hit when any point on it is hit.
 
 Each unit is covered from its own testbench where it has one. The top-level selection adds a tile-based job,
 because the engine's arbitration of the cost channel, the boundary unit and selection on the shared read and
-write ports is reached only at the top level. The unit selection was chosen from the whole unit lists so that
+write ports is reached only at the top level. It also runs top_request_mux, in which both clients of each
+request mux ask at once, and top_flush_points, which flushes the cost channel, the pyramid unit and the
+boundary unit while they are busy (section 4.3). The unit selection was chosen from the whole unit lists so that
 it reaches every point that they reach, in about a tenth of their run time. Coverage builds are compiled
 without C++ optimization, which makes the top-level and engine builds about four times faster and their tests
 slower.
