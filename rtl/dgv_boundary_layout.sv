@@ -44,6 +44,7 @@ module dgv_boundary_layout
 
   typedef enum logic [4:0] {
     StateIdle,
+    StateLevel,
     StateCountX,
     StateCountY,
     StateProducts,
@@ -54,7 +55,6 @@ module dgv_boundary_layout
     StatePlaceHorizontal0,
     StatePlaceVertical1,
     StatePlaceHorizontal1,
-    StateNextLevel,
     StateSeedFirst,
     StateSeedOperands,
     StateSeedSize,
@@ -146,26 +146,47 @@ module dgv_boundary_layout
   logic [DivWidth-1:0] quotient;
   logic [DivWidth-1:0] unused_remainder;
   logic                launched_q;
-  logic                fits_x;
-  logic                fits_y;
-  logic [DivWidth-1:0] pitch_x;
-  logic [DivWidth-1:0] pitch_y;
 
-  assign fits_x  = level_width <= tile_width;
-  assign fits_y  = XWidth'(level_height) <= tile_height;
-  assign pitch_x = DivWidth'(tile_width) - DivWidth'(desc.overlap);
-  assign pitch_y = DivWidth'(tile_height) - DivWidth'(desc.overlap);
+  // The divider operands are registered to keep the level_q shifters out of
+  // the divider's start path. Every level's counts begin with StateLevel, the
+  // cycle in which the operands of the new level are loaded.
+  typedef struct packed {
+    logic                fits_x;
+    logic                fits_y;
+    logic [DivWidth-1:0] dividend_x;
+    logic [DivWidth-1:0] dividend_y;
+    logic [DivWidth-1:0] pitch_x;
+    logic [DivWidth-1:0] pitch_y;
+  } count_terms_t;
+
+  count_terms_t count_terms;
+  count_terms_t count_terms_q;
+
+  always_comb begin
+    count_terms.fits_x = level_width <= tile_width;
+    count_terms.fits_y = XWidth'(level_height) <= tile_height;
+    count_terms.pitch_x = DivWidth'(tile_width) - DivWidth'(desc.overlap);
+    count_terms.pitch_y = DivWidth'(tile_height) - DivWidth'(desc.overlap);
+    count_terms.dividend_x = DivWidth'(level_width) - DivWidth'(desc.overlap)
+                           + count_terms.pitch_x - 1'b1;
+    count_terms.dividend_y = DivWidth'(level_height) - DivWidth'(desc.overlap)
+                           + count_terms.pitch_y - 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    count_terms_q <= count_terms;
+  end
 
   always_comb begin
     div_start    = 1'b0;
-    div_dividend = DivWidth'(level_width) - DivWidth'(desc.overlap) + pitch_x - 1'b1;
-    div_divisor  = pitch_x;
+    div_dividend = count_terms_q.dividend_x;
+    div_divisor  = count_terms_q.pitch_x;
     if (state_q == StateCountX) begin
-      div_start = !fits_x && !launched_q;
+      div_start = !count_terms_q.fits_x && !launched_q;
     end else if (state_q == StateCountY) begin
-      div_start    = !fits_y && !launched_q;
-      div_dividend = DivWidth'(level_height) - DivWidth'(desc.overlap) + pitch_y - 1'b1;
-      div_divisor  = pitch_y;
+      div_start    = !count_terms_q.fits_y && !launched_q;
+      div_dividend = count_terms_q.dividend_y;
+      div_divisor  = count_terms_q.pitch_y;
     end
   end
 
@@ -230,22 +251,25 @@ module dgv_boundary_layout
             if (cache_hit) begin
               state_q <= StateSides;
             end else begin
-              state_q <= StateCountX;
+              state_q <= StateLevel;
               level_q <= coarsest;
               total_q <= '0;
             end
           end
         end
+        StateLevel: begin
+          state_q <= StateCountX;
+        end
         StateCountX: begin
-          if (fits_x || (launched_q && !div_busy)) begin
+          if (count_terms_q.fits_x || (launched_q && !div_busy)) begin
             state_q   <= StateCountY;
-            count_x_q <= fits_x ? CountBits'(1) : CountBits'(quotient);
+            count_x_q <= count_terms_q.fits_x ? CountBits'(1) : CountBits'(quotient);
           end
         end
         StateCountY: begin
-          if (fits_y || (launched_q && !div_busy)) begin
+          if (count_terms_q.fits_y || (launched_q && !div_busy)) begin
             state_q   <= StateProducts;
-            count_y_q <= fits_y ? CountBits'(1) : CountBits'(quotient);
+            count_y_q <= count_terms_q.fits_y ? CountBits'(1) : CountBits'(quotient);
           end
         end
         StateProducts: begin
@@ -298,15 +322,12 @@ module dgv_boundary_layout
           addend_q                    <= round_page(horizontal_size_q);
         end
         StatePlaceHorizontal1: begin
-          state_q                       <= StateNextLevel;
           horizontal_base_q[level_q][1] <= desc.scratch_base + total_q;
           total_q                       <= total_q + addend_q;
-        end
-        StateNextLevel: begin
           if (level_q == finest) begin
             state_q <= StateSeedFirst;
           end else begin
-            state_q <= StateCountX;
+            state_q <= StateLevel;
             level_q <= level_q - 1'b1;
           end
         end
