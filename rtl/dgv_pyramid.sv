@@ -30,6 +30,7 @@ module dgv_pyramid
   localparam int Halves = 2;
   localparam int CoarseLevels = NumLevels - 1;
   localparam int ShiftWidth = 4;
+  localparam int Weights = CoarseLevels + 1;
   localparam int AccWidth = 16;
   localparam int Groups = MaxDisp / CostLanes;
   localparam int GroupIndexWidth = $clog2(Groups);
@@ -125,8 +126,7 @@ module dgv_pyramid
     logic [Halves-1:0]                                   init;
     logic                                                emit;
     logic [ShiftWidth-1:0]                               row_shift;
-    logic [InColumns-1:0][ShiftWidth-1:0]                shift;
-    logic [InColumns-1:0][Halves-1:0]                    route;
+    logic [InColumns-1:0][Halves-1:0][Weights-1:0]       weight;
     logic [InColumns-1:0][CostLanes-1:0][Cost0Width-1:0] cost;
   } in_beat_t;
 
@@ -148,14 +148,16 @@ module dgv_pyramid
                         < (OutCounterWidth + 2)'(OutDepth);
 
   always_comb begin
-    logic [      YWidth-1:0] image_row;
-    logic [TileRowWidth-1:0] block_mask;
-    logic [  ShiftWidth-1:0] row_shift;
-    logic [             1:0] pass;
-    logic                    first_pass;
-    logic                    last_pass;
-    logic                    first_row;
-    logic                    last_row;
+    logic [      YWidth-1:0]                 image_row;
+    logic [TileRowWidth-1:0]                 block_mask;
+    logic [  ShiftWidth-1:0]                 row_shift;
+    logic [             1:0]                 pass;
+    logic                                    first_pass;
+    logic                                    last_pass;
+    logic                                    first_row;
+    logic                                    last_row;
+    logic [   InColumns-1:0][ShiftWidth-1:0] shift;
+    logic [   InColumns-1:0][    Halves-1:0] route;
 
     in_next           = '0;
     in_next.level     = ctx.level;
@@ -195,7 +197,7 @@ module dgv_pyramid
           col_shift = col_shift + 1'b1;
         end
       end
-      in_next.shift[column] = col_shift;
+      shift[column] = col_shift;
     end
     in_next.row_shift = row_shift;
 
@@ -230,10 +232,22 @@ module dgv_pyramid
         3'd2:    half = 1'(column / 4);
         default: half = in_next.half;
       endcase
-      in_next.route[column] = '0;
+      route[column] = '0;
       if (column < int'(cost_in.col_count) && (ctx.level != '0 || column < Halves)
           && (ctx.level > 3'd1 || column < 2 * Halves)) begin
-        in_next.route[column][half] = 1'b1;
+        route[column][half] = 1'b1;
+      end
+    end
+
+    // The weights are registered as one-hot selects per column and half, so
+    // the weighing stage starts with an AND-OR row instead of a shift decode
+    // that fans out to every lane ahead of the adder tree.
+    for (int column = 0; column < InColumns; column++) begin
+      for (int half = 0; half < Halves; half++) begin
+        for (int amount = 0; amount < Weights; amount++) begin
+          in_next.weight[column][half][amount] = route[column][half]
+                                               && shift[column] == ShiftWidth'(amount);
+        end
       end
     end
 
@@ -306,9 +320,13 @@ module dgv_pyramid
         logic [AccWidth-1:0] sum;
         sum = '0;
         for (int column = 0; column < InColumns; column++) begin
-          if (in_beat.route[column][half]) begin
-            sum = sum + (AccWidth'(in_beat.cost[column][lane]) << in_beat.shift[column]);
+          logic [AccWidth-1:0] term;
+          term = '0;
+          for (int amount = 0; amount < Weights; amount++) begin
+            term = term | ({AccWidth{in_beat.weight[column][half][amount]}}
+                           & (AccWidth'(in_beat.cost[column][lane]) << amount));
           end
+          sum = sum + term;
         end
         weigh_next.partial[half][lane] = sum;
       end
