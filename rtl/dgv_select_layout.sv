@@ -185,6 +185,7 @@ module dgv_select_layout
   logic  [   MulWidth-1:0] mul_a;
   logic  [FactorWidth-1:0] mul_b;
   logic  [   MulWidth-1:0] mul_a_q;
+  logic  [   MulWidth-1:0] mul_addend_q;
   logic  [   MulWidth-1:0] high_q;
   logic  [FactorWidth-1:0] low_q;
   logic  [     MulWidth:0] partial_sum;
@@ -194,7 +195,7 @@ module dgv_select_layout
 
   assign mul_busy    = (mul_steps_q != '0);
   assign product_q   = addr_t'({high_q, low_q});
-  assign partial_sum = {1'b0, high_q} + (low_q[0] ? {1'b0, mul_a_q} : '0);
+  assign partial_sum = {1'b0, high_q} + {1'b0, mul_addend_q};
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -216,6 +217,17 @@ module dgv_select_layout
     end else if (mul_busy) begin
       high_q <= partial_sum[MulWidth:1];
       low_q  <= {partial_sum[0], low_q[FactorWidth-1:1]};
+    end
+  end
+
+  // Each step's addend is gated a cycle early from the factor bit that comes
+  // next, so the adder starts from a register instead of a row of 32 gates
+  // on low_q[0].
+  always_ff @(posedge clk) begin
+    if (mul_start) begin
+      mul_addend_q <= mul_b[0] ? mul_a : '0;
+    end else if (mul_busy) begin
+      mul_addend_q <= low_q[1] ? mul_a_q : '0;
     end
   end
 
