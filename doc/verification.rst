@@ -778,7 +778,9 @@ line as control (conditions, case labels, single-bit decisions, counters, and st
 enable names) or datapath (other arithmetic and data muxing) and records the class. With -s it draws a share
 per unit, half from each class, and with -c from one class only. Later draws add rows and skip lines already
 in the table. A row whose fault fails the Verilator width check stays in the table as no build and is left
-out of CI.
+out of CI. A PREFIX that ends in .sv names one file, so that dgv_select.sv can be drawn without the other
+selection files. The constant operator passes over constants inside brackets and in a cast width, because a
+changed part-select bound or cast width fails the width check.
 
 make mutants [MUTANT=id] runs rows and records their results, and make prove MUTANT=id (dv/mutants/prove.sh,
 an equivalence proof by eqy with one setup per module in dv/mutants/eqy) marks a survivor equivalent. Where a
@@ -804,7 +806,7 @@ post       dgv_postfilter*, dgv_median9,               9     7       1       0  
            dgv_upsample*
 nodeplane  dgv_nodeplane, dgv_np_*                     4     3       0       1       0         0      yes
 pe         dgv_pe, dgv_msg_array                       6     4       0       0       0         2      yes
-select     dgv_select*                                 7     2       1       0       0         4      yes
+select     dgv_select*                                 15    8       1       0       0         6      yes
 boundary   dgv_boundary*                               5     4       0       0       0         1      yes
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 
@@ -823,12 +825,18 @@ a_norm_target_held (dgv_np_hexp_checker) checks exactly that in every nodeplane,
 the row is waived as equivalent under that check, without a proof, and the store's other rows run in CI.
 
 Most rows that do not build take the constant operator to the bound of a part-select or the width of a cast.
-Four of the five datapath rows of selection are such rows, so its datapath is tested by row 53 alone, which
-is equivalent.
+Four of the first five datapath rows of selection are such rows. Rows 58 to 65 test selection's datapath
+further. They were drawn from dgv_select, dgv_select_div and dgv_select_pack with draw.sh -s -c datapath 8
+4107 select=select.sv,select_div,select_pack:select_random_long, which leaves out the layout and slot
+tracker files. Six are killed by select_random_long, row 65 through the cycle watchdog and row 62 through
+a_node_in_core. Rows 61 and 63 do not build, because the add and subtract operators changed a cast width.
+The argmin is in the slot tracker (dgv_select_track), so no row of this draw covers it.
 
 make mutants-ci MUTANT_JOBS=3 killed all 37 rows of the eight units in CI in 801 s on a shared eight-core
 machine. The 17 rows of the post, pe, select and boundary units alone took 200 s, measured with
-dv/mutants/ci_units.list cut to those units.
+dv/mutants/ci_units.list cut to those units. The eight CI rows of selection (31, 34, and 58 to 65 less the
+two that do not build) took 352 s with make mutants-ci MUTANT_JOBS=1 and a table cut to those rows
+(MUTANT_TABLE), on the shared machine at a load average of about 45.
 
 7 Formal proofs
 ===============
@@ -1035,7 +1043,7 @@ that reach into FIFO, RAM and table storage, into the stand-in descriptor check 
 once are immediate assertions of the harness, written with hierarchical names, and hold in proofs only. Every
 invariant is proved in the run that uses it. The proofs also keep the count, flag and pointer rules of the
 FIFO checker (a_count_range, a_count_step, a_full_flag, a_empty_flag, a_pointers) for the FIFOs whose
-contents they follow.
+contents they follow, and its reset state (i_reset_state).
 
 The invariants of the register proof are listed below.
 
@@ -1071,8 +1079,15 @@ a_ar_held_slot         dgv_rdma_checker  An AR that waits for arready keeps its 
 a_release_busy         dgv_rdma_checker  The last beat in the R register frees a busy slot that no burst
                                          and no AR holds.
 i_settled,             dgv_dma_formal    The checkers settle one cycle after reset, and until then see
-i_props_settled,                         their DMA, FIFOs and counts as reset left them.
-i_*_reset
+i_props_settled,                         their DMA, beat counts and port counts as reset left them.
+i_read_reset,
+i_write_reset,
+i_props_reset,
+i_complete_reset
+i_reset_state          dgv_fifo_checker  A FIFO whose checker has not settled is empty with both pointers
+                                         at zero. Simulation checks the same rule as a_reset_state.
+i_pending_fields,      dgv_dma_formal    The harness's struct view of each read and write queue head equals
+i_request_fields                         the DMA's own head request, field by field.
 i_pending_range,       dgv_dma_formal    Every queued read and write request ends in its own 4 KB page,
 i_request_range                          and its last beat is its first beat plus its length.
 i_write_waiting,       dgv_dma_formal    The write waiting for AW is the newest table entry, not issued,
