@@ -418,7 +418,7 @@ boundary    dgv_boundary, dgv_boundary_*
 postfilter  dgv_postfilter, dgv_postfilter_read, dgv_median9, dgv_post_fifo, dgv_post_rob,
             dgv_post_writer
 upsample    dgv_upsample, dgv_upsample_*, dgv_div_pipe
-top         dgv_top, dgv_engine
+top         dgv_top, dgv_engine, dgv_engine_ctrl, dgv_request_mux
 ==========  ===================================================================================
 
 make coverage fails in any of these cases:
