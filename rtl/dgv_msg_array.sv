@@ -4,7 +4,9 @@
 
 module dgv_msg_array
   import dgv_pkg::*;
-(
+#(
+    parameter int Rows = NumPe
+) (
     input logic                clk,
     input logic                rst_n,
           dgv_pe_if.pe         pe,
@@ -115,7 +117,7 @@ module dgv_msg_array
   // ---------------------------------------------------------------------------
   logic [NumPe-1:0][MsgWidth-1:0] lane_belief;
 
-  for (genvar lane = 0; lane < NumPe; lane++) begin : g_lane
+  for (genvar lane = 0; lane < Rows; lane++) begin : g_lane
     dgv_pe u_pe (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -137,6 +139,16 @@ module dgv_msg_array
         .belief     (lane_belief[lane]),
         .out_norm   (pe.out_norm[lane])
     );
+  end
+
+  // Lanes past Rows exist only in reduced builds and carry no PE
+  for (genvar lane = Rows; lane < NumPe; lane++) begin : g_idle_lane
+    logic unused_lane;
+
+    assign unused_lane       = ^{pe.edge_zero[lane], pe.cost[lane], pe.msg[lane], pe.norm[lane]};
+    assign pe.out_msg[lane]  = '0;
+    assign lane_belief[lane] = '0;
+    assign pe.out_norm[lane] = '0;
   end
 
   // ---------------------------------------------------------------------------
