@@ -80,6 +80,12 @@ export PRE_PDN_TCL       =
 export POST_PDN_TCL      = $(PROJECT_ROOT)/syn/macro_pin_keepout.tcl
 endif
 
+# Its tree reached its first registers at 439 ps, which stands for the tree of
+# the array that it faces
+ifeq ($(DESIGN_NAME),dgv_nodeplane_flat)
+export PORT_CLOCK_LATENCY = 440
+endif
+
 # -----------------------------------------------------------------------------
 # Message array
 # -----------------------------------------------------------------------------
@@ -108,6 +114,61 @@ export DIE_AREA             = 0 0 560 560
 export CORE_AREA            = 10 10 550 550
 export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
 export IO_CONSTRAINTS       = $(PROJECT_ROOT)/syn/clock_pin.tcl
+endif
+
+# Its tree reached its first registers at 472 ps, which stands for the tree of
+# the store that it faces
+ifeq ($(DESIGN_NAME),dgv_msg_array_flat)
+export PORT_CLOCK_LATENCY = 470
+endif
+
+# -----------------------------------------------------------------------------
+# Node-plane store and message array
+# -----------------------------------------------------------------------------
+
+# The store and the array share about 17,500 nets, so they are laid out as one
+# unit: 64 dgv_pe layouts as hard blocks in stripes of eight lanes, each beside
+# the register files of its rows (np_array_macros.tcl). Rows are cut 4 um
+# clear of every macro, because a register-file pin edge carries 210 pins.
+ifeq ($(DESIGN_NAME),dgv_np_array_flat)
+export DIE_AREA             = 0 0 1282 492
+export CORE_AREA            = 10 10 1272 482
+endif
+
+# The same stripes for the reduced unit of 16 rows
+ifeq ($(DESIGN_NAME),dgv_np_array16_flat)
+export DIE_AREA             = 0 0 392 492
+export CORE_AREA            = 10 10 382 482
+endif
+
+# Both sizes place the PE layout as a hard block, and their supply grid serves
+# register files and blocks together (np_array_pdn.tcl)
+ifneq ($(filter dgv_np_array_flat dgv_np_array16_flat,$(DESIGN_NAME)),)
+PE_RESULTS = $(PROJECT_ROOT)/build/pnr/dgv_pe/results/$(PLATFORM)/dgv_pe/base
+
+export ADDITIONAL_LEFS     += $(PE_RESULTS)/dgv_pe.lef
+export ADDITIONAL_GDS       = $(PE_RESULTS)/6_final.gds
+export WC_LIB_FILES        += $(PE_RESULTS)/dgv_pe_WC.lib
+export BC_LIB_FILES        += $(PE_RESULTS)/dgv_pe_BC.lib
+export PDN_TCL              = $(PROJECT_ROOT)/syn/np_array_pdn.tcl
+export MACRO_PLACEMENT_TCL  = $(PROJECT_ROOT)/syn/np_array_macros.tcl
+export MACRO_ROWS_HALO_X    = 4
+export MACRO_ROWS_HALO_Y    = 2
+export CORE_UTILIZATION     =
+export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
+export IO_CONSTRAINTS       = $(PROJECT_ROOT)/syn/clock_pin.tcl
+endif
+
+# At 16 rows the tree reached the PE blocks at 352 ps and the last register at
+# 542 ps, and the units on the other side of the ports have trees as deep
+ifneq ($(filter dgv_np_array_flat dgv_np_array16_flat,$(DESIGN_NAME)),)
+export PORT_CLOCK_LATENCY   = 450
+endif
+
+# Over the register files only M5 to M7 are free, and with M7 as the top
+# layer 16 rows left 15,501 tracks of overflow after global routing
+ifneq ($(filter dgv_np_array_flat dgv_np_array16_flat,$(DESIGN_NAME)),)
+export MAX_ROUTING_LAYER    = M9
 endif
 
 # -----------------------------------------------------------------------------
