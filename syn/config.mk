@@ -159,14 +159,15 @@ export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
 export IO_CONSTRAINTS       = $(PROJECT_ROOT)/syn/clock_pin.tcl
 endif
 
-# At 16 rows the tree reached the PE blocks at 352 ps and the last register at
-# 542 ps, and the units on the other side of the ports have trees as deep
+# At 16 rows the tree reached the PE blocks at 207 to 352 ps and the last
+# registers at 382 to 542 ps, and the units across the ports have trees as deep
 ifneq ($(filter dgv_np_array_flat dgv_np_array16_flat,$(DESIGN_NAME)),)
 export PORT_CLOCK_LATENCY   = 450
 endif
 
 # Over the register files only M5 to M7 are free, and with M7 as the top
-# layer 16 rows left 15,501 tracks of overflow after global routing
+# layer 16 rows left 15,454 tracks over the adjusted capacity after global
+# routing
 ifneq ($(filter dgv_np_array_flat dgv_np_array16_flat,$(DESIGN_NAME)),)
 export MAX_ROUTING_LAYER    = M9
 endif
