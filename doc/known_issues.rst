@@ -15,51 +15,59 @@ there at present.
 
    * - issue
      - reason
-   * - The message array's layout stops at global routing.
-     - Two attempts (make pnr UNIT=dgv_msg_array_flat), each with the 64 dgv_pe layouts as hard blocks of
-       54.6 µm on an 8 by 8 grid in a 560 µm die with 12.9 µm channels. In the first, 4,544 block pins lay off
-       the routing tracks (DRT-0073). In the second the blocks sat on the tracks, but the overflow rose from
-       2,899 to 23,101 after design repair, up to 148 % of capacity in the middle horizontal channel beside
-       the left and right edges (GRT-0232). The array's netlist after clock tree synthesis was proved equal to
-       its RTL with the PEs as black boxes, but no routed netlist exists for make equiv. Wider channels or a
-       larger die are the next step. The array's own logic (beat decode, dgv_recip_rom) is therefore in no
-       routed unit.
-   * - The node-plane store's layout stops at global routing.
-     - Two attempts (make pnr UNIT=dgv_nodeplane_flat). The first, at 40 % utilization, was stopped in hold
-       repair after clock tree synthesis (32,347 hold misses, worst −1,007 ps). The second, at 55 % with the
-       clock port at the middle of an edge and M5 blocked over the macro pin columns, ended global routing
-       with 110,565 tracks of overflow, 91,577 of them on M6, over 12 % of the die (GRT-0116). The 438
-       register files block M1 to M4, which leaves M6 as the only horizontal layer over them. The common
-       pin-edge alignment and strap keep-out that routed the cost channel, post-filter and upsampler came
-       too late for these attempts.
-   * - The large units miss hold at their inputs by 0.7 to 0.9 ns after clock tree synthesis.
-     - syn/dgv_top.sdc times every port against an ideal clock (500 ps maximum and 50 ps minimum delay),
-       while the store's clock tree takes 439 to 813 ps and the array's 472 to 973 ps. The store showed
-       21,286 hold misses after clock tree synthesis (worst −714 ps) and the array −910 ps of hold and
-       −733 ps of setup. Unit ports would have to be timed against a virtual clock that follows the unit's
-       tree. The units that met have trees short enough that the ideal port timing holds.
-   * - dgv_engine and dgv_top have not been laid out.
-     - dgv_engine's own logic (unit command queues, the read and write request multiplexers, the write-order
-       FIFO and completion counters) is 6,297 cells, 1,730 of them registers and 912 µm², measured with its
-       six units as black boxes (make synth TOP=dgv_engine SYNTH_BLOCKS="dgv_cost dgv_pyramid dgv_nodeplane
-       dgv_boundary dgv_msg_array dgv_select"). Its layout would place the cost channel,
-       pyramid, store, boundary unit, message array and selection as hard blocks around that logic, and
-       dgv_top, which has no logic of its own, would be a floorplan of the register block, scheduler, both
-       DMAs, two engines, post-filter and upsampler. Neither can be built while the store and the array do
-       not route.
-   * - Hold slack at the fast corner is 10 to 27 ps in every routed unit.
-     - make pnr-table. No unit misses, but the margin is thin.
-   * - The whole design misses 400 MHz in the layout estimate of synthesis by 2 ps, and by 94 ps before
-       buffering.
-     - make synth (2,271,599 cells, 433,602 flops, 639,187 µm², 1,164 macros) on the RTL of this release. The
-       estimate's worst path runs from a descriptor bit of the register block's shadow set through one
-       inverter into the descriptor port of an engine, which synthesis keeps as a hierarchy. The estimate
-       splits that flop-to-flop path at the port, and the engine's side of it has 150 ps to spare; the same
-       path had +1 ps in the release before. Before buffering, 44 endpoints miss, in the boundary unit's
-       layout divider (fan-out 33 from level_q, −94 ps), the pyramid's weigh_beat (fan-out 81 from in_beat)
-       and selection's layout multiplier. Selection's slot tracker, the worst path of the release before
-       (−80 ps), is no longer among the 200 worst endpoints. No layout of the whole design has been made, so
-       the estimate is the only whole-design figure.
+   * - The node-plane store and message array do not route, alone or as one unit.
+     - Laid out alone, each stopped at global routing after two attempts in the release before (make pnr
+       UNIT=dgv_msg_array_flat and UNIT=dgv_nodeplane_flat), bound by the 17,500 nets that they share. They
+       are now also laid out as one unit, dgv_np_array_flat, with the 64 dgv_pe layouts as hard blocks in
+       eight stripes of eight lanes, each beside four columns that hold the 52 register files of its rows,
+       and the 34 register files that serve every row in the middle of a 1,282 by 492 µm die
+       (syn/np_array_macros.tcl). Synthesis gives 220,860 cells, 45,207 of them registers, and 450
+       register files, with +25 ps in the layout estimate. With M9 as the top layer the full unit missed
+       setup after clock tree synthesis at 16,506 endpoints (worst −3,762 ps, in the message banks'
+       lane_msg registers, which the stripes spread over 1.28 mm), and repair left −1,790 ps at 7,694
+       endpoints. That run did not end within this release. The same stripes at 16 rows
+       (dgv_np_array16_flat, 81,762 cells, 124 register files) were laid out twice. With M7 as the top
+       layer, global routing ended 15,454 tracks over the adjusted capacity, 12,507 of them on M6. With M9,
+       global routing left 1,333 tracks and detailed routing ended with 8,527 violations, 7,818 of them
+       minimum-step faults on M8, and unrouted nets, which is the best figure. No routed netlist exists
+       for make equiv, so the store's and array's own logic (banks, sequencer, beat decode, dgv_recip_rom)
+       is in no routed unit. A two-dimensional arrangement around a central store is the next step.
+   * - The cost channel does not route clean with this release's port timing.
+     - make pnr UNIT=dgv_cost_flat met timing through global routing (worst setup slack +887 ps at WC, no
+       hold miss), but detailed routing stayed between 10,000 and 13,000 violations from its seventh round
+       to its 21st, when the run ended unfinished. Nearly all of them lie on M4 and V4 at the pin edges of
+       the 96 register files, which were placed in columns 14.5 µm apart with 6.1 µm channels. A second run
+       from the same global route, stopped after ten rounds, left 2,689 violations and open nets. With the
+       port timing of the release before the unit routed clean (+679 ps and +63 ps at WC). No routed netlist
+       of this release exists for make equiv. Wider channels between the register-file columns are the next
+       step.
+   * - The port timing takes one clock latency at both corners.
+     - syn/dgv_top.sdc times every port against a virtual clock whose source latency stands for the tree of
+       the neighbouring unit, and gives the unit's own clock the same ideal latency before clock tree
+       synthesis. It is 150 ps by default, 440 ps for the store, 470 ps for the array and 450 ps for the two
+       as one unit (syn/config.mk). A tree is shorter at BC than at WC, so outputs of a large unit can miss
+       hold at BC before repair. At 16 rows the store and array had 578 hold misses after clock tree
+       synthesis (worst −119 ps, at the done output), which repair closed with 3,860 buffers, where the store
+       alone had shown 21,286 (worst −714 ps) against an ideal clock.
+   * - The engines and dgv_top have not been laid out whole.
+     - The engine's own logic is the engine control (dgv_engine_ctrl), which routes clean as a unit (make pnr
+       UNIT=dgv_engine_ctrl_flat), and dgv_engine and dgv_top hold no logic of their own. Their layouts would
+       be floorplans of their units as hard blocks, and neither can be built while the store and the message
+       array do not route.
+   * - Hold slack at the fast corner is 12 to 37 ps in the routed units.
+     - make pnr-table. No unit misses, but the margin is thin. The port timing of syn/dgv_top.sdc gives the
+       neighbouring unit's clock a latency of 150 ps, while the trees of the deeper units reach their
+       registers after 195 to 285 ps (upsampler 285 ps, DMAs 228 ps, post-filter 233 ps, register block
+       195 ps). Every unit met with that figure, but it is below their own trees.
+   * - Three endpoints of the whole design miss before buffering, by up to 11 ps.
+     - make synth (2,270,084 cells, 434,718 registers, 639,144 µm², 1,164 macros) meets 400 MHz in its layout
+       estimate with 24 ps to spare. Before buffering, the PE's norm sum register part_q[3][1][22] of lane
+       57 of each engine misses by 11 ps (sum_q[3][10] drives 21 loads) and the scheduler's update_count by
+       1 ps. The boundary unit's layout divider, the pyramid's weigh_beat and selection's layout multiplier,
+       which missed before this release, are no longer among the 200 worst endpoints, and the descriptor
+       path into an engine now ends at the engine control's register. The PE's own layout meets with
+       +692 ps at WC. No layout of the whole design has been made, so the estimate is the only whole-design
+       figure.
    * - The cost channel misses its rate at L = 16 on levels 1 and 2.
      - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
        each need a fresh fill bound by read latency (cost_rate_l16). At T = 32 it costs no utilization
@@ -81,10 +89,19 @@ there at present.
        export norm slot while the sequencer holds a finished zigzag's last flag, which changes nothing while
        the slot and sides hold until the norms arrive, and the assertion a_norm_target_held checks that in
        every run. Rows 8, 14, 24, 43 and 53 are proved equivalent by make prove MUTANT=8, 14, 24, 43 and 53.
-   * - Eight mutant rows do not build, and selection's datapath is tested by one row, which is equivalent.
-     - The constant operator of the draw hits part-select bounds and cast widths, which the simulator's width
-       check refuses (rows 37, 40, 44, 45, 46, 48, 54 and 57). Replacement rows were drawn for the other
-       units.
+   * - Ten mutant rows do not build.
+     - Rows 40, 48, 54 and 57 change a part-select bound or a cast width through the constant operator,
+       which no longer draws constants inside brackets or cast widths. Rows 37, 44, 45, 46, 61 and 63 change
+       the sign inside a cast width through the add and subtract operators, which still can. The simulator's
+       width check refuses all ten, and every unit has killed rows besides them (make mutants).
+   * - No mutant row covers selection's argmin.
+     - The argmin lies in the slot tracker (dgv_select_track), which was left out of the datapath draw of
+       rows 58 to 65 while its timing changed. It is checked by every selection, engine and top-level test
+       against the model.
+   * - The DMA proof harness reads the queue entries through its own copies of the request structs.
+     - The structs are declared inside dgv_rdma and dgv_wdma, not in the package. i_pending_fields and
+       i_request_fields compare the harness's view of each FIFO head with the DMA's own, so a changed layout
+       fails dma_read and dma_hazard rather than passing silently. i_request_fields runs in dma_hazard only.
    * - The final tree has not been run through CI on two cores.
      - A two-core run (taskset -c 0,1, the other six cores loaded) of 2d59c79, before this release's changes
        to selection, the store, the cost channel's ports and the proofs, passed in 1 h 17 min 23 s with
@@ -110,13 +127,18 @@ there at present.
      - top_held_export_error, top_held_map_error, top_held_read_error and top_held_abort count the tile
        commands that each engine takes inside dgv_top, so they cannot run on a gate-level netlist. A job of
        fewer than four tile commands never fills both engines, and the tests refuse such a configuration.
-   * - Some checks are reached by few tests.
-     - The PE testbench's fixed disparity ranges never clamp the norm, which only its random ranges and
-       engine_max_cost reach. The flush cover points of the cost channel, pyramid and boundary unit are hit
-       once each in the coverage selection. With held export beats not cleared on a flush,
-       nodeplane_export_flush_t8_l64 still passes, because no beat is held at its flushes, and only
-       nodeplane_export_flush_t4_l16 fails through a_export_flush.
-   * - No test of the coverage selection makes both clients of an engine's request mux ask in one cycle.
-     - The branch of dgv_request_mux that alternates between two requests at once was hit before this
-       release's changes to selection's timing and is missed now (make coverage, doc/verification.rst
-       section 6.1.3). The top-level unit keeps 95.8 % of its branches.
+       top_request_mux reads the request muxes inside each engine, so it also runs on the RTL only.
+   * - The PE's norm clamp cannot be reached at L = 16, 64 and 128.
+     - There L · RECIP(L) is exactly 2^18, so pe_norm_clamp_l16, pe_norm_clamp_l64 and pe_norm_clamp_l128
+       reach only the limits themselves. The clamp is passed by pe_norm_clamp_l23, pe_norm_clamp_l67 and
+       pe_norm_clamp_l126, the random ranges and engine_max_cost (make test SUITE=pe). No fault was planted
+       in the PE's clamp to show that these cases catch its loss.
+   * - The engine testbench holds no boundary unit.
+     - engine_export_flush backs the exports up by holding the testbench's export ready low, as the boundary
+       unit does when its writes do not drain. A flush of dgv_engine while its boundary unit's write client
+       is held runs only at the top level (top_flush_points, export point).
+   * - Both write clients of an engine's request mux ask in one cycle only a few times per job.
+     - A tile either exports or writes maps, so selection and the boundary exports ask together only while
+       the exports of one tile still wait as the next tile on the same engine writes its first results.
+       top_request_mux sees this in 3 cycles of its job against 9,486 at the read muxes (make test
+       SUITE=top TEST=top_request_mux), so it requires one such write cycle and 200 read cycles.

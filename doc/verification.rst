@@ -564,7 +564,7 @@ c_zigzag_at_full_rate       a zigzag that starts 2L + 5 cycles or less after the
 6.1.3 Results
 .............
 
-The figures below were measured by make coverage in the final eight-core CI run of section 8.2, with 37
+The figures below were measured by make coverage in the final eight-core CI run of section 8.2, with 40
 tests. Excluded lines and branches are not part of the totals.
 
 ==========  ======  =======  ========  ==========  ========  ==========
@@ -577,16 +577,20 @@ sched       337     100 %    105       98.1 %      2         2
 rdma        67      100 %    26        100 %       0         0
 wdma        124     100 %    42        100 %       0         0
 cost        790     99.6 %   262       99.6 %      0         0
-pyramid     193     100 %    57        100 %       0         0
+pyramid     203     100 %    55        100 %       0         0
 store       1281    99.8 %   443       100 %       0         0
-msg_array   259     100 %    154       100 %       0         0
-select      624     100 %    195       100 %       6         3
-boundary    628     99.4 %   263       98.5 %      2         1
+msg_array   260     100 %    154       100 %       0         0
+select      629     100 %    201       100 %       6         3
+boundary    639     99.4 %   263       98.5 %      2         1
 postfilter  390     100 %    183       100 %       3         3
 upsample    396     100 %    170       100 %       1         2
-top         48      100 %    24        95.8 %      0         0
-all units   5619    99.8 %   2132      99.6 %      20        16
+top         50      100 %    24        100 %       0         0
+all units   5648    99.8 %   2136      99.6 %      20        16
 ==========  ======  =======  ========  ==========  ========  ==========
+
+The report counts 130 of 131 cover points hit and c_job_ok waived. top_flush_points hits the flush cover
+points c_flush_busy of the cost channel 17 times, of the pyramid 17 times and of the boundary unit 15
+times in the coverage selection.
 
 The points still missed are listed below (build/coverage/missed.txt).
 
@@ -599,14 +603,11 @@ dgv_regs_check 381 to 382       a multiply operand with bits above the product w
 dgv_np_seq 291 to 292           flush_q in StateWait
 dgv_sched 286                   a level turn in the cycle that a tile tag moves down its queue
 dgv_sched 694                   the last outer iteration above the finest level, which level_turn takes first
-dgv_request_mux 41              both clients of an engine's request mux asking in one cycle
 ==============================  ======================================================================
 
 Verilator 5.052 may leave the points of a function that returns from its branches at 0 although they run, so
-the first two rows may be a limit of the counting rather than of the tests. Both
-request mux clients asked in one cycle in the coverage selection before this release's changes to
-selection's timing, and no test of the selection reaches it now. They are not excluded, because
-no run shows that they are taken. The clamps of sat16 in dgv_pkg are excluded on that ground, because the PE
+the first two rows may be a limit of the counting rather than of the tests. They are not excluded,
+because no run shows that they are taken. The clamps of sat16 in dgv_pkg are excluded on that ground, because the PE
 cover points c_incoming_clamped_high and c_incoming_clamped_low show them taken.
 
 Of the 139 cover properties, 138 are hit and c_job_ok of dgv_sched_props is waived in simulation. The

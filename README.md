@@ -34,6 +34,9 @@ doc/known_issues.rst lists what is open):
   each with one recursion circuit per edge shared by both passes
 - tiles issued ahead of their release, so an engine prepares its next tile (costs, seeds) while the current
   one drains, and boundary exports staged per side into bursts of up to 16 beats
+- an engine control per engine (dgv_engine_ctrl) with the unit command queues, the read and write request
+  multiplexers, the write-order FIFO, the completion counters and a registered copy of the job descriptor,
+  so that dgv_engine and dgv_top hold no logic of their own
 - selection lends its result slots to the store as credits, so no write-port timing loses a node result;
   a read held behind a write in flight stops only its own read client
 - subpixel disparity in 12.4 fixed point, confidence, invalid marking at the left edge
@@ -84,45 +87,57 @@ Verilator runs of the CI run recorded in doc/verification.rst unless a simulator
 | zigzag period | 2L + 5 (133 cycles at L = 64) | 2L + 6 or less | `make test SUITE=engine` |
 | cost channel, cycles per level-0 row at levels 0 to 2, 200 cycles read latency | 8.00 at L = 64, 16.00 at L = 128, 2.00 to 2.34 at L = 16 | ceil(L / 8) | `make test SUITE=cost` |
 | read DMA, 16-beat bursts at 200 cycles latency | 1 beat per cycle | | `make test SUITE=dma` |
-| line / branch coverage of every file of rtl/dgv_top.f, after written exclusions | 99.8 % / 99.6 % overall, every unit at 99.4 % / 95.8 % or more, 138 of 139 cover points hit and 1 waived | 90 % overall and per unit | `make coverage` |
+| line / branch coverage of every file of rtl/dgv_top.f, after written exclusions | 99.8 % / 99.6 % overall, every unit at 99.4 % / 98.1 % or more, 130 of 131 cover points hit and 1 waived | 90 % overall and per unit | `make coverage` |
 | formal proofs (doc/verification.rst, section 7) | 19 runs pass: the FIFO, arbiter, register, read DMA and hazard proofs unbounded, the write DMA and scheduler proofs bounded at 12 to 64 cycles | every run decided | `make formal` |
 | mutants (dv/mutants/mutants.tsv) | 55 rows over nine units: 40 killed, 5 proved equivalent, 2 waived, 8 that do not build; 40 run in CI and are killed | 30 rows, at most two waived | `make mutants`, `make mutants-ci` |
 
 Synthesis runs at the slow corner with a 2.5 ns clock. Each unit figure is the worst setup slack of the timing
-report before buffering, with the layout estimate of synthesis where the two differ.
+report before buffering, with the layout estimate of synthesis where the two differ. The figures of the
+whole design, the engine control, scheduler, pyramid, selection, boundary unit and the store and array pair
+were measured on this release's RTL and constraints.
+The others are from the release before, whose RTL those units keep. Before the clock tree the constraints of
+this release give the unit's clock and the clock of its ports the same 150 ps latency, so their port timing in
+synthesis is unchanged.
 
 | unit | worst slack | measured by |
 |---|---|---|
-| whole design (2,271,599 cells, 433,602 flops, 639,187 µm², 1,164 macros) | −2 ps in the layout estimate, −94 ps before buffering (see doc/known_issues.rst) | `make synth` |
-| register block / scheduler | +256 ps / +164 ps, +249 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` / `TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
+| whole design (2,270,084 cells, 434,718 registers, 639,144 µm², 1,164 macros) | +24 ps in the layout estimate, −11 ps before buffering at three endpoints (see doc/known_issues.rst) | `make synth` |
+| register block / scheduler | +256 ps / +210 ps, +323 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` / `TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
+| engine control | +1,042 ps, +981 ps in the layout estimate | `make synth TOP=dgv_engine_ctrl_flat FILELIST=dv/unit/engine/engine_ctrl_flat.f` |
 | both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
-| cost channel / pyramid | +154 ps, +257 ps in the layout estimate / +83 ps | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
+| cost channel / pyramid | +154 ps, +257 ps in the layout estimate / +199 ps, +80 ps in the layout estimate | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
 | node-plane store (64 rows, 450 macros, 45,166 flops) | +110 ps, +11 ps in the layout estimate | `make synth TOP=dgv_nodeplane_flat FILELIST=dv/unit/nodeplane/nodeplane_flat.f` |
 | message array (64 PEs) | −306 ps before buffering, +24 ps in the layout estimate | `make synth TOP=dgv_msg_array_flat FILELIST=dv/unit/pe/pe_flat.f` |
-| selection | +187 ps, +305 ps in the layout estimate | `make synth TOP=dgv_select_flat FILELIST=dv/unit/select/select_flat.f` |
-| boundary unit | +85 ps, +217 ps in the layout estimate | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
+| store and message array as one unit (64 rows, PEs as hard blocks) | −35 ps before buffering, +25 ps in the layout estimate | `make synth TOP=dgv_np_array_flat FILELIST=dv/unit/nodeplane/np_array_flat.f SYNTH_BLOCKS=dgv_pe` |
+| selection | +238 ps, +289 ps in the layout estimate | `make synth TOP=dgv_select_flat FILELIST=dv/unit/select/select_flat.f` |
+| boundary unit | +99 ps, +131 ps in the layout estimate | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
 | post-filter / upsampler | +213 ps / +261 ps, +347 ps in the layout estimate | `make synth TOP=dgv_postfilter_flat FILELIST=dv/unit/post/post_flat.f` / `TOP=dgv_upsample_flat FILELIST=dv/unit/post/post_flat.f` |
 
-The layout runs unit by unit, because the design is far past 40,000 cells (syn/pnr_units.txt). The units
-below reached every net routed with no DRC violation and no negative slack at the WC and BC corners, and each
-routed netlist was proved equal to its RTL (`make equiv`). Slacks are in ps.
+The layout runs unit by unit, because the design is far past 40,000 cells (syn/pnr_units.txt). Each unit's
+ports are timed against a clock that reaches the neighbouring unit after 150 ps (syn/dgv_top.sdc). The
+units below reached every net routed with no DRC violation and no negative slack at the WC and BC corners
+with those constraints, and each routed netlist was proved equal to its RTL (`make equiv`). Slacks are in ps.
 
 | unit | cells | macros | area, µm² | util. | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
-| dgv_pe | 8,381 | 0 | 1,111 | 43.5 % | +665 | +28 | +1,340 | +22 | 0 | 0 |
-| dgv_regs_flat | 33,788 | 0 | 4,722 | 43.2 % | +710 | +62 | +1,284 | +27 | 0 | 0 |
-| dgv_sched_flat | 9,010 | 0 | 1,178 | 17.6 % | +385 | +16 | +1,427 | +22 | 0 | 0 |
-| dgv_dma_flat | 76,423 | 0 | 10,091 | 46.9 % | +974 | +38 | +1,266 | +25 | 0 | 0 |
-| dgv_cost_flat | 135,722 | 96 | 43,756 | 42.1 % | +679 | +63 | +1,231 | +10 | 0 | 0 |
-| dgv_pyramid_flat | 42,903 | 0 | 5,642 | 44.7 % | +494 | +50 | +1,286 | +25 | 0 | 0 |
-| dgv_select_flat | 219,049 | 0 | 32,218 | 43.7 % | +413 | +43 | +1,272 | +19 | 0 | 0 |
-| dgv_boundary_flat | 49,801 | 8 | 8,755 | 46.8 % | +339 | +27 | +1,203 | +14 | 0 | 0 |
-| dgv_postfilter_flat | 33,640 | 22 | 9,487 | 43.1 % | +591 | +38 | +1,262 | +17 | 0 | 0 |
-| dgv_upsample_flat | 57,780 | 34 | 15,973 | 43.1 % | +474 | +35 | +1,333 | +14 | 0 | 0 |
+| dgv_pe | 8,001 | 0 | 1,077 | 42.1 % | +692 | +72 | +1,340 | +24 | 0 | 0 |
+| dgv_regs_flat | 33,239 | 0 | 4,696 | 42.9 % | +746 | +54 | +1,198 | +29 | 0 | 0 |
+| dgv_sched_flat | 8,785 | 0 | 1,160 | 17.3 % | +431 | +78 | +1,311 | +25 | 0 | 0 |
+| dgv_dma_flat | 65,976 | 0 | 9,285 | 43.0 % | +1,202 | +22 | +1,369 | +34 | 0 | 0 |
+| dgv_pyramid_flat | 36,915 | 0 | 5,225 | 42.6 % | +789 | +21 | +1,344 | +34 | 0 | 0 |
+| dgv_select_flat | 215,617 | 0 | 31,824 | 43.2 % | +808 | +54 | +1,308 | +24 | 0 | 0 |
+| dgv_boundary_flat | 39,728 | 8 | 7,897 | 42.1 % | +465 | +45 | +1,202 | +15 | 0 | 0 |
+| dgv_postfilter_flat | 30,420 | 22 | 9,182 | 41.7 % | +587 | +54 | +1,353 | +18 | 0 | 0 |
+| dgv_upsample_flat | 53,272 | 34 | 15,528 | 41.9 % | +494 | +37 | +1,393 | +12 | 0 | 0 |
+| dgv_engine_ctrl_flat | 14,023 | 0 | 1,702 | 13.2 % | +1,271 | +35 | +1,384 | +37 | 0 | 0 |
 
-The message array (dgv_msg_array_flat, built around 64 copies of the dgv_pe layout) and the node-plane store
-(dgv_nodeplane_flat) stop at global routing after two attempts each, and dgv_engine and dgv_top, whose own
-logic is the glue between these units, have not been laid out (doc/known_issues.rst).
+The node-plane store and the message array do not route. Laid out alone (dgv_nodeplane_flat, and
+dgv_msg_array_flat around 64 copies of the dgv_pe layout) each stopped at global routing in the release
+before. Laid out together as one unit, at full size (dgv_np_array_flat) and at a reduced 16 rows
+(dgv_np_array16_flat), they missed setup after clock tree synthesis at full size and ended detailed routing
+with 8,527 violations at 16 rows. The cost channel, which routed clean with the port timing of the release
+before, ended detailed routing unfinished with about 10,000 violations at its register-file pin edges with
+this release's port timing. doc/known_issues.rst gives the figures of each attempt.
 
 The table is printed by `make pnr-table` after `make pnr UNIT=<unit>`. The synthesized netlist of dgv_top
 runs a 64x32 block job bit-exact to the model (`make gate-sim`), and, started from unknown values, leaves
@@ -130,7 +145,8 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 
 ## Release status
 
-This is not release 1.0. The message array and the store do not route, dgv_engine and dgv_top have not been
-laid out, and the whole design misses 400 MHz in the layout estimate of synthesis by 2 ps at a port of the
-engine hierarchy.
+This is not release 1.0. The node-plane store and the message array do not route, alone or as one unit at
+full or reduced size, and the cost channel does not route clean with this release's port timing, so their
+logic is in no routed layout. The whole design meets 400 MHz in the layout estimate of synthesis. The
+engine's own logic is now a routed unit, and dgv_engine and dgv_top hold no logic of their own.
 doc/known_issues.rst lists each item with its figures. No data corruption or hang is known.
