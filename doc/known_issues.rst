@@ -102,11 +102,17 @@ there at present.
      - The structs are declared inside dgv_rdma and dgv_wdma, not in the package. i_pending_fields and
        i_request_fields compare the harness's view of each FIFO head with the DMA's own, so a changed layout
        fails dma_read and dma_hazard rather than passing silently. i_request_fields runs in dma_hazard only.
-   * - The final tree has not been run through CI on two cores.
-     - A two-core run (taskset -c 0,1, the other six cores loaded) of 2d59c79, before this release's changes
-       to selection, the store, the cost channel's ports and the proofs, passed in 1 h 17 min 23 s with
-       9,196 s of processor time. The final tree passed .ci/run on eight cores in 16 min 12 s with 6,825 s
-       of processor time (doc/verification.rst, section 8.2), against 10,709 s for the release before.
+   * - CI from a clean checkout takes more than 8,000 s of processor time, and no two-core run was made.
+     - The release before took about 13,700 s from a clean checkout on eight cores, which is about 115
+       minutes on two. This release's tree took 16,115 s and 1 h 15 min 32 s on eight cores shared with
+       layout and synthesis runs at a load average of 15 to 60 (doc/verification.rst, section 8.2).
+       Building the unit testbenches once with coverage counters for the test and coverage steps would save
+       only about 500 s, because the counters add about a quarter to each test, and it was not taken.
+       Shorter tests are the next step. No run restricted to two cores was made.
+   * - The formal step runs past its limits on a heavily loaded machine.
+     - In the CI run of section 8.2, at a load average of 15 to 60, sched_tiles and regs_cover passed the
+       2,400 s limit of .ci/run with a small share of a core, so that run failed. Both passed in 725 s and
+       714 s when run again on the same commit at a load average of about 5 (make formal).
    * - The write DMA and scheduler proofs are bounded at 12 to 64 cycles.
      - The register, read DMA and hazard proofs are unbounded by k-induction (make formal,
        doc/verification.rst section 7.7). The write DMA's request, beat and response tracking has no

@@ -1339,6 +1339,37 @@ elab           pass    12
 formal         pass    764
 =============  ======  =========
 
+The figures above were taken with the object cache of earlier runs. From a clean checkout (empty HOME, no
+object cache) the landed tree of the release before took 31 min 38 s and about 13,700 s of processor time
+on eight cores: builds about 4,100 s (tb_top 843 s and 489 s more for its coverage build, tb_engine 455 and
+268 s, tb_nodeplane 320 and 151 s), tests about 6,000 s, and the rest in coverage, formal and mutants.
+
+The tree of this release, with the engine control, the timing changes and the new tests, was run from a
+clean clone on 2026-12-21 (commit 15ba50e, before the lint builds of the store and array pair joined), on
+eight cores shared with layout runs, synthesis and other test builds at a load average of 15 to 60. It took 1 h 15 min 32 s of wall-clock
+time and 16,115 s of processor time (15,401 s user, 714 s system), and build/ held 3.6 GB at the most. Every
+step passed but formal, in which sched_tiles and regs_cover ran past the 2,400 s limit with a small share
+of a core. Both passed when run again on the same commit at a load average of about 5, sched_tiles in
+725 s and regs_cover in 714 s (make formal PROOF="sched_tiles regs_cover" FORMAL_JOBS=2). mutants-ci
+killed all 46 rows.
+
+=============  ======  =========
+step           result  wall, s
+=============  ======  =========
+test           pass    2880
+test-team-sim  pass    228
+coverage       pass    1131
+mutants        pass    293
+lint           pass    530
+elab           pass    78
+formal         fail    2402
+=============  ======  =========
+
+Building the unit testbenches once with coverage counters for both the test and coverage steps was
+measured on tb_cost, where the counters added 23 to 28 % to the processor time of each test. Over the
+whole test step that would save only about 500 s, so the change was not taken. No run of this release was
+made restricted to two cores.
+
 8.3 Mutant builds
 -----------------
 
