@@ -112,7 +112,9 @@ there at present.
    * - The formal step runs past its limits on a heavily loaded machine.
      - In the CI run of section 8.2, at a load average of 15 to 60, sched_tiles and regs_cover passed the
        2,400 s limit of .ci/run with a small share of a core, so that run failed. Both passed in 725 s and
-       714 s when run again on the same commit at a load average of about 5 (make formal).
+       714 s when run again on the same commit at a load average of about 5 (make formal), and all 19 runs
+       passed in 1,395 s in a second CI run at a load average of 10 to 13, whose later steps had not ended
+       when this release was landed.
    * - The write DMA and scheduler proofs are bounded at 12 to 64 cycles.
      - The register, read DMA and hazard proofs are unbounded by k-induction (make formal,
        doc/verification.rst section 7.7). The write DMA's request, beat and response tracking has no

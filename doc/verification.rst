@@ -1365,6 +1365,11 @@ elab           pass    78
 formal         fail    2402
 =============  ======  =========
 
+A second clean run was started on commit 297aca3, which holds the pair's lint builds, on an otherwise
+quiet machine at a load average of 10 to 13. Its test step passed all 215 tests in 29 minutes, and lint
+(244 s), elab (38 s) and formal (all 19 runs, 1,395 s) passed. The team-simulator, coverage and mutant
+steps had not ended when this release was landed, so that run has no total.
+
 Building the unit testbenches once with coverage counters for both the test and coverage steps was
 measured on tb_cost, where the counters added 23 to 28 % to the processor time of each test. Over the
 whole test step that would save only about 500 s, so the change was not taken. No run of this release was
