@@ -70,6 +70,29 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 endif
 
 # -----------------------------------------------------------------------------
+# Cost channel
+# -----------------------------------------------------------------------------
+
+# The placer stood its 96 register files in columns with 6.1 um channels.
+# Each word bank now takes one column with its pins towards a channel of its
+# own (cost_macros.tcl), in a sparser core, and rows are cut 4 um clear of
+# every macro.
+ifeq ($(DESIGN_NAME),dgv_cost_flat)
+export CORE_UTILIZATION    = 35
+export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/cost_macros.tcl
+export MACRO_ROWS_HALO_X   = 4
+endif
+
+# Timing-driven detailed routing reached half of the register-file pins, those
+# beside a supply pin, with M4 that ran past the pin within the 72 nm spacing
+# of wide metal, 840 faults to a column that no later round repaired. M5 is
+# blocked over each pin column before detailed routing, so these pins are
+# reached on M4 from the channel.
+ifeq ($(DESIGN_NAME),dgv_cost_flat)
+export PRE_DETAIL_ROUTE_TCL = $(PROJECT_ROOT)/syn/macro_pin_keepout.tcl
+endif
+
+# -----------------------------------------------------------------------------
 # Node-plane store
 # -----------------------------------------------------------------------------
 
