@@ -32,15 +32,6 @@ there at present.
        minimum-step faults on M8, and unrouted nets, which is the best figure. No routed netlist exists
        for make equiv, so the store's and array's own logic (banks, sequencer, beat decode, dgv_recip_rom)
        is in no routed unit. A two-dimensional arrangement around a central store is the next step.
-   * - The cost channel does not route clean with this release's port timing.
-     - make pnr UNIT=dgv_cost_flat met timing through global routing (worst setup slack +887 ps at WC, no
-       hold miss), but detailed routing stayed between 10,000 and 13,000 violations from its seventh round
-       to its 21st, when the run ended unfinished. Nearly all of them lie on M4 and V4 at the pin edges of
-       the 96 register files, which were placed in columns 14.5 µm apart with 6.1 µm channels. A second run
-       from the same global route, stopped after ten rounds, left 2,689 violations and open nets. With the
-       port timing of the release before the unit routed clean (+679 ps and +63 ps at WC). No routed netlist
-       of this release exists for make equiv. Wider channels between the register-file columns are the next
-       step.
    * - The port timing takes one clock latency at both corners.
      - syn/dgv_top.sdc times every port against a virtual clock whose source latency stands for the tree of
        the neighbouring unit, and gives the unit's own clock the same ideal latency before clock tree
@@ -58,7 +49,9 @@ there at present.
      - make pnr-table. No unit misses, but the margin is thin. The port timing of syn/dgv_top.sdc gives the
        neighbouring unit's clock a latency of 150 ps, while the trees of the deeper units reach their
        registers after 195 to 285 ps (upsampler 285 ps, DMAs 228 ps, post-filter 233 ps, register block
-       195 ps). Every unit met with that figure, but it is below their own trees.
+       195 ps). Every unit met with that figure, but it is below their own trees. The cost channel's tree
+       reaches its registers after 422 to 453 ps, and hold repair added 5,009 buffers to its layout (make
+       pnr UNIT=dgv_cost_flat).
    * - Three endpoints of the whole design miss before buffering, by up to 11 ps.
      - make synth (2,270,084 cells, 434,718 registers, 639,144 µm², 1,164 macros) meets 400 MHz in its layout
        estimate with 24 ps to spare. Before buffering, the PE's norm sum register part_q[3][1][22] of lane
