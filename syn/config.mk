@@ -83,11 +83,10 @@ export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/cost_macros.tcl
 export MACRO_ROWS_HALO_X   = 4
 endif
 
-# Timing-driven detailed routing reached half of the register-file pins, those
-# beside a supply pin, with M4 that ran past the pin within the 72 nm spacing
-# of wide metal, 840 faults to a column that no later round repaired. M5 is
-# blocked over each pin column before detailed routing, so these pins are
-# reached on M4 from the channel.
+# With timing, detailed routing reached each register-file pin that lies beside
+# a supply pin with M4 running past the pin, inside the 72 nm spacing of wide
+# metal (840 faults in every column). M5 is blocked over each pin column before
+# detailed routing, so the router reaches these pins on M4 from the channel.
 ifeq ($(DESIGN_NAME),dgv_cost_flat)
 export PRE_DETAIL_ROUTE_TCL = $(PROJECT_ROOT)/syn/macro_pin_keepout.tcl
 endif
