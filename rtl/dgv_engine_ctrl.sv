@@ -34,10 +34,12 @@ module dgv_engine_ctrl
   end
 
   // ---------------------------------------------------------------------------
-  // Unit command queues
+  // Command store
   // ---------------------------------------------------------------------------
-  // Each unit pops its own copy of the tile command, so the cost channel can run
-  // ahead into the next tile while the store drains the current one.
+  // Each unit reads the store through its own pointer, so the cost channel can
+  // run ahead into the next tile while the store drains the current one. A
+  // command is taken only while the slowest unit has room, because its entry
+  // would otherwise overwrite one that unit has still to read.
   localparam int NumUnits      = 5;
   localparam int UnitCost      = 0;
   localparam int UnitPyramid   = 1;
@@ -45,48 +47,57 @@ module dgv_engine_ctrl
   localparam int UnitSelect    = 3;
   localparam int UnitBoundary  = 4;
   localparam int CmdDepth      = 2;
+  localparam int CmdPtrWidth   = $clog2(CmdDepth);
   localparam int CmdCountWidth = $clog2(CmdDepth + 1);
 
-  logic      [NumUnits-1:0]                    queue_room;
-  logic      [NumUnits-1:0]                    queue_nonempty;
-  logic      [NumUnits-1:0]                    unit_ready;
-  logic      [NumUnits-1:0]                    unit_idle;
-  logic      [NumUnits-1:0]                    unit_valid;
-  tile_cmd_t [NumUnits-1:0]                    unit_cmd;
-  logic      [NumUnits-1:0][CmdCountWidth-1:0] queue_count;
-  tile_cmd_t [NumUnits-1:0][     CmdDepth-1:0] queue_cmd;
-  logic      [NumUnits-1:0]                    queue_head;
-  logic                                        cmd_take;
+  tile_cmd_t                                cmd_store      [CmdDepth];
+  logic      [CmdPtrWidth:0]                write_ptr;
+  logic      [CmdPtrWidth:0]                lapped_ptr;
+  logic      [ NumUnits-1:0][CmdPtrWidth:0] read_ptr;
+  logic      [ NumUnits-1:0]                queue_room;
+  logic      [ NumUnits-1:0]                queue_nonempty;
+  logic      [ NumUnits-1:0]                unit_ready;
+  logic      [ NumUnits-1:0]                unit_idle;
+  logic      [ NumUnits-1:0]                unit_valid;
+  logic      [ NumUnits-1:0]                unit_pop;
+  tile_cmd_t [ NumUnits-1:0]                unit_cmd;
+  logic                                     cmd_take;
 
   assign cmd_take       = tile.cmd_valid && tile.cmd_ready;
   assign tile.cmd_ready = &queue_room && !tile.flush;
 
-  for (genvar unit = 0; unit < NumUnits; unit++) begin : g_unit_queue
-    logic       pop;
-    logic [0:0] tail;
+  always_ff @(posedge clk) begin
+    if (cmd_take) begin
+      cmd_store[write_ptr[CmdPtrWidth-1:0]] <= tile.cmd;
+    end
+  end
 
-    assign queue_room[unit]     = queue_count[unit] < CmdCountWidth'(CmdDepth);
-    assign queue_nonempty[unit] = queue_count[unit] != '0;
-    assign pop                  = unit_valid[unit] && unit_ready[unit];
-    assign tail                 = queue_head[unit] + 1'(queue_count[unit]);
+  always_ff @(posedge clk) begin
+    if (!rst_n || tile.flush) begin
+      write_ptr <= '0;
+    end else if (cmd_take) begin
+      write_ptr <= write_ptr + 1'b1;
+    end
+  end
+
+  // Read pointers, with a wrap bit above the entry index. A unit whose pointer
+  // equals lapped_ptr is a whole store behind.
+  assign lapped_ptr = {~write_ptr[CmdPtrWidth], write_ptr[CmdPtrWidth-1:0]};
+
+  for (genvar unit = 0; unit < NumUnits; unit++) begin : g_unit_read
+    assign queue_nonempty[unit] = read_ptr[unit] != write_ptr;
+    assign queue_room[unit]     = read_ptr[unit] != lapped_ptr;
+    assign unit_valid[unit]     = queue_nonempty[unit] && !tile.flush;
+    assign unit_pop[unit]       = unit_valid[unit] && unit_ready[unit];
+    assign unit_cmd[unit]       = cmd_store[read_ptr[unit][CmdPtrWidth-1:0]];
 
     always_ff @(posedge clk) begin
       if (!rst_n || tile.flush) begin
-        queue_count[unit] <= '0;
-        queue_head[unit]  <= 1'b0;
-      end else begin
-        if (cmd_take) begin
-          queue_cmd[unit][tail] <= tile.cmd;
-        end
-        if (pop) begin
-          queue_head[unit] <= queue_head[unit] + 1'b1;
-        end
-        queue_count[unit] <= queue_count[unit] + CmdCountWidth'(cmd_take) - CmdCountWidth'(pop);
+        read_ptr[unit] <= '0;
+      end else if (unit_pop[unit]) begin
+        read_ptr[unit] <= read_ptr[unit] + 1'b1;
       end
     end
-
-    assign unit_valid[unit] = queue_nonempty[unit] && !tile.flush;
-    assign unit_cmd[unit]   = queue_cmd[unit][queue_head[unit]];
   end
 
   // ---------------------------------------------------------------------------
