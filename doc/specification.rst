@@ -511,11 +511,14 @@ parent columns and rows of the tile and of its outside neighbours, at most NumPe
 4.7 Engine control
 ------------------
 
-The engine control (dgv_engine_ctrl) sits between the engine's tile port and its units. It copies each
-tile command into five command queues of two entries, one for each of the cost channel, pyramid unit,
-store, selection and boundary unit, and accepts a command only while every queue has room. Each unit pops
-its own queue, so the cost channel and the pyramid unit can prepare the next tile while the store and
-selection finish the current one. Only the boundary unit receives the tile's release.
+The engine control (dgv_engine_ctrl) sits between the engine's tile port and its units. Each tile command is
+written once into a command store of two entries, and each of the five units (cost channel, pyramid unit,
+store, selection and boundary unit) reads the store through a read pointer of its own. The entries between a
+unit's read pointer and the write pointer form that unit's command queue. A unit advances its pointer when it
+takes a command, so the cost channel and the pyramid unit can prepare the next tile while the store and
+selection finish the current one, and a unit can be up to two commands ahead of the slowest. A command is
+accepted only while the store has a free entry, that is while the slowest unit's pointer is less than two
+entries behind the write pointer. Only the boundary unit receives the tile's release.
 
 The read requests of the cost channel and the boundary unit, and the write requests of selection and the
 boundary unit, are merged by two request multiplexers (dgv_request_mux). Ties go to the client not taken
@@ -528,7 +531,8 @@ A tile is done when the store has finished its sweep, selection has a write resp
 the boundary unit one for every export write. Each of the three reports its tiles in command order, and a
 counter per unit pairs them. The store's update count of each tile is held in a FIFO of two entries until
 the tile is done. The engine is idle when every unit is idle, every queue is empty and no done is pending.
-A flush empties the queues, the multiplexers, the write-order FIFO and the counters.
+A flush returns the write pointer and every read pointer to the first entry, which empties the store, and
+clears the multiplexers, the write-order FIFO and the counters.
 
 The job descriptor is registered once in the engine control, and every unit reads the registered copy,
 which keeps the register block's shadow set off the units' paths. The copy is one cycle behind the shadow
@@ -539,9 +543,25 @@ cycle in which the shadow set holds it. The first command of the job reaches the
 fifth such cycle (one cycle for the start, two for the level set-up and one in the scheduler's command
 register) and a unit one cycle later. Units that copy job fields every cycle while idle (the cost channel's
 job register and selection's divider constants) therefore hold the new job's values before its first
-command. The checker dgv_engine_ctrl_checker asserts that the registered and the incoming descriptors are
-equal in every cycle in which the engine is offered a command, a queue holds one or a unit is not idle
-(a_desc_current).
+command.
+
+The checker dgv_engine_ctrl_checker keeps its own record of the entries that each unit has still to read,
+set when an entry is written and cleared when that unit takes it. Its assertions are listed below.
+
+=================  =========================================================================================
+assertion          rule
+=================  =========================================================================================
+a_desc_current     The registered and the incoming descriptors are equal in every cycle in which the engine
+                   is offered a command, a queue holds one or a unit is not idle.
+a_read_written     A unit is offered only an entry that was written and that it has not yet taken.
+a_write_free       A command is never written into an entry that some unit has still to take.
+a_ahead_bound      The write pointer is at most two entries ahead of every read pointer.
+a_ahead_owed       The distance from each read pointer to the write pointer equals the number of entries
+                   that unit has still to take.
+a_flush_empties    In the cycle after a flush every read pointer equals the write pointer.
+a_flush_quiet      No command is offered to a unit or taken from the scheduler during a flush.
+a_flush_done       No tile completion is pending in the cycle after a flush.
+=================  =========================================================================================
 
 5 Scheduling and ordering
 =========================
