@@ -25,22 +25,23 @@ module dgv_engine_ctrl_checker
     input logic      [ NumUnits-1:0]                unit_pop
 );
 
-  default clocking @(posedge clk);
-  endclocking
-
+  // Every property carries its own clock and disable condition, and the
+  // implications use -> and $past, so that the prover's front end reads them
   logic settled;
+  logic checking;
 
   always_ff @(posedge clk) begin
     settled <= rst_n;
   end
 
-  default disable iff (!rst_n || !settled);
+  assign checking = rst_n && settled;
 
   // ---------------------------------------------------------------------------
   // Descriptor register
   // ---------------------------------------------------------------------------
   a_desc_current :
-  assert property (cmd_valid || queued || !units_idle |-> desc_q == desc)
+  assert property (@(posedge clk) disable iff (!checking)
+      cmd_valid || queued || !units_idle -> desc_q == desc)
   else $error("descriptor register behind the shadow set while the engine has work");
 
   // ---------------------------------------------------------------------------
@@ -71,32 +72,36 @@ module dgv_engine_ctrl_checker
     assign ahead = write_ptr - read_ptr[unit];
 
     a_read_written :
-    assert property (unit_valid[unit] |-> owed[unit][read_ptr[unit][CmdPtrWidth-1:0]])
+    assert property (@(posedge clk) disable iff (!checking)
+        unit_valid[unit] -> owed[unit][read_ptr[unit][CmdPtrWidth-1:0]])
     else $error("unit %0d offered an entry that is not written or already read", unit);
 
     a_write_free :
-    assert property (cmd_take |-> !owed[unit][write_ptr[CmdPtrWidth-1:0]])
+    assert property (@(posedge clk) disable iff (!checking)
+        cmd_take -> !owed[unit][write_ptr[CmdPtrWidth-1:0]])
     else $error("command written over an entry that unit %0d has still to read", unit);
 
     a_ahead_bound :
-    assert property (ahead <= (CmdPtrWidth + 1)'(CmdDepth))
+    assert property (@(posedge clk) disable iff (!checking) ahead <= (CmdPtrWidth + 1)'(CmdDepth))
     else $error("write pointer more than the store's depth ahead of unit %0d", unit);
 
     a_ahead_owed :
-    assert property (32'(ahead) == $countones(owed[unit]))
+    assert property (@(posedge clk) disable iff (!checking) 32'(ahead) == $countones(owed[unit]))
     else $error("read pointer of unit %0d disagrees with the entries it owes", unit);
 
     a_flush_empties :
-    assert property (flush |=> read_ptr[unit] == write_ptr)
+    assert property (@(posedge clk) disable iff (!checking) $past(
+        flush
+    ) -> read_ptr[unit] == write_ptr)
     else $error("unit %0d still has commands after a flush", unit);
   end
 
   a_flush_quiet :
-  assert property (flush |-> unit_valid == '0 && !cmd_take)
+  assert property (@(posedge clk) disable iff (!checking) flush -> unit_valid == '0 && !cmd_take)
   else $error("command offered or taken during a flush");
 
   a_flush_done :
-  assert property (flush |=> !pending)
+  assert property (@(posedge clk) disable iff (!checking) $past(flush) -> !pending)
   else $error("tile completion still pending after a flush");
 
 endmodule
