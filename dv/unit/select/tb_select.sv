@@ -73,6 +73,7 @@ module tb_select;
   int ready_percent;
   int response_delay;
   int zigzag_slack;
+  int reset_pulses;
 
   initial begin
     if (!$value$plusargs("tiles=%d", tiles)) tiles = 24;
@@ -82,6 +83,8 @@ module tb_select;
     if (!$value$plusargs("response_delay=%d", response_delay)) response_delay = 60;
     // Largest extra gap between zigzags; 0 runs them at 2L + 4
     if (!$value$plusargs("zigzag_slack=%d", zigzag_slack)) zigzag_slack = 8;
+    // One-cycle resets in the middle of a job, each just after a zigzag
+    if (!$value$plusargs("reset_pulses=%d", reset_pulses)) reset_pulses = 0;
   end
 
   // ---------------------------------------------------------------------------
@@ -669,6 +672,55 @@ module tb_select;
     run_job(iterations, kind);
   endtask
 
+  // Last beat of a zigzag with final nodes, as the DUT samples it
+  logic final_zigzag;
+  logic final_last_beat;
+
+  always @(posedge clk) begin
+    if (beliefs.valid && beliefs.first) final_zigzag <= beliefs.info.final_node != '0;
+  end
+
+  assign final_last_beat = beliefs.valid && beliefs.last && final_zigzag;
+
+  // A job stopped by a one-cycle reset in the cycle after the last beat of a
+  // zigzag with final nodes. The reset must drop that zigzag, so no node is
+  // written and no credit returned after it.
+  int resets_done;
+
+  task automatic reset_job();
+    int writes_before;
+    add_tiles(0, OutMaps, 3);
+    fork
+      run_job(4, -1);
+    join_none
+    repeat ($urandom_range(100, 1000)) @(negedge clk);
+    @(posedge clk);
+    while (!final_last_beat) @(posedge clk);
+    @(negedge clk);
+    disable fork;
+    rst_n          = 1'b0;
+    beliefs.valid  <= 1'b0;
+    tile.cmd_valid <= 1'b0;
+    requests.delete();
+    beats_in.delete();
+    completed.delete();
+    completed_bytes.delete();
+    collecting.delete();
+    @(negedge clk);
+    rst_n         = 1'b1;
+    credits       = beliefs.Credits;
+    writes_before = writes_requested;
+    repeat (200) @(negedge clk);
+    if (writes_requested != writes_before) fail("write requested after a reset");
+    if (!tile.idle) fail("not idle after a reset");
+    dones_seen = tiles_done;
+    expected.delete();
+    memory.delete();
+    tile_bytes.delete();
+    job_tiles.delete();
+    resets_done++;
+  endtask
+
   // A job stopped part way by a flush, which the write DMA also takes: its
   // queues are emptied and no response of the stopped job comes back
   task automatic flush_job();
@@ -702,6 +754,7 @@ module tb_select;
   initial begin
     errors         = 0;
     flushes_done   = 0;
+    resets_done    = 0;
     credits        = beliefs.Credits;
     credit_waits   = 0;
     tiles_done     = 0;
@@ -743,6 +796,14 @@ module tb_select;
       run_tiles(0, OutMaps, 4, -1, 2);
     end
 
+    // Resets in the middle of a job, each followed by a normal job
+    for (int n = 0; n < reset_pulses; n++) begin
+      make_job(DispCntWidth'($urandom_range(MinDisp, MaxDisp / 2)), 1'b0, AlgoBlock,
+               LevelWidth'(1));
+      reset_job();
+      run_tiles(0, OutMaps, 4, -1, 2);
+    end
+
     // Random jobs and tiles
     for (int n = 0; n < tiles; n++) begin
       logic      half_res;
@@ -768,8 +829,9 @@ module tb_select;
 
     repeat (50) @(negedge clk);
     if (!tile.idle) fail("not idle at the end");
-    $display("%0d tiles, %0d bytes checked, %0d writes, %0d flushes, %0d zigzags waited for a credit",
-             tiles_done, nodes_checked, writes_answered, flushes_done, credit_waits);
+    $display(
+        "%0d tiles, %0d bytes checked, %0d writes, %0d flushes, %0d resets, %0d zigzags waited for a credit",
+        tiles_done, nodes_checked, writes_answered, flushes_done, resets_done, credit_waits);
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;
