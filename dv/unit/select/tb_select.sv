@@ -683,8 +683,8 @@ module tb_select;
   assign final_last_beat = beliefs.valid && beliefs.last && final_zigzag;
 
   // A job stopped by a one-cycle reset in the cycle after the last beat of a
-  // zigzag with final nodes. The reset must drop that zigzag, so no node is
-  // written and no credit returned after it.
+  // zigzag with final nodes. The reset must drop that zigzag and leave
+  // selection idle, with no node written and no credit returned.
   int resets_done;
 
   task automatic reset_job();
