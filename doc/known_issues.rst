@@ -94,10 +94,6 @@ there at present.
        which no longer draws constants inside brackets or cast widths. Rows 37, 44, 45, 46, 61 and 63 change
        the sign inside a cast width through the add and subtract operators, which still can. The simulator's
        width check refuses all ten, and every unit has killed rows besides them (make mutants).
-   * - No mutant row covers selection's argmin.
-     - The argmin lies in the slot tracker (dgv_select_track), which was left out of the datapath draw of
-       rows 58 to 65 while its timing changed. It is checked by every selection, engine and top-level test
-       against the model.
    * - The DMA proof harness reads the queue entries through its own copies of the request structs.
      - The structs are declared inside dgv_rdma and dgv_wdma, not in the package. i_pending_fields and
        i_request_fields compare the harness's view of each FIFO head with the DMA's own, so a changed layout
@@ -139,8 +135,7 @@ there at present.
    * - The PE's norm clamp cannot be reached at L = 16, 64 and 128.
      - There L · RECIP(L) is exactly 2^18, so pe_norm_clamp_l16, pe_norm_clamp_l64 and pe_norm_clamp_l128
        reach only the limits themselves. The clamp is passed by pe_norm_clamp_l23, pe_norm_clamp_l67 and
-       pe_norm_clamp_l126, the random ranges and engine_max_cost (make test SUITE=pe). No fault was planted
-       in the PE's clamp to show that these cases catch its loss.
+       pe_norm_clamp_l126, the random ranges and engine_max_cost (make test SUITE=pe).
    * - The engine testbench holds no boundary unit.
      - engine_export_flush backs the exports up by holding the testbench's export ready low, as the boundary
        unit does when its writes do not drain. A flush of dgv_engine while its boundary unit's write client

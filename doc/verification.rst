@@ -139,7 +139,8 @@ pe         dv/unit/pe                   message outputs, norms and beliefs of 64
                                         model's node update, saturation, both pass directions, the
                                         norm at its 16-bit limits (section 4.5)
 select     dv/unit/select               written maps against the model's selection, zigzags started
-                                        against credits, a write port that takes 10 % of cycles
+                                        against credits, a write port that takes 10 % of cycles, a
+                                        one-cycle reset just after a zigzag with final nodes
 nodeplane  dv/unit/nodeplane            access order against textbook bipartite order, with the
                                         slot-liveness checker, which also requires every bank write
                                         mask to equal the slots that the zigzag writes, and tiles
@@ -806,8 +807,8 @@ cost       dgv_pyramid, dgv_cost_slots, dgv_cost_tile  10    9       1       0  
 post       dgv_postfilter*, dgv_median9,               9     7       1       0       0         1      yes
            dgv_upsample*
 nodeplane  dgv_nodeplane, dgv_np_*                     4     3       0       1       0         0      yes
-pe         dgv_pe, dgv_msg_array                       6     4       0       0       0         2      yes
-select     dgv_select*                                 15    8       1       0       0         6      yes
+pe         dgv_pe, dgv_msg_array                       10    8       0       0       0         2      yes
+select     dgv_select*                                 20    13      1       0       0         6      yes
 boundary   dgv_boundary*                               5     4       0       0       0         1      yes
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 
@@ -833,8 +834,25 @@ tracker files. Six are killed by select_random_long, row 65 through the cycle wa
 a_node_in_core. Rows 61 and 63 do not build, because the add and subtract operators changed a cast width.
 The argmin is in the slot tracker (dgv_select_track), so no row of this draw covers it.
 
+Rows 66 to 70 cover the slot tracker, which holds each lane's argmin and second best and the queue of
+finished zigzags. They were drawn with draw.sh -s 6 5120 select=select_track.sv:select_random_long, and the
+operators applied to only two of its datapath lines. Row 70 lets a later tie win in an
+ascending pass, and a map byte written under select_random_long differs from the model's. Rows 66, 68 and
+69 break the snapshot gate, the single-lane test and the queue fill flags, and selection's checker flags a
+node outside the tile core (a_node_in_core). Row 67 leaves the belief register's valid and snapshot flags
+uncleared by a reset or a flush. A flush is held until selection is idle, by which time both have drained,
+and the testbench holds its first reset for five cycles without beliefs, so row 67 survives
+select_random_long. select_reset_pulse applies a one-cycle reset just after the last beat of a zigzag with
+final nodes, and kills it, because that zigzag then takes a queue slot after the reset and selection does
+not return to idle.
+
+Rows 71 to 74 are chosen by hand and plant faults in the PE's norm clamp. Rows 71 and 73 take out the clamp
+above the high limit and below the low limit, so the norm wraps, and rows 72 and 74 move either limit one
+step inward. pe_norm_clamp_l23, pe_norm_clamp_l67 and pe_norm_clamp_l126, in which the mean of the messages
+passes both limits, each kill the row that names them.
+
 make mutants-ci MUTANT_JOBS=3 killed all 37 rows of the eight units in CI in 801 s on a shared eight-core
-machine. The 17 rows of the post, pe, select and boundary units alone took 200 s, measured with
+machine. Rows 66 to 74 were added later and run one at a time with make mutants MUTANT=id. The 17 rows of the post, pe, select and boundary units alone took 200 s, measured with
 dv/mutants/ci_units.list cut to those units. The eight CI rows of selection (31, 34, and 58 to 65 less the
 two that do not build) took 352 s with make mutants-ci MUTANT_JOBS=1 and a table cut to those rows
 (MUTANT_TABLE), on the shared machine at a load average of about 45.
