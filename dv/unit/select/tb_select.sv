@@ -689,13 +689,22 @@ module tb_select;
 
   task automatic reset_job();
     int writes_before;
+    int count;
+    int skip;
     add_tiles(0, OutMaps, 3);
+    foreach (job_tiles[index]) job_tiles[index].out_kind = OutMaps;
+    count = job_tiles.size();
     fork
       run_job(4, -1);
     join_none
-    repeat ($urandom_range(100, 1000)) @(negedge clk);
+
+    // Pulse after a few zigzags with final nodes, or once the sweep has ended
+    skip = $urandom_range(0, 5);
     @(posedge clk);
-    while (!final_last_beat) @(posedge clk);
+    while (!(final_last_beat && skip == 0) && sweep_index < count) begin
+      if (final_last_beat) skip--;
+      @(posedge clk);
+    end
     @(negedge clk);
     disable fork;
     rst_n          = 1'b0;
