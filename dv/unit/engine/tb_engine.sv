@@ -113,6 +113,13 @@ module tb_engine;
   localparam longint ConfBase = 'h8_0000;
   localparam longint ScratchBase = 'h10_0000;
 
+  // Register hops between the store's core and its lane groups
+`ifdef DGV_TB_CHAIN_HOPS
+  localparam int ChainHops = `DGV_TB_CHAIN_HOPS;
+`else
+  localparam int ChainHops = 2;
+`endif
+
   // Scene size and map stride, changed by the cases with wide tiles
   int     SceneWidth = 256;
   int     SceneHeight = 128;
@@ -1855,6 +1862,7 @@ module tb_engine;
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
+    $display("case %s, %0d register hops to the lane groups", case_name, ChainHops);
 
     case (case_name)
       "t8_l64": begin
