@@ -1224,6 +1224,7 @@ class dgv_tb_tests extends dgv_tb_env;
 
   `include "dgv_tb_tests_stress.svh"
   `include "dgv_tb_tests_held.svh"
+  `include "dgv_tb_tests_abort.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1267,6 +1268,7 @@ class dgv_tb_tests extends dgv_tb_env;
       "held_error":          test_held_error();
       "held_abort":          test_held_abort();
       "flush_points":        test_flush_points();
+      "last_zigzag_abort":   test_last_zigzag_abort();
       "reject":              test_reject();
       "reset":               test_reset();
       "regs":                test_regs();
