@@ -237,6 +237,7 @@ module tb_engine;
     int    tile_width;
     int    tile_col;
     int    tile_row;
+    int    half_resolution;
     int    x0;
     int    y0;
     int    cols;
@@ -868,7 +869,12 @@ module tb_engine;
   // ---------------------------------------------------------------------------
   // Column pairs from the tile's first column, each row by row, each row by
   // groups of eight disparities; col is the level column of the pair's first.
-  int cost_beats_sent;
+  int   cost_beats_sent;
+  int   cost_interval;
+
+  // Least share of costs of 1024 or more, and whether zigzags must wait on costs
+  int   wide_cost_percent;
+  logic cost_bound_expected;
 
   task automatic drive_costs();
     int pairs;
@@ -909,6 +915,12 @@ module tb_engine;
           while (!cost_bus.ready) @(posedge clk);
           cost_beats_sent++;
           @(negedge clk);
+
+          // Pace of a cost channel slower than the PEs
+          if (cost_interval > 1) begin
+            cost_bus.valid <= 1'b0;
+            repeat (cost_interval - 1) @(negedge clk);
+          end
         end
       end
     end
@@ -1142,14 +1154,21 @@ module tb_engine;
     if (rst_n && tile_select.done) select_done++;
   end
 
-  task automatic issue_command();
+  // Next tile's command, issued once the current tile's last cost beat is taken
+  logic      ahead_valid;
+  logic      command_taken;
+  tile_cmd_t ahead_cmd;
+  tile_cmd_t taken_cmd;
+  job_desc_t ahead_desc;
+
+  task automatic issue_command(tile_cmd_t command, job_desc_t descriptor);
     logic store_taken;
     logic select_taken;
-    tile_store.cmd        <= cmd;
-    tile_store.desc       <= desc;
+    tile_store.cmd        <= command;
+    tile_store.desc       <= descriptor;
     tile_store.cmd_valid  <= 1'b1;
-    tile_select.cmd       <= cmd;
-    tile_select.desc      <= desc;
+    tile_select.cmd       <= command;
+    tile_select.desc      <= descriptor;
     tile_select.cmd_valid <= 1'b1;
     store_taken  = 1'b0;
     select_taken = 1'b0;
@@ -1471,6 +1490,22 @@ module tb_engine;
            ));
   endtask
 
+  // Costs of 1024 or more and the multiples of 1024 that the tile spans
+  task automatic check_wide_costs();
+    int wide;
+    int multiples[int];
+    if (wide_cost_percent == 0) return;
+    wide = 0;
+    foreach (tile_cost[i]) begin
+      if (tile_cost[i] >= 1024) wide++;
+      multiples[tile_cost[i]>>10] = 1;
+    end
+    $display("%s: %0d of %0d costs of 1024 or more, %0d multiples of 1024", tile_name, wide,
+             tile_cost.size(), multiples.size());
+    if (100 * wide < wide_cost_percent * tile_cost.size())
+      fail($sformatf("fewer than %0d %% of the costs are 1024 or more", wide_cost_percent));
+  endtask
+
   // Zigzag period: every interval between successive first beats of a tile
 
   task automatic report_period();
@@ -1508,13 +1543,12 @@ module tb_engine;
   // ---------------------------------------------------------------------------
   // One tile
   // ---------------------------------------------------------------------------
-  task automatic run_tile();
+  task automatic setup_tile();
     int level_rows;
-    int timeout;
     level_width  = level_size(SceneWidth, cfg.level);
     level_height = level_size(SceneHeight, cfg.level);
     level_rows   = TileHeight[cfg.level];
-    half_res     = (cfg.level == 1) ? 1 : 0;
+    half_res     = (cfg.level == 1 || cfg.half_resolution != 0) ? 1 : 0;
     out_kind     = (cfg.level == 0) ? OutMaps : (cfg.level == 1) ? OutRaw : OutNone;
     if (traced && cfg.outer_iter < cfg.outer) out_kind = OutNone;
 
@@ -1573,6 +1607,12 @@ module tb_engine;
       $fatal(1, "%s: not a legal tile", tile_name);
     end
     build_cmd();
+  endtask
+
+  task automatic run_tile();
+    int timeout;
+    setup_tile();
+    if (command_taken && cmd != taken_cmd) fail("command issued ahead differs from the tile's");
     clear_tile_state();
     for (int y = 0; y < cfg.rows; y++)
       for (int x = 0; x < cfg.cols; x++)
@@ -1582,27 +1622,45 @@ module tb_engine;
           if (value < 0) $fatal(1, "%s: no model cost at (%0d, %0d)", tile_name, x, y);
           tile_cost[(y*cfg.cols+x)*cfg.disp_range+d] = value;
         end
+    check_wide_costs();
     for (int side = 0; side < NumEdges; side++) export_beats[side].delete();
     memory.delete();
-    store_done  = 0;
-    select_done = 0;
     in_zigzag   = null;
+
+    // A tile taken ahead can report done before its own run starts, so only
+    // the tile before it is taken off the counts
+    store_done  = command_taken ? store_done - 1 : 0;
+    select_done = command_taken ? select_done - 1 : 0;
 
     // Run
     $display("%s: start in cycle %0d", tile_name, cycle);
     fork
-      issue_command();
-      drive_costs();
+      if (!command_taken) issue_command(cmd, desc);
+      begin
+        drive_costs();
+        if (ahead_valid) issue_command(ahead_cmd, ahead_desc);
+      end
       drive_vert();
       drive_horiz();
       drive_seeds();
     join
-    timeout = cycle + 2_000_000;
+    command_taken = ahead_valid;
+    taken_cmd     = ahead_cmd;
+    ahead_valid   = 1'b0;
+
+    timeout       = cycle + 2_000_000;
     while ((store_done == 0 || select_done == 0 || writes_open > 0 || write_queue.size() > 0)
            && cycle < timeout) begin
       @(negedge clk);
     end
-    if (cycle >= timeout) fail("tile not done");
+    if (cycle >= timeout) begin
+      fail($sformatf(
+           "tile not done: store done %0d, selection done %0d, %0d writes open",
+           store_done,
+           select_done,
+           writes_open
+           ));
+    end
     timeout = cycle + 50_000;
     while (!exports_complete() && cycle < timeout) @(negedge clk);
     repeat (20) @(negedge clk);
@@ -1612,6 +1670,12 @@ module tb_engine;
     check_tile();
     if (traced) check_exports();
     report_period();
+    if (cost_bound_expected && cost_bound_count < (cfg.cols + 1) / 4) begin
+      fail($sformatf(
+           "only %0d zigzags waited on costs, expected one in every other column pair",
+           cost_bound_count
+           ));
+    end
     if (errors != 0) $fatal(1, "%s: %0d errors", tile_name, errors);
   endtask
 
@@ -1621,42 +1685,121 @@ module tb_engine;
   function automatic tile_cfg_t base_cfg(string name, int seed, int kind, int level, int iterations,
                                          int disp_range);
     tile_cfg_t c;
-    c.name       = name;
-    c.seed       = seed;
-    c.kind       = kind;
-    c.level      = level;
-    c.iterations = iterations;
-    c.disp_range = disp_range;
-    c.slope      = 8;
-    c.trunc      = 48;
-    c.census     = 1;
-    c.w_census   = 8;
-    c.w_ad       = 2;
-    c.ad_thresh  = 30;
-    c.conf_scale = 16;
-    c.overlap    = 4;
-    c.algorithm  = 0;
-    c.levels     = 1;
-    c.outer      = 1;
-    c.outer_iter = 1;
-    c.tile_width = 64;
-    c.tile_col   = 0;
-    c.tile_row   = 0;
+    c.name            = name;
+    c.seed            = seed;
+    c.kind            = kind;
+    c.level           = level;
+    c.iterations      = iterations;
+    c.disp_range      = disp_range;
+    c.slope           = 8;
+    c.trunc           = 48;
+    c.census          = 1;
+    c.w_census        = 8;
+    c.w_ad            = 2;
+    c.ad_thresh       = 30;
+    c.conf_scale      = 16;
+    c.overlap         = 4;
+    c.algorithm       = 0;
+    c.levels          = 1;
+    c.outer           = 1;
+    c.outer_iter      = 1;
+    c.tile_width      = 64;
+    c.tile_col        = 0;
+    c.tile_row        = 0;
+    c.half_resolution = 0;
     return c;
   endfunction
 
   // One tile of a tile-based job, in outer iteration k of K
+  function automatic tile_cfg_t traced_cfg(tile_cfg_t c, int tile_width, int outer, int outer_iter,
+                                           int tile_col, int tile_row);
+    if (c.algorithm == 0) c.algorithm = 1;
+    c.tile_width = tile_width;
+    c.outer      = outer;
+    c.outer_iter = outer_iter;
+    c.tile_col   = tile_col;
+    c.tile_row   = tile_row;
+    return c;
+  endfunction
+
   task automatic run_traced(tile_cfg_t c, int tile_width, int outer, int outer_iter, int tile_col,
                             int tile_row);
-    cfg = c;
-    if (cfg.algorithm == 0) cfg.algorithm = 1;
-    cfg.tile_width = tile_width;
-    cfg.outer      = outer;
-    cfg.outer_iter = outer_iter;
-    cfg.tile_col   = tile_col;
-    cfg.tile_row   = tile_row;
-    traced         = 1'b1;
+    cfg    = traced_cfg(c, tile_width, outer, outer_iter, tile_col, tile_row);
+    traced = 1'b1;
     run_tile();
+  endtask
+
+  // Traced tiles in turn. The store takes each command while the tile before
+  // it still drains, so that it switches tiles without a gap.
+  task automatic run_traced_chain(tile_cfg_t tiles[$]);
+    foreach (tiles[i]) begin
+      ahead_valid = 1'b0;
+      if (i + 1 < tiles.size()) begin
+        cfg    = tiles[i+1];
+        traced = 1'b1;
+        setup_tile();
+        ahead_cmd   = cmd;
+        ahead_desc  = desc;
+        ahead_valid = 1'b1;
+      end
+      cfg    = tiles[i];
+      traced = 1'b1;
+      run_tile();
+    end
+  endtask
+
+  // Tiles with a south neighbour at levels 0, 2, 3 and 4, each in the second
+  // of three outer iterations. Levels 2 to 4 are the coarsest of their jobs.
+  task automatic run_level_tiles(string name, int seed, int overlap, int overlap_level3,
+                                 int overlap_level4);
+    tile_cfg_t c;
+    SceneHeight = 200;
+
+    c = base_cfg($sformatf("%s level 0", name), seed, 0, 0, 8, 32);
+    c.overlap = overlap;
+    run_traced(c, 48, 3, 2, 1, 1);
+
+    c = base_cfg($sformatf("%s level 2", name), seed + 1, 1, 2, 8, 32);
+    c.algorithm = 2;
+    c.levels    = 3;
+    c.overlap   = overlap;
+    run_traced(c, 24, 3, 2, 1, 0);
+
+    c = base_cfg($sformatf("%s level 3", name), seed + 2, 0, 3, 8, 32);
+    c.algorithm = 2;
+    c.levels    = 4;
+    c.overlap   = overlap_level3;
+    run_traced(c, 16, 3, 2, 1, 0);
+
+    c                 = base_cfg($sformatf("%s level 4", name), seed + 3, 1, 4, 8, 32);
+    c.algorithm       = 2;
+    c.levels          = 4;
+    c.half_resolution = 1;
+    c.overlap         = overlap_level4;
+    run_traced(c, 16, 3, 2, 0, 0);
+  endtask
+
+  // A tile of noise at full weights, which saturates, and one of a scene at
+  // raised weights, whose costs span several multiples of 1024
+  task automatic run_wide_costs(string name, int seed, int level, int half_resolution, int cols,
+                                int rows);
+    tile_cfg_t c;
+    wide_cost_percent = 25;
+    c                 = base_cfg(name, seed, 3, level, 8, 16);
+    c.w_census        = 15;
+    c.w_ad            = 15;
+    c.ad_thresh       = 255;
+    c.slope           = 255;
+    c.trunc           = 32767;
+    c.half_resolution = half_resolution;
+    run_at(c, 0, 0, cols, rows);
+
+    c                 = base_cfg($sformatf("%s scene", name), seed + 1, 1, level, 4, 64);
+    c.w_census        = 15;
+    c.w_ad            = 8;
+    c.ad_thresh       = 120;
+    c.half_resolution = half_resolution;
+    run_at(c, 0, 0, cols, rows);
   endtask
 
   task automatic run_at(tile_cfg_t c, int x0, int y0, int cols, int rows);
@@ -1828,6 +1971,7 @@ module tb_engine;
 
   initial begin
     tile_cfg_t c;
+    tile_cfg_t tiles[$];
 
     if (!$value$plusargs("case=%s", case_name)) case_name = "t8_l64";
     if (!$value$plusargs("tiles=%d", random_tiles)) random_tiles = 6;
@@ -1839,6 +1983,11 @@ module tb_engine;
     skip_zero_out         = !$test$plusargs("check_zero_out");
     draw_state            = longint'(draw_seed);
     export_held           = 1'b0;
+    cost_interval         = 1;
+    wide_cost_percent     = 0;
+    cost_bound_expected   = 1'b0;
+    ahead_valid           = 1'b0;
+    command_taken         = 1'b0;
 
     // Idle scheduler, cost channel and write port
     tile_store.cmd_valid  = 1'b0;
@@ -1967,6 +2116,49 @@ module tb_engine;
         c.slope   = 3;
         c.trunc   = 40;
         run_traced(c, 40, 2, 1, 6, 1);
+      end
+      "costbound_l128_t4_r21": begin
+        // Edge tiles of 21 rows at levels 2 and 1 with a cost beat every fourth
+        // cycle, so that the first zigzag of every step waits for its pair
+        cost_interval       = 4;
+        cost_bound_expected = 1'b1;
+        c                   = base_cfg("costbound level 2", 21, 1, 2, 4, 128);
+        run_at(c, 10, 11, 24, 21);
+        c = base_cfg("costbound level 1", 22, 0, 1, 4, 128);
+        run_at(c, 100, 43, 24, 21);
+      end
+      "heights_ns": begin
+        // Tile rows of 64, 64 and 21 rows at OV = 4
+        SceneHeight = 141;
+        c = base_cfg("heights_ns", 23, 0, 0, 4, 32);
+        tiles.push_back(traced_cfg(c, 32, 3, 1, 2, 1));
+        tiles.push_back(traced_cfg(c, 32, 3, 1, 2, 2));
+        tiles.push_back(traced_cfg(c, 32, 3, 2, 2, 0));
+        tiles.push_back(traced_cfg(c, 32, 3, 2, 2, 2));
+        tiles.push_back(traced_cfg(c, 32, 3, 2, 2, 1));
+        run_traced_chain(tiles);
+      end
+      // The specification limits OV to less than half of H(l) at every level
+      // of a job, so levels 3 and 4 take their largest legal overlap
+      "tile_levels_ov0": run_level_tiles("tile_levels_ov0", 25, 0, 0, 0);
+      "tile_levels_ov10": run_level_tiles("tile_levels_ov10", 29, 10, 6, 2);
+      "max_cost_l2": run_wide_costs("max_cost level 2", 33, 2, 0, 40, 32);
+      "max_cost_l3": run_wide_costs("max_cost level 3", 35, 3, 0, 32, 16);
+      "max_cost_l4_half": run_wide_costs("max_cost level 4", 37, 4, 1, 16, 8);
+      "seeded_hier": begin
+        // Level 1 of a half-resolution job of three levels, ending on a
+        // 25-row edge tile, and level 2 of a four-level job
+        SceneHeight = 170;
+        c = base_cfg("seeded_hier level 1", 41, 0, 1, 8, 32);
+        c.algorithm = 2;
+        c.levels    = 3;
+        run_traced(c, 48, 3, 1, 1, 0);
+        run_traced(c, 48, 3, 2, 2, 1);
+        c = base_cfg("seeded_hier level 2", 43, 1, 2, 8, 32);
+        c.algorithm = 2;
+        c.levels    = 4;
+        run_traced(c, 24, 3, 1, 1, 0);
+        run_traced(c, 24, 3, 2, 0, 1);
       end
       "random": run_random(random_tiles);
       default:  $fatal(1, "unknown case %s", case_name);
