@@ -6,10 +6,12 @@ Dungarvan-SDE Stereo Depth Engine: Design Review
 ==========
 
 The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases
-through it. A second review of the plan added cases S1 to S3, and a review of issue ahead of release
-(specification, section 5) added cases P1 to P6. Every finding below was checked against the
-plan, and its fix is part of the design specification. The table gives the failing case, its severity, the
-fix, and the test or run that covers it.
+through it. A second review of the plan added cases S1 to S3, a review of issue ahead of release
+(specification, section 5) added cases P1 to P6, and a review of the store and message array built as a
+column of lane groups added cases R12 to R16. Every finding below was checked against the plan, and the fix
+of every finding but R12 to R16 is part of the design specification. The lane groups are not yet in the
+specification or the RTL, so the tests named for R12 to R16 have run only on the store without groups. The
+table gives the failing case, its severity, the fix, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -86,6 +88,65 @@ fix, and the test or run that covers it.
      - data corruption
      - the LUTs are part of the descriptor
      - regs unit test checks the LUTs of every queued descriptor; top_half_res_luts
+   * - R12
+     - a register on the ports between adjacent lane groups alone: the group edge rows (7 and 8, 15 and
+       16, and so on) take the neighbour's north or south message one beat late and subtract the norms of
+       two zigzags back, because at a period of 2L + 5 the norm path from the capture register to the
+       next zigzag's first beat has no spare cycle. A register on every lane instead raises the period to
+       2L + 6 and uses most of the second pass's bypass margin.
+     - data corruption at every group edge, or lost utilization
+     - the ports between abutting groups are one-cycle paths with no register of their own, driven by
+       registers that already exist (norm capture, bank output, PE output register). A stage that the
+       layout needs goes on every lane, and the specification then states the new period.
+     - engine tests bit-exact on all 64 rows at hop counts 1 and 2, with the zigzag period measured
+       (engine_t8_l64, engine_t4_l128, engine_t32_l16 and those of Verification, section 4.6);
+       assertion in the store's checker that each north and south port carries the receiving lane's beat
+   * - R13
+     - levels 2 to 4: the upper bits of row r's cost are kept in the RAM of row r + 32, 16 or 8. With
+       groups of eight rows, lane 3 at level 2 reads row 35 in group 4, either over a one-cycle path
+       across three groups or over a pipelined path that joins the upper bits of one beat to the lower
+       bits of another, which is wrong for every cost of 1024 or more.
+     - data corruption at coarse levels
+     - every bit of a row's cost is stored in the row's own group (wider cost words or more RAMs per row
+       pair), and no cost is split across rows
+     - engine_max_cost_l2, engine_max_cost_l3 and engine_max_cost_l4_half, each with at least a quarter
+       of its costs at 1024 or more, and top_util_hier, bit-exact; assertion in the store's checker that
+       no cost read crosses a group
+   * - R14
+     - the north and south import and export stores serve row 0 and the tile's last row, which in an
+       edge tile can be any row, and the first-pass copy of the border edges is read back in the second
+       pass of the same zigzag with three cycles to spare. Kept in the core, the copy returns 2B + 2
+       cycles late for B hops, and the south edge row reads the values of the zigzag before.
+     - data corruption in every tile with a south neighbour
+     - the border copy is kept in the group that holds the edge row. The import and export rings stay in
+       the core, organized by column, send the imported value and norm at the control word's latency and
+       take the sender row's value back through the group's exit registers.
+     - engine_tile_levels_ov0 and engine_tile_levels_ov10 (tiles with a south neighbour at levels 0 and
+       2 to 4), engine_heights_ns and engine_costbound_l128_t4_r21 (21-row edge tiles), bit-exact
+   * - R15
+     - the core counts a cost column as arrived when it takes the last beat, and the write lands a cycle
+       later. With one hop more on the cost stream than on the control word, a cost-bound zigzag
+       (L = 128, T = 4, levels 1 and 2, odd tile height) reads the last row's old word. A tile switch or
+       flush also ends 2L + 13 cycles after the last launch, while group outputs return 2B + 2 cycles
+       after the last norms, so after an abort in a tile's last zigzag with a job queued a late norm
+       marks an export slot full in the next job.
+     - data corruption across tiles and jobs
+     - every stream from the core to the groups travels one register chain with the same hop count, and
+       the store reports idle and ends a flush only when every group has returned its idle bit through
+       the chain
+     - engine tests at hop counts 1 and 2, among them engine_costbound_l128_t4_r21 and engine_heights_ns,
+       whose store takes each tile command while the tile before drains; top_last_zigzag_abort;
+       assertion in the store's checker that no group output arrives while the store is idle
+   * - R16
+     - seed expansion in the core forms 1,632 bits of initial messages on every beat, and each group
+       needs its share on every beat of a seeded zigzag. An addressed bus cannot serve that, and a
+       broadcast runs 1,632 wires along the whole column beside the 1,024 belief bits.
+     - missed target (the column does not route)
+     - the core sends each group the parent terms of its rows one zigzag ahead, and the group forms the
+       initial messages. A group has a budget of about 1,000 to 1,400 signal pins, and one group and then
+       a column of two groups with the core are laid out before the full column.
+     - make pnr of one lane group and of a two-group column; engine_tile_seeded, engine_seeded_hier,
+       top_hier_k2, top_half_res_hier and top_hier_max_cost, bit-exact
    * - S1
      - L = 128, T = 4, front F = 7, even row: positions 2 and 6 share the odd parity bank and are both
        live, needing 256 words in a bank of 192

@@ -151,7 +151,8 @@ engine     dv/unit/engine               store, PEs and selection against the mod
                                         tiles at L = 128, 2048-column north and south records, a
                                         seeded finer level), a write port that takes 10 % of cycles
                                         at L = 16 and T = 4, a flush while the store holds an export
-                                        beat (section 4.4)
+                                        beat (section 4.4), coarse costs of 1024 or more, cost-bound
+                                        zigzags and tiles taken back to back (section 4.6)
 boundary   dv/unit/boundary             every boundary read and write address against the scratch
                                         layout, every side combination, both parities, flush, no
                                         access before the tile's release, export burst lengths
@@ -160,7 +161,8 @@ model      dv/model                     the model's DPI functions under the simu
 top        dv/tb                        whole jobs bit-exact against the model, errors, abort, queue,
                                         rejections, reset, accuracy and utilization, a slow write
                                         port and held export write responses (section 4.1), an error
-                                        or abort while both engines hold tiles (section 4.3)
+                                        or abort while both engines hold tiles (section 4.3), aborts
+                                        in a tile's last zigzags (section 4.6)
 =========  ===========================  =============================================================
 
 4.1 Write-port stress
@@ -344,6 +346,100 @@ pe_norm_clamp_l23   23     10                    beyond
 pe_norm_clamp_l67   67     27                    beyond
 pe_norm_clamp_l126  126    62                    beyond
 ==================  =====  ====================  ===============
+
+4.6 Lane-group tests
+--------------------
+
+The store and the message array of an engine are being rebuilt as a column of lane groups of eight rows
+beside a shared core. Every stream from the core to the groups travels a register chain whose hop count is a
+parameter, and the split changes no arithmetic, update order or memory format, so every result stays
+bit-exact to the model. The tests of this section aim at the faults of rows R12 to R16 of the design review:
+a group edge that takes a neighbour's beat a cycle late, a coarse cost joined from two rows or two beats, a
+south edge row that reads a stale border copy, a cost-bound zigzag that reads a row's old cost word, and a
+group output that arrives after a tile switch, flush or abort. The lane groups are not yet in the RTL, so
+these tests have so far run only on the store without groups.
+
+Each engine test checks every node update of its tiles and the final beliefs and messages of all rows
+against the model, and a traced tile also every export beat. The engine tests are listed below.
+
+=============================  ==================================================  ==============================
+test                           configuration                                       checks
+=============================  ==================================================  ==============================
+engine_costbound_l128_t4_r21   T = 4, L = 128, 24 columns by 21 rows, edge tiles   cost words of a zigzag that
+                               at levels 2 and 1, one cost beat in four cycles     waits on its column pair
+engine_heights_ns              tile-based, 256x141, TW = 32, OV = 4, K = 3,        north and south exports of
+                               T = 4, L = 32, tiles of 64 and 21 rows, each        tiles of different heights,
+                               command taken while the tile before drains          tile switch without a gap
+engine_tile_levels_ov0         256x200, OV = 0, K = 3, T = 8, L = 32, second       south edge row of a tile with
+                               iteration of a tile with a south neighbour at       a south neighbour
+                               levels 0, 2, 3 and 4 (level 4 at half resolution)
+engine_tile_levels_ov10        the same with OV = 10 at levels 0 and 2, 6 at       the same with the sender
+                               level 3 and 2 at level 4                            inside the tile
+engine_max_cost_l2             level 2, 40 columns by 32 rows, noise at full       costs of 1024 or more in
+                               weights and a scene at raised weights               every lane
+engine_max_cost_l3             level 3, 32 columns by 16 rows, the same            the same
+engine_max_cost_l4_half        level 4 at half resolution, 16 columns by 8 rows,   the same, costs saturated at
+                               the same                                            32767, saturated messages
+engine_seeded_hier             256x170, K = 3, level 1 of a half-resolution job    seeded interior and sides,
+                               of three levels (one tile of 25 rows), level 2 of   seeded imports
+                               a four-level job, first and second iterations
+=============================  ==================================================  ==============================
+
+The specification's overlap limit (OV below half of H(l) at every level of a job) allows at most OV = 6 in a
+job that runs level 3 and OV = 2 in one that runs level 4, so engine_tile_levels_ov10 runs those levels at 6
+and 2. Each max_cost test fails when fewer than a quarter of a tile's costs are 1024 or more, and
+engine_costbound_l128_t4_r21 fails when fewer zigzags than one in every two column pairs waited on costs.
+In engine_heights_ns the testbench issues the next tile's command once the last cost beat of the current tile
+is taken, so the store and selection hold it while the current tile drains.
+
+The testbench takes the hop count from the define DGV_TB_CHAIN_HOPS into the localparam ChainHops, which is 2
+when the define is absent, and prints it at the start. dv/unit/engine/tb_engine_hops1.f is tb_engine.f with
+the define set to 1. The count is not yet passed to the store, and no test of dv/tests/engine.list uses the
+second file list yet.
+
+The top-level test is listed below.
+
+=====================  ==================================================  ==================================
+test                   configuration                                       checks
+=====================  ==================================================  ==================================
+top_last_zigzag_abort  tile-based, 64x96, TW = 64, OV = 0, K = 2, L = 16,  the queued job after an abort in
+                       T = 4, 16 rounds, each with a job of the same kind  a tile's last zigzags, bit-exact
+                       queued                                              with its boundary records
+=====================  ==================================================  ==================================
+
+The job has two tile rows of 64 and 32 rows, one on each engine in the first outer iteration. The upper
+tile's south export is the first 64 records of the parity-1 horizontal region (interface, section 6.3), and
+its bursts are written as the sweep passes their columns, the last once the tile's last columns are done. A
+first run of the job, checked bit-exact, counts these bursts and measures the cycles from the second to last
+to the last. Each round then submits a copy with a second job queued on the same scratch area and aborts the
+copy that many cycles after its own second to last burst, plus two steps less one step per round, where a
+step is a quarter of the zigzag period 2L + 5. The rounds therefore walk back from just after the last burst
+across the tile's last zigzags. After each abort the aborted job must have its record and no burst may be
+outstanding at ABORT_DONE. The queued job, which the abort discards, then runs as a new job and must match the
+model, boundary records included. The test reads only the bus, so the zigzags that the aborts meet are
+inferred from the export bursts and not observed.
+
+The new tests were run on 2026-12-21 on the store without lane groups, on the shared eight-core machine
+under load, with make test SUITE=engine JOBS=1 (all 25 engine tests passed) and make test SUITE=top
+TEST=top_last_zigzag_abort JOBS=1. The results are listed below.
+
+=============================  ======  =========  ==========================================================
+test                           result  wall, s    notes
+=============================  ======  =========  ==========================================================
+engine_costbound_l128_t4_r21   pass    10.6       11 zigzags of each tile waited on costs (12 column pairs)
+engine_heights_ns              pass    24.5       five tiles, the last four taken while the tile before drained
+engine_tile_levels_ov0         pass    19.7
+engine_tile_levels_ov10        pass    20.5
+engine_max_cost_l2             pass    5.6        every cost of the noise tile and 96 % of the scene tile's
+                                                  at 1024 or more
+engine_max_cost_l3             pass    4.0        every cost of the noise tile and 99 % of the scene tile's
+                                                  at 1024 or more
+engine_max_cost_l4_half        pass    2.4        30,464 saturated message values in the noise tile
+engine_seeded_hier             pass    19.0
+top_last_zigzag_abort          pass    242.2      12 bursts, the last 267 cycles after the one before, and
+                                                  13 rounds aborted 9 to 117 cycles before that time, with
+                                                  the last burst not yet written
+=============================  ======  =========  ==========================================================
 
 5 Targets and measurements
 ==========================
