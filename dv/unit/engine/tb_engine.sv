@@ -1779,8 +1779,8 @@ module tb_engine;
     run_traced(c, 16, 3, 2, 0, 0);
   endtask
 
-  // A tile of noise at full weights, which saturates, and one of a scene at
-  // raised weights, whose costs span several multiples of 1024
+  // A tile of noise at full weights, near the largest cost of its level, and
+  // one of a scene at raised weights, whose costs span several multiples of 1024
   task automatic run_wide_costs(string name, int seed, int level, int half_resolution, int cols,
                                 int rows);
     tile_cfg_t c;
