@@ -289,6 +289,38 @@ package dgv_pkg;
   } node_info_t;
 
   // ---------------------------------------------------------------------------
+  // DMA request queue entries
+  // ---------------------------------------------------------------------------
+  // A range is a 4 KB page and the first and last 16-byte beat in it. Tags and
+  // client numbers are held at their widest, so a DMA with narrower ones
+  // leaves the top bits zero.
+  localparam int DmaPageShift      = 12;
+  localparam int DmaPageWidth      = AddrWidth - DmaPageShift;
+  localparam int DmaBeatIndexWidth = DmaPageShift - $clog2(BeatBytes);
+  localparam int DmaLenWidth       = $clog2(MaxBurstBeats);
+  localparam int DmaTagWidth       = 8;
+  localparam int DmaClientWidth    = 3;
+
+  // Read request waiting for AR
+  typedef struct packed {
+    logic [DmaPageWidth-1:0]      page;
+    logic [DmaBeatIndexWidth-1:0] first;
+    logic [DmaBeatIndexWidth-1:0] last;
+    logic [DmaLenWidth-1:0]       len;
+    logic [DmaClientWidth-1:0]    client;
+    logic [DmaTagWidth-1:0]       tag;
+  } dma_read_request_t;
+
+  // Write request waiting for selection
+  typedef struct packed {
+    logic [DmaPageWidth-1:0]      page;
+    logic [DmaBeatIndexWidth-1:0] first;
+    logic [DmaBeatIndexWidth-1:0] last;
+    logic [DmaLenWidth-1:0]       len;
+    logic [DmaTagWidth-1:0]       tag;
+  } dma_write_request_t;
+
+  // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
   function automatic logic signed [MsgWidth-1:0] sat16(input logic signed [23:0] value);

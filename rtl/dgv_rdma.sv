@@ -35,41 +35,37 @@ module dgv_rdma
   localparam logic [1:0] AxiBurstIncr = 2'b01;
   localparam logic [3:0] AxiCacheModifiable = 4'b0011;
 
-  typedef struct packed {
-    logic [PageWidth-1:0]      page;
-    logic [BeatIndexWidth-1:0] first;
-    logic [BeatIndexWidth-1:0] last;
-    logic [LenWidth-1:0]       len;
-    logic [ClientWidth-1:0]    client;
-    logic [TagWidth-1:0]       tag;
-  } request_t;
+  if (TagWidth > DmaTagWidth || ClientWidth > DmaClientWidth || PageWidth != DmaPageWidth
+      || BeatIndexWidth != DmaBeatIndexWidth) begin : g_request_check
+    $error("dgv_rdma request fields do not fit dma_read_request_t");
+  end
 
   // ---------------------------------------------------------------------------
   // Client queues
   // ---------------------------------------------------------------------------
   // Every client has its own queue of requests that wait for AR, so a read
   // held by the hazard check stops only the later reads of its own client.
-  logic     [NumClients-1:0] request_valid;
-  logic     [NumClients-1:0] queue_empty;
-  logic     [NumClients-1:0] queue_full;
-  logic     [NumClients-1:0] queue_pop;
-  request_t [NumClients-1:0] queue_head;
-  logic     [NumClients-1:0] head_hold;
-  logic     [NumClients-1:0] eligible;
-  logic     [NumClients-1:0] grant;
-  logic                      ar_load;
-  logic                      pending_rst_n;
+  logic              [NumClients-1:0] request_valid;
+  logic              [NumClients-1:0] queue_empty;
+  logic              [NumClients-1:0] queue_full;
+  logic              [NumClients-1:0] queue_pop;
+  dma_read_request_t [NumClients-1:0] queue_head;
+  logic              [NumClients-1:0] head_hold;
+  logic              [NumClients-1:0] eligible;
+  logic              [NumClients-1:0] grant;
+  logic                               ar_load;
+  logic                               pending_rst_n;
 
   // The queues are synchronous, so their reset doubles as the flush of
   // requests that were accepted but never issued
   assign pending_rst_n = rst_n && !ctrl.flush;
 
   for (genvar index = 0; index < NumClients; index++) begin : g_client_request
-    logic     [    LenWidth:0] beats;
-    logic                      unused_offset;
-    logic                      push;
-    request_t                  request;
-    logic     [WriteSlots-1:0] write_overlap;
+    logic              [    LenWidth:0] beats;
+    logic                               unused_offset;
+    logic                               push;
+    dma_read_request_t                  request;
+    logic              [WriteSlots-1:0] write_overlap;
 
     // Requests are 16-byte aligned
     assign unused_offset = ^client[index].req_addr[BeatShift-1:0];
@@ -79,8 +75,8 @@ module dgv_rdma
             first: client[index].req_addr[PageShift-1:BeatShift],
             last: client[index].req_addr[PageShift-1:BeatShift] + BeatIndexWidth'(beats - 1'b1),
             len: LenWidth'(beats - 1'b1),
-            client: ClientWidth'(index),
-            tag: client[index].req_tag
+            client: DmaClientWidth'(index),
+            tag: DmaTagWidth'(client[index].req_tag)
         };
 
     // Stop holds every client off
@@ -89,7 +85,7 @@ module dgv_rdma
     assign push = request_valid[index] && client[index].req_ready;
 
     dgv_fifo #(
-        .Width($bits(request_t)),
+        .Width($bits(dma_read_request_t)),
         .Depth(PendingDepth)
     ) u_pending (
         .clk      (clk),
@@ -122,7 +118,7 @@ module dgv_rdma
   // ---------------------------------------------------------------------------
   // AR arbitration
   // ---------------------------------------------------------------------------
-  request_t head;
+  dma_read_request_t head;
 
   dgv_arb_rr #(
       .NumRequests(NumClients)
@@ -207,8 +203,8 @@ module dgv_rdma
 
   always_ff @(posedge clk) begin
     if (ar_load) begin
-      slot_client[free_index] <= head.client;
-      slot_tag[free_index]    <= head.tag;
+      slot_client[free_index] <= ClientWidth'(head.client);
+      slot_tag[free_index]    <= TagWidth'(head.tag);
     end
   end
 

@@ -37,13 +37,10 @@ module dgv_wdma
   localparam logic [1:0] AxiBurstIncr = 2'b01;
   localparam logic [3:0] AxiCacheModifiable = 4'b0011;
 
-  typedef struct packed {
-    logic [PageWidth-1:0]      page;
-    logic [BeatIndexWidth-1:0] first;
-    logic [BeatIndexWidth-1:0] last;
-    logic [LenWidth-1:0]       len;
-    logic [TagWidth-1:0]       tag;
-  } request_t;
+  if (TagWidth > DmaTagWidth || PageWidth != DmaPageWidth
+      || BeatIndexWidth != DmaBeatIndexWidth) begin : g_request_check
+    $error("dgv_wdma request fields do not fit dma_write_request_t");
+  end
 
   typedef struct packed {
     logic [PageWidth-1:0]      page;
@@ -63,29 +60,29 @@ module dgv_wdma
   // A request is eligible once its last beat is buffered. Beats come in
   // request order, so that holds when more last beats were pushed than
   // requests were issued.
-  logic     [NumClients-1:0] eligible;
-  request_t [NumClients-1:0] request_head;
-  beat_t    [NumClients-1:0] beat_head;
-  logic     [NumClients-1:0] beat_empty;
-  logic                      buffer_rst_n;
-  logic     [NumClients-1:0] beat_pop;
-  logic     [NumClients-1:0] grant;
-  logic                      select;
+  logic               [NumClients-1:0] eligible;
+  dma_write_request_t [NumClients-1:0] request_head;
+  beat_t              [NumClients-1:0] beat_head;
+  logic               [NumClients-1:0] beat_empty;
+  logic                                buffer_rst_n;
+  logic               [NumClients-1:0] beat_pop;
+  logic               [NumClients-1:0] grant;
+  logic                                select;
 
   for (genvar index = 0; index < NumClients; index++) begin : g_client
-    request_t                     request_in;
-    logic                         request_full;
-    logic                         request_empty;
-    logic                         request_push;
-    logic                         request_pop;
-    logic     [       LenWidth:0] beats;
-    logic     [     LenWidth-1:0] len;
-    logic                         beat_full;
-    logic                         beat_push;
-    logic                         last_push;
-    logic     [CompleteWidth-1:0] complete_q;
+    dma_write_request_t                     request_in;
+    logic                                   request_full;
+    logic                                   request_empty;
+    logic                                   request_push;
+    logic                                   request_pop;
+    logic               [       LenWidth:0] beats;
+    logic               [     LenWidth-1:0] len;
+    logic                                   beat_full;
+    logic                                   beat_push;
+    logic                                   last_push;
+    logic               [CompleteWidth-1:0] complete_q;
 
-    logic                         unused_offset;
+    logic                                   unused_offset;
 
     // Requests are 16-byte aligned
     assign unused_offset = ^client[index].req_addr[BeatShift-1:0];
@@ -96,7 +93,7 @@ module dgv_wdma
             first: client[index].req_addr[PageShift-1:BeatShift],
             last: client[index].req_addr[PageShift-1:BeatShift] + BeatIndexWidth'(len),
             len: len,
-            tag: client[index].req_tag
+            tag: DmaTagWidth'(client[index].req_tag)
         };
 
     // Stop holds off new requests; beats of accepted ones are still taken
@@ -105,7 +102,7 @@ module dgv_wdma
     assign request_pop = select && grant[index];
 
     dgv_fifo #(
-        .Width($bits(request_t)),
+        .Width($bits(dma_write_request_t)),
         .Depth(RequestDepth)
     ) u_requests (
         .clk      (clk),
@@ -168,8 +165,8 @@ module dgv_wdma
   logic                                       table_empty;
   logic                                       release_head;
 
-  assign table_full  = (head_q == {~tail_q[SlotWidth], tail_q[SlotWidth-1:0]});
-  assign table_empty = (head_q == tail_q);
+  assign table_full   = (head_q == {~tail_q[SlotWidth], tail_q[SlotWidth-1:0]});
+  assign table_empty  = (head_q == tail_q);
 
   // Flush drops the requests that were never selected, with their beats. It
   // waits for an empty table because selected writes still take their W beats
@@ -180,13 +177,13 @@ module dgv_wdma
   // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
-  logic     [ClientWidth-1:0] grant_index;
-  request_t                   selected;
-  logic                       p_valid_q;
-  range_t                     p_request_q;
-  logic     [  SlotWidth-1:0] p_slot_q;
-  logic                       p_move;
-  logic                       select_room;
+  logic               [ClientWidth-1:0] grant_index;
+  dma_write_request_t                   selected;
+  logic                                 p_valid_q;
+  range_t                               p_request_q;
+  logic               [  SlotWidth-1:0] p_slot_q;
+  logic                                 p_move;
+  logic                                 select_room;
 
   dgv_arb_rr #(
       .NumRequests(NumClients)
@@ -219,7 +216,7 @@ module dgv_wdma
       table_last[tail_q[SlotWidth-1:0]]   <= selected.last;
       table_len[tail_q[SlotWidth-1:0]]    <= selected.len;
       table_client[tail_q[SlotWidth-1:0]] <= grant_index;
-      table_tag[tail_q[SlotWidth-1:0]]    <= selected.tag;
+      table_tag[tail_q[SlotWidth-1:0]]    <= TagWidth'(selected.tag);
     end
   end
 

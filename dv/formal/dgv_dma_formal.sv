@@ -296,53 +296,18 @@ module dgv_dma_formal
   // ---------------------------------------------------------------------------
   // State that outlives the depth of an induction step and that the checkers
   // cannot see, so that the read DMA and hazard proofs close by k-induction
-  localparam int PageWidth = AddrWidth - PageShift;
-  localparam int BeatIndexWidth = PageShift - $clog2(BeatBytes);
-  localparam int LenWidth = $clog2(MaxBurstBeats);
-  localparam int ReadClientWidth = (NumReadClients > 1) ? $clog2(NumReadClients) : 1;
-
-  // Queue entries of the DMAs, in the field order of their request structs
-  typedef struct packed {
-    logic [PageWidth-1:0]       page;
-    logic [BeatIndexWidth-1:0]  first;
-    logic [BeatIndexWidth-1:0]  last;
-    logic [LenWidth-1:0]        len;
-    logic [ReadClientWidth-1:0] client;
-    logic [TagWidth-1:0]        tag;
-  } read_entry_t;
-
-  typedef struct packed {
-    logic [PageWidth-1:0]      page;
-    logic [BeatIndexWidth-1:0] first;
-    logic [BeatIndexWidth-1:0] last;
-    logic [LenWidth-1:0]       len;
-    logic [TagWidth-1:0]       tag;
-  } write_entry_t;
+  localparam int BeatIndexWidth = DmaBeatIndexWidth;
 
   // Requests waiting for AR end in their own page
   for (genvar index = 0; index < NumReadClients; index++) begin : g_pending
-    read_entry_t       head;
-    read_entry_t [1:0] entries;
-    logic              read_pointer;
-    logic        [1:0] count;
+    dma_read_request_t [1:0] entries;
+    logic                    read_pointer;
+    logic              [1:0] count;
 
-    assign head = read_entry_t'(u_dma.u_rdma.g_client_request[index].u_pending.pop_data);
-    assign entries[0] = read_entry_t'(u_dma.u_rdma.g_client_request[index].u_pending.storage[0]);
-    assign entries[1] = read_entry_t'(u_dma.u_rdma.g_client_request[index].u_pending.storage[1]);
+    assign entries[0] = u_dma.u_rdma.g_client_request[index].u_pending.storage[0];
+    assign entries[1] = u_dma.u_rdma.g_client_request[index].u_pending.storage[1];
     assign read_pointer = u_dma.u_rdma.g_client_request[index].u_pending.read_pointer;
     assign count = u_dma.u_rdma.g_client_request[index].u_pending.count;
-
-    // The harness struct must read the FIFO word as the read DMA does. A
-    // changed request layout fails here rather than in the range rule.
-    always_comb begin
-      i_pending_fields :
-      assert (head.page == u_dma.u_rdma.queue_head[index].page
-          && head.first == u_dma.u_rdma.queue_head[index].first
-          && head.last == u_dma.u_rdma.queue_head[index].last
-          && head.len == u_dma.u_rdma.queue_head[index].len
-          && head.client == u_dma.u_rdma.queue_head[index].client
-          && head.tag == u_dma.u_rdma.queue_head[index].tag);
-    end
 
     for (genvar entry = 0; entry < 2; entry++) begin : g_entry
       logic position;
@@ -417,24 +382,11 @@ module dgv_dma_formal
   // Write requests waiting for selection end in their own page, so that
   // every table entry does
   for (genvar index = 0; index < NumWriteClients; index++) begin : g_requests
-    write_entry_t head;
-
-    assign head = write_entry_t'(u_dma.u_wdma.g_client[index].u_requests.pop_data);
-
-    always_comb begin
-      i_request_fields :
-      assert (head.page == u_dma.u_wdma.request_head[index].page
-          && head.first == u_dma.u_wdma.request_head[index].first
-          && head.last == u_dma.u_wdma.request_head[index].last
-          && head.len == u_dma.u_wdma.request_head[index].len
-          && head.tag == u_dma.u_wdma.request_head[index].tag);
-    end
-
     for (genvar entry = 0; entry < 4; entry++) begin : g_entry
-      write_entry_t       request;
-      logic         [1:0] position;
+      dma_write_request_t       request;
+      logic               [1:0] position;
 
-      assign request  = write_entry_t'(u_dma.u_wdma.g_client[index].u_requests.storage[entry]);
+      assign request  = u_dma.u_wdma.g_client[index].u_requests.storage[entry];
       assign position = 2'(entry) - u_dma.u_wdma.g_client[index].u_requests.read_pointer;
 
       always_comb begin
