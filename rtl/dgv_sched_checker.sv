@@ -27,7 +27,15 @@ module dgv_sched_checker
     input logic      [           1:0]      post_start_valid,
     input logic      [           1:0]      post_start_ready,
     input logic      [           1:0]      post_started,
-    input logic      [           1:0]      post_done
+    input logic      [           1:0]      post_done,
+    input logic                            idle_state,
+    input logic                            run_state,
+    input logic      [OuterWidth-1:0]      outer_count,
+    input logic      [    XWidth-1:0]      level_width,
+    input logic      [    YWidth-1:0]      level_height,
+    input logic      [    XWidth-1:0]      pitch_x,
+    input logic      [    YWidth-1:0]      pitch_y,
+    input logic      [NumEngines-1:0]      release_q
 );
 
   // ---------------------------------------------------------------------------
@@ -129,6 +137,116 @@ module dgv_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) start_valid && start_ready |-> !flush)
   else $error("job started during a flush");
 
+  // ---------------------------------------------------------------------------
+  // Invariants
+  // ---------------------------------------------------------------------------
+  // The tile walks against the level's tile grid, the tags in flight against
+  // the walks and against each other, and an idle scheduler holding nothing.
+  // The scheduler proofs state the same rules in their harness.
+  function automatic logic raster_before(logic [YWidth-1:0] row_a, logic [XWidth-1:0] col_a,
+                                         logic [YWidth-1:0] row_b, logic [XWidth-1:0] col_b);
+    return (row_a < row_b) || ((row_a == row_b) && (col_a < col_b));
+  endfunction
+
+  logic [           1:0] walking;
+  logic [           1:0] tile_valid;
+  logic [OuterWidth-1:0] walk_iter  [2];
+  logic [    XWidth-1:0] walk_col   [2];
+  logic [    YWidth-1:0] walk_row   [2];
+  logic                  lo_walk;
+
+  assign lo_walk = lo_iter[0];
+
+  for (genvar walk = 0; walk < 2; walk++) begin : g_walk
+    logic [XWidth-1:0] walk_x;
+    logic [YWidth-1:0] walk_y;
+
+    assign walking[walk]    = dgv_sched.walking[walk];
+    assign tile_valid[walk] = dgv_sched.tile_valid[walk];
+    assign walk_iter[walk]  = dgv_sched.walk_iter[walk];
+    assign walk_col[walk]   = dgv_sched.walk_col[walk];
+    assign walk_row[walk]   = dgv_sched.walk_row[walk];
+    assign walk_x           = dgv_sched.g_walk[walk].u_grid.walk_x;
+    assign walk_y           = dgv_sched.g_walk[walk].u_grid.walk_y;
+
+    // Walk 1 holds the odd iterations, and a walk holds lo or the one after
+    a_walk_iter :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        walking[walk] |-> (walk_iter[walk][0] == 1'(walk)) && (walk_iter[walk] != '0)
+        && (walk_iter[walk] <= outer_count)
+        && ((walk_iter[walk] == lo_iter) || (walk_iter[walk] == lo_iter + 1'b1)))
+    else $error("walk %0d at iteration %0d while lo is %0d", walk, walk_iter[walk], lo_iter);
+
+    // The walk position is a whole number of pitches inside the level
+    a_walk_position :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        walking[walk] |-> (walk_x == XWidth'(walk_col[walk] * pitch_x))
+        && (walk_y == YWidth'(walk_row[walk] * pitch_y))
+        && (walk_x < level_width) && (walk_y < level_height))
+    else $error("walk %0d at (%0d, %0d) off the tile grid", walk, walk_x, walk_y);
+
+    a_tile_walking :
+    assert property (@(posedge clk) disable iff (!rst_n) tile_valid[walk] |-> walking[walk])
+    else $error("walk %0d shows a tile after its end", walk);
+  end
+
+  // Tags in flight: prior tags ahead of the others and released tags ahead
+  // of the unreleased ones in each engine, every other tag of lo or the
+  // iteration after, and a tag of the iteration after lo issued only once
+  // the lo walk had passed its last neighbour
+  for (genvar index = 0; index < NumEngines; index++) begin : g_tags
+    logic [           1:0] prior;
+    logic [           1:0] released;
+    logic [           1:0] in_flight;
+    logic [           1:0] placed;
+    logic [OuterWidth-1:0] iter      [2];
+
+    for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+      logic [YWidth-1:0] dep_row;
+      logic [XWidth-1:0] dep_col;
+
+      assign in_flight[slot] = 2'(slot) < tag_count[index];
+      assign prior[slot] = dgv_sched.tag[index][slot].prior;
+      assign released[slot] = dgv_sched.tag[index][slot].released;
+      assign iter[slot] = dgv_sched.tag[index][slot].iter;
+      assign dep_row = dgv_sched.tag[index][slot].dep_row;
+      assign dep_col = dgv_sched.tag[index][slot].dep_col;
+      assign placed[slot]    = !in_flight[slot] || prior[slot] || (iter[slot] == lo_iter)
+          || (iter[slot] == lo_iter + 1'b1) && (!walking[lo_walk]
+          || raster_before(
+          dep_row, dep_col, walk_row[lo_walk], walk_col[lo_walk]
+      ));
+    end
+
+    a_tag_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_flight[1] |-> (!prior[1] || prior[0]) && (!released[1] || released[0]))
+    else $error("engine %0d tags out of order", index);
+
+    a_tag_place :
+    assert property (@(posedge clk) disable iff (!rst_n) placed == 2'b11)
+    else
+      $error(
+          "engine %0d holds a tile of iteration %0d or %0d while lo is %0d",
+          index,
+          iter[0],
+          iter[1],
+          lo_iter
+      );
+  end
+
+  // An idle scheduler holds no command, tag, walk or release
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle_state |-> (tag_count == '0) && (cmd_full == '0) && (walking == '0)
+      && (tile_valid == '0) && (release_q == '0))
+  else $error("idle with a tile held");
+
+  a_lo_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_state |-> (lo_iter != '0) && (lo_iter <= outer_count))
+  else $error("lo iteration %0d of %0d", lo_iter, outer_count);
+
 endmodule
 
 bind dgv_sched dgv_sched_checker u_sched_checker (
@@ -154,5 +272,13 @@ bind dgv_sched dgv_sched_checker u_sched_checker (
     .post_start_valid(post_start_valid),
     .post_start_ready(post_start_ready),
     .post_started    (post_started),
-    .post_done       (post_done)
+    .post_done       (post_done),
+    .idle_state      (state == StateIdle),
+    .run_state       (state == StateRun),
+    .outer_count     (outer_count),
+    .level_width     (level_width),
+    .level_height    (level_height),
+    .pitch_x         (pitch_x),
+    .pitch_y         (pitch_y),
+    .release_q       (release_q)
 );
