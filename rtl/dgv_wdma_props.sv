@@ -8,14 +8,22 @@
 module dgv_wdma_props
   import dgv_pkg::*;
 #(
-    parameter int NumClients = 2
+    parameter int NumClients = 2,
+    parameter int Slots = 16,
+    localparam int SlotWidth = $clog2(Slots),
+    localparam int ClientWidth = (NumClients > 1) ? $clog2(NumClients) : 1
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-          dgv_wr_if.dma                            client[NumClients],
-          dgv_axi_if.write_master                  axi,
-    input logic                                    select,
-    input logic                   [NumClients-1:0] grant
+    input logic                                     clk,
+    input logic                                     rst_n,
+          dgv_wr_if.dma                             client      [NumClients],
+          dgv_axi_if.write_master                   axi,
+    input logic                                     select,
+    input logic                   [ NumClients-1:0] grant,
+    input logic                   [    SlotWidth:0] head,
+    input logic                   [    SlotWidth:0] tail,
+    input logic                                     p_valid,
+    input logic                                     b_valid,
+    input logic                   [ClientWidth-1:0] table_client[     Slots]
 );
 
   // Counts are signed, so that a count that goes below zero shows
@@ -118,15 +126,77 @@ module dgv_wdma_props
   c_response_owner :
   cover property (@(posedge clk) disable iff (!checking) due_q != '0 && due_q != 1);
 
+  // ---------------------------------------------------------------------------
+  // Invariants
+  // ---------------------------------------------------------------------------
+  // The counts against the write table, and the tracked write at its place
+  // in it. From the head the table holds the write whose B response was
+  // taken, the writes open on the port, the AW register and the write waiting
+  // for AW.
+  logic        [   SlotWidth:0] entries;
+  logic signed [   OpenWidth:0] port_open;
+  logic        [ SlotWidth-1:0] tracked_slot;
+  logic        [ SlotWidth-1:0] head_slot;
+  logic        [NumClients-1:0] tracked_client;
+  logic        [NumClients-1:0] head_client;
+
+  assign entries = tail - head;
+  assign port_open      = (OpenWidth + 1)'(entries) - (OpenWidth + 1)'(b_valid)
+      - (OpenWidth + 1)'(axi.awvalid) - (OpenWidth + 1)'(p_valid);
+  assign head_slot = head[SlotWidth-1:0];
+  assign tracked_slot = head_slot + SlotWidth'(b_valid) + SlotWidth'(ahead);
+  assign tracked_client = NumClients'(1) << table_client[tracked_slot];
+  assign head_client = NumClients'(1) << table_client[head_slot];
+
+  a_chosen_count :
+  assert property (@(posedge clk) disable iff (!checking)
+      chosen_open == (OpenWidth + 1)'(entries) - (OpenWidth + 1)'(b_valid)
+      && unissued == (OpenWidth + 1)'(axi.awvalid) + (OpenWidth + 1)'(p_valid))
+  else
+    $error(
+        "%0d writes chosen and %0d not issued for %0d table entries", chosen_open, unissued, entries
+    );
+
+  a_tracked_place :
+  assert property (@(posedge clk) disable iff (!checking)
+      tracking -> tracked_client == owner && issued == (ahead < port_open)
+      && (issued || aw_ahead == (ahead > port_open ? (OpenWidth + 1)'(axi.awvalid) : '0)))
+  else $error("tracked write is not at its place in the write table");
+
+  a_due_place :
+  assert property (@(posedge clk) disable iff (!checking)
+      (due == '0 || b_valid && due == head_client) && (due_q == '0 || done_valid == due_q))
+  else $error("response of the tracked write lost between B and its client");
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n && !settled) begin
+      i_props_reset :
+      assert (chosen_open == '0 && unissued == '0 && !tracking && due == '0 && due_q == '0);
+    end
+  end
+`else
+  a_props_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !settled -> chosen_open == '0 && unissued == '0 && !tracking && due == '0 && due_q == '0)
+  else $error("response counts not cleared by reset");
+`endif
+
 endmodule
 
 bind dgv_wdma dgv_wdma_props #(
-    .NumClients(NumClients)
+    .NumClients(NumClients),
+    .Slots     (Slots)
 ) u_props (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .client(client),
-    .axi   (axi),
-    .select(select),
-    .grant (grant)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .client      (client),
+    .axi         (axi),
+    .select      (select),
+    .grant       (grant),
+    .head        (head_q),
+    .tail        (tail_q),
+    .p_valid     (p_valid_q),
+    .b_valid     (b_valid_q),
+    .table_client(table_client)
 );

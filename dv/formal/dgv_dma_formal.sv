@@ -227,14 +227,15 @@ module dgv_dma_formal
   end
 
   // Each write client sends requests of one length, and a beat is its last
-  // exactly when it completes that many
+  // exactly when it completes that many. A flush starts the clients afresh
+  // once it has emptied the write DMA's buffers.
   for (genvar index = 0; index < NumWriteClients; index++) begin : g_write_client
     logic [4:0] beats_sent;
     logic [4:0] burst_beats_q;
 
     always_ff @(posedge clk) begin
       burst_beats_q <= burst_beats[index];
-      if (!rst_n || wr_flush) begin
+      if (!u_dma.u_wdma.buffer_rst_n) begin
         beats_sent <= '0;
       end else if (wr_data_valid[index] && wr_data_ready[index]) begin
         beats_sent <= wr_data_last[index] ? 5'd0 : beats_sent + 5'd1;
@@ -348,12 +349,25 @@ module dgv_dma_formal
     end
   end
 
+`ifdef WDMA_PROPS
+  always_comb begin
+    if (!first_cycle) begin
+      i_write_props_settled : assert (u_dma.u_wdma.u_props.settled == rst_n_q);
+    end
+  end
+`endif
+
   // The FIFOs state their own reset state. A beat buffer that has not settled
   // also has no complete request counted.
   for (genvar index = 0; index < NumWriteClients; index++) begin : g_buffer_reset
     always_comb begin
       if (rst_n && !u_dma.u_wdma.g_client[index].u_beats.u_checker.settled) begin
         i_complete_reset : assert (u_dma.u_wdma.g_client[index].complete_q == '0);
+      end
+      if (rst_n && !u_dma.u_wdma.u_checker.settled) begin
+        i_buffer_settled :
+        assert (!u_dma.u_wdma.g_client[index].u_requests.u_checker.settled
+            && !u_dma.u_wdma.g_client[index].u_beats.u_checker.settled);
       end
     end
   end
@@ -372,6 +386,75 @@ module dgv_dma_formal
           && u_dma.u_wdma.table_page[newest_slot] == u_dma.u_wdma.p_request_q.page
           && u_dma.u_wdma.table_first[newest_slot] == u_dma.u_wdma.p_request_q.first
           && u_dma.u_wdma.table_last[newest_slot] == u_dma.u_wdma.p_request_q.last));
+    end
+  end
+
+  // The port counts of the environment against the write table and the W
+  // stream. From the head the table holds the write whose B response was
+  // taken, the writes open on the port, the AW register and the write waiting
+  // for AW, and the W stream has started the writes up to w_next_q.
+  logic [4:0] write_entries;
+  logic [4:0] write_started;
+  int         w_ended;
+
+  assign write_entries = u_dma.u_wdma.tail_q - u_dma.u_wdma.head_q;
+  assign write_started = u_dma.u_wdma.w_next_q - u_dma.u_wdma.head_q;
+  assign w_ended = int'(write_started) - int'(u_dma.u_wdma.w_active_q)
+      - int'(u_dma.u_wdma.w_valid_q && u_dma.u_wdma.w_last_q) - int'(u_dma.u_wdma.b_valid_q);
+
+  always_comb begin
+    if (rst_n) begin
+      i_write_open :
+      assert (int'(aw_open) == int'(write_entries) - int'(u_dma.u_wdma.b_valid_q)
+          - int'(u_dma.u_wdma.aw_valid_q) - int'(u_dma.u_wdma.p_valid_q)
+          && int'(w_open) == w_ended && w_ended >= 0);
+    end
+  end
+
+  // Every request, table entry and burst of a write client has the client's
+  // length, and its buffered beats make whole bursts for the requests whose
+  // last beat has come, and the beats sent of the next
+  for (genvar index = 0; index < NumWriteClients; index++) begin : g_write_beats
+    localparam int ClientWidth = (NumWriteClients > 1) ? $clog2(NumWriteClients) : 1;
+
+    logic [3:0] len;
+    logic       lengths;
+
+    assign len = 4'(burst_beats[index] - 5'd1);
+
+    always_comb begin
+      logic [1:0] position;
+
+      lengths = 1'b1;
+      for (int entry = 0; entry < 4; entry++) begin
+        position = 2'(entry) - u_dma.u_wdma.g_client[index].u_requests.read_pointer;
+        if (3'(position) < u_dma.u_wdma.g_client[index].u_requests.count
+            && dma_write_request_t'(u_dma.u_wdma.g_client[index].u_requests.storage[entry]).len
+            != len) begin
+          lengths = 1'b0;
+        end
+      end
+      for (int slot = 0; slot < 16; slot++) begin
+        if (u_dma.u_wdma.table_valid[slot] && u_dma.u_wdma.table_client[slot] == ClientWidth'(index)
+            && u_dma.u_wdma.table_len[slot] != len) begin
+          lengths = 1'b0;
+        end
+      end
+      if (u_dma.u_wdma.w_active_q && u_dma.u_wdma.w_select_q[index]
+          && u_dma.u_wdma.w_len_q != len) begin
+        lengths = 1'b0;
+      end
+    end
+
+    always_comb begin
+      if (rst_n && !first_cycle) begin
+        i_write_lengths : assert (lengths);
+        i_write_beats :
+        assert (g_write_client[index].beats_sent < burst_beats[index]
+            && u_dma.u_wdma.u_checker.g_queue[index].unselected_beats
+            == int'(10'(burst_beats[index]) * 10'(u_dma.u_wdma.g_client[index].complete_q))
+            + int'(g_write_client[index].beats_sent));
+      end
     end
   end
 

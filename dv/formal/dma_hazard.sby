@@ -30,6 +30,8 @@ chformal -remove -assert c:u_dma.u_wdma.u_checker.* c:u_dma.u_wdma.g_client[*].u
 chformal -remove -assert c:*.u_checker.a_token_* c:*.u_checker.a_first_word %u c:*.u_arbiter.u_checker.* %u
 chformal -remove -assert c:*.a_beat_source c:*.a_beat_delivered %u c:*.a_error_raised %u c:*.a_error_source %u c:*.a_data_copy %u
 chformal -remove -cover c:* c:u_dma.u_dma_props.* %d
+# The write DMA's own harness invariants serve the write DMA proofs
+chformal -remove -assert c:i_write_open c:g_write_beats*.* %u c:g_buffer_reset*.i_buffer_settled %u
 opt_clean
 
 [files]

@@ -38,6 +38,8 @@ chformal -remove -cover c:* c:u_dma.u_rdma.u_checker.* %d
 # The R routing and error rules apart from the rest
 proof: chformal -remove -assert c:*.a_beat_source c:*.a_beat_delivered %u c:*.a_error_raised %u c:*.a_error_source %u c:*.a_data_copy %u
 routing: chformal -remove -assert c:* c:*.a_beat_source c:*.a_beat_delivered %u c:*.a_error_raised %u c:*.a_error_source %u c:*.a_data_copy %u %d
+# The write DMA's own harness invariants serve the write DMA proofs
+chformal -remove -assert c:i_write_open c:g_write_beats*.* %u c:g_buffer_reset*.i_buffer_settled %u
 opt_clean
 
 [files]
