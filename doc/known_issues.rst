@@ -98,10 +98,6 @@ there at present.
      - The argmin lies in the slot tracker (dgv_select_track), which was left out of the datapath draw of
        rows 58 to 65 while its timing changed. It is checked by every selection, engine and top-level test
        against the model.
-   * - The DMA proof harness reads the queue entries through its own copies of the request structs.
-     - The structs are declared inside dgv_rdma and dgv_wdma, not in the package. i_pending_fields and
-       i_request_fields compare the harness's view of each FIFO head with the DMA's own, so a changed layout
-       fails dma_read and dma_hazard rather than passing silently. i_request_fields runs in dma_hazard only.
    * - CI from a clean checkout takes more than 8,000 s of processor time, and no two-core run was made.
      - The release before took about 13,700 s from a clean checkout on eight cores, which is about 115
        minutes on two. This release's tree took 16,115 s and 1 h 15 min 32 s on eight cores shared with
@@ -115,12 +111,29 @@ there at present.
        714 s when run again on the same commit at a load average of about 5 (make formal), and all 19 runs
        passed in 1,395 s in a second CI run at a load average of 10 to 13, whose later steps had not ended
        when this release was landed.
-   * - The write DMA and scheduler proofs are bounded at 12 to 64 cycles.
-     - The register, read DMA and hazard proofs are unbounded by k-induction (make formal,
-       doc/verification.rst section 7.7). The write DMA's request, beat and response tracking has no
-       induction invariants yet (dma_write_proof at depth 12, dma_write_response at depth 16), and PDR did
-       not close on the scheduler proofs within 15 minutes. The invariants that the proofs' harnesses
-       assume as immediate assertions are not checked in simulation.
+   * - The write DMA's W stream and beat buffer rules are proved only 12 cycles from reset.
+     - Its AW and table rules, response order, B routing and response accounting are unbounded by
+       k-induction (dma_write_proof, dma_write_order, dma_write_routing, dma_write_response). The W stream
+       rules with their invariants (a_w_state, a_w_open, a_w_token_place, a_beat_count), which the write
+       DMA checker also states in simulation, did not close by k-induction at a depth of 2 in runs of 12
+       to 21 minutes at a load average of about 20, so dma_write_stream stays a bounded proof at a depth of
+       12 (make formal). The invariants that only the harness states (i_write_open, i_write_lengths,
+       i_write_beats) describe the harness's own environment and are not checked in simulation.
+   * - The scheduler proofs are bounded at 32 to 64 cycles.
+     - Two attempts at an unbounded job-length proof did not close (doc/verification.rst, section 7.3). A
+       k-induction of sched_timing at a depth of 52 with walk, tag and idle lemmas was stopped after 10
+       minutes, with its base case at step 19 and its induction step at step 43. A k-induction of those
+       lemmas alone at a depth of 3 led to a reachable state that the idle lemma excludes (the entry below).
+       The scheduler checker states the walk, tag and idle rules (a_walk_iter, a_walk_position,
+       a_tile_walking, a_tag_order, a_tag_place, a_lo_range, a_idle_empty), and they hold in make test
+       SUITE=sched, but no proof uses them.
+   * - An engine can take a tile command of a job that has ended with an error or abort.
+     - A command that waits for its engine when the error or abort arrives stays in the scheduler's command
+       register through the drain, which holds cmd_valid low. In the done cycle the flush has ended and the
+       register is cleared only at its end, so cmd_valid is high for one cycle and a ready engine takes the
+       tile. A cover statement added to a copy of the sched_faults harness, which is not kept, was reached
+       from reset in 10 cycles (doc/verification.rst, section 7.3). No test has shown it, and the scheduler
+       was not changed in this release.
    * - The scheduler's job-length bound is proved on two small jobs only.
      - sched_length proves it at depth 64 for a 12-tile hierarchical job with fixed engine timing, and
        sched_timing at depth 52 for the first 8-tile tile-based job after reset with free engine timing

@@ -859,48 +859,65 @@ one .sby file or one task (fifo, regs_proof).
 7.1 Proofs
 ----------
 
-The runs and their last results are listed below. Every proof has a cover run beside it, which must reach each
-cover statement of the unit's checkers within its depth, so that a proof cannot pass because its assumptions
-exclude the interesting behaviour. A bounded proof covers every behaviour of the given number of cycles after
-reset. The times are wall-clock and processor seconds of make formal FORMAL_JOBS=2 on an eight-core machine
-shared with other jobs, so the processor time is the figure to plan with.
+The runs and their last results are listed below, and dv/formal/proofs.list gives the sizes of each. Every
+proof has a cover run beside it, which must reach each cover statement of the unit's checkers within its
+depth, so that a proof cannot pass because its assumptions exclude the interesting behaviour. A bounded proof
+covers every behaviour of the given number of cycles after reset. Every run uses SymbiYosys's smtbmc engine
+with the Bitwuzla solver, except arb_rr_proof, which uses ABC's PDR. The times are wall-clock and processor
+seconds on an eight-core machine shared with other jobs, so the processor time is the figure to plan with.
+The last column names the make command that measured them:
 
-==================  =============  ===============================================  ======================  =====  ======  =======  ======
-run                 unit           sizes                                            mode                    depth  result  wall, s  cpu, s
-==================  =============  ===============================================  ======================  =====  ======  =======  ======
-regs_proof          dgv_regs       4-entry queue, 4 records                         unbounded, k-induction  4      pass    8        6
-regs_cover          dgv_regs       4-entry queue, 4 records                         cover                   30     pass    358      299
-sched_tiles         dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  bounded                 48     pass    412      327
-sched_length        dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  bounded                 64     pass    281      139
-sched_timing        dgv_sched      1 level, 2 outer iterations, 2x2 tiles           bounded                 52     pass    175      85
-sched_faults        dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  bounded                 32     pass    196      92
-sched_cover         dgv_sched      2 levels, 2 outer iterations, 2x1 and 2x2 tiles  cover, no trace         70     pass    215      106
-dma_read_proof      dgv_rdma       2 read and 2 write clients                       unbounded, k-induction  2      pass    83       54
-dma_read_routing    dgv_rdma       2 read and 2 write clients                       unbounded, k-induction  3      pass    4        3
-dma_read_cover      dgv_rdma       2 read and 2 write clients                       cover                   16     pass    16       13
-dma_hazard_proof    dgv_rdma/wdma  2 read and 2 write clients                       unbounded, k-induction  2      pass    35       24
-dma_hazard_cover    dgv_rdma/wdma  2 read and 2 write clients                       cover                   14     pass    37       23
-dma_write_proof     dgv_wdma       2 read and 2 write clients                       bounded                 12     pass    104      60
-dma_write_response  dgv_wdma       2 read and 2 write clients                       bounded                 16     pass    70       36
-dma_write_cover     dgv_wdma       2 read and 2 write clients                       cover                   12     pass    14       10
-arb_rr_proof        dgv_arb_rr     5 requesters                                     unbounded, PDR          -      pass    1        0
-arb_rr_cover        dgv_arb_rr     5 requesters                                     cover                   12     pass    1        0
-fifo_proof          dgv_fifo       4 words of 4 bits                                unbounded, k-induction  12     pass    1        0
-fifo_cover          dgv_fifo       4 words of 4 bits                                cover                   12     pass    1        0
-==================  =============  ===============================================  ======================  =====  ======  =======  ======
+- A: make formal FORMAL_JOBS=2, the whole list as it stood before the write DMA invariants;
+- B: make formal PROOF="dma_write_order dma_write_routing dma_read dma_hazard" FORMAL_JOBS=2, at a load
+  average of about 20;
+- C: make formal PROOF="dma_write_proof dma_write_response dma_write_cover" FORMAL_JOBS=2, at a load
+  average of about 20, whose dma_write_proof was stopped when the run was split as below;
+- D: make formal PROOF="dma_write_stream dma_write_proof" FORMAL_JOBS=2, at a load average of about 20.
 
-make formal FORMAL_JOBS=2 passed all 19 runs in 16 min 48 s of wall-clock time and 1,281 s of processor
-time. The tree before the register and DMA proofs became unbounded, with 20 runs, took 21 min 42 s and
-1,883 s of processor time in a run started at the same moment on the same machine. The longest run,
-sched_tiles, took 327 s of processor time, and regs_cover, which spends most of its time writing the traces of
-its reached covers, took 299 s.
+==================  =============  ======================  ================  =====  ======  =======  ======  ========
+run                 unit           mode                    engine            depth  result  wall, s  cpu, s  measured
+==================  =============  ======================  ================  =====  ======  =======  ======  ========
+regs_proof          dgv_regs       unbounded, k-induction  smtbmc bitwuzla   4      pass    8        6       A
+regs_cover          dgv_regs       cover                   smtbmc bitwuzla   30     pass    358      299     A
+sched_tiles         dgv_sched      bounded                 smtbmc bitwuzla   48     pass    412      327     A
+sched_length        dgv_sched      bounded                 smtbmc bitwuzla   64     pass    281      139     A
+sched_timing        dgv_sched      bounded                 smtbmc bitwuzla   52     pass    175      85      A
+sched_faults        dgv_sched      bounded                 smtbmc bitwuzla   32     pass    196      92      A
+sched_cover         dgv_sched      cover, no trace         smtbmc bitwuzla   70     pass    215      106     A
+dma_write_stream    dgv_wdma       bounded                 smtbmc bitwuzla   12     pass    615      226     D
+dma_write_proof     dgv_wdma       unbounded, k-induction  smtbmc bitwuzla   2      pass    80       21      D
+dma_write_order     dgv_wdma       unbounded, k-induction  smtbmc bitwuzla   2      pass    840      250     B
+dma_write_response  dgv_wdma       unbounded, k-induction  smtbmc bitwuzla   2      pass    32       10      C
+dma_write_routing   dgv_wdma       unbounded, k-induction  smtbmc bitwuzla   3      pass    72       11      B
+dma_hazard_proof    dgv_rdma/wdma  unbounded, k-induction  smtbmc bitwuzla   2      pass    322      64      B
+dma_read_proof      dgv_rdma       unbounded, k-induction  smtbmc bitwuzla   2      pass    136      48      B
+dma_hazard_cover    dgv_rdma/wdma  cover                   smtbmc bitwuzla   14     pass    130      48      B
+dma_write_cover     dgv_wdma       cover                   smtbmc bitwuzla   12     pass    37       15      C
+dma_read_routing    dgv_rdma       unbounded, k-induction  smtbmc bitwuzla   3      pass    27       11      B
+dma_read_cover      dgv_rdma       cover                   smtbmc bitwuzla   16     pass    62       29      B
+arb_rr_proof        dgv_arb_rr     unbounded, PDR          abc pdr           -      pass    1        0       A
+arb_rr_cover        dgv_arb_rr     cover                   smtbmc bitwuzla   12     pass    1        0       A
+fifo_proof          dgv_fifo       unbounded, k-induction  smtbmc bitwuzla   12     pass    1        0       A
+fifo_cover          dgv_fifo       cover                   smtbmc bitwuzla   12     pass    1        0       A
+==================  =============  ======================  ================  =====  ======  =======  ======  ========
 
-The FIFO, arbiter, register, read DMA and hazard proofs cover every reachable state. The register and DMA
-proofs close by k-induction at depths of 2 to 4, with the invariants of section 7.7. The write DMA and
+Run A passed all 19 runs of its list in 16 min 48 s of wall-clock time and 1,281 s of processor time. The
+longest run, sched_tiles, took 327 s of processor time, and regs_cover, which spends most of its time writing
+the traces of its reached covers, took 299 s. Runs B and C, on the present tree, took 486 s of processor
+time for their nine finished runs, and run D 247 s for its two. Of these the longest, dma_write_order, took
+250 s. Run A was not repeated on the present tree, whose list holds 22 runs, so the whole step has no figure
+of its own. The DMA proofs changed since run A in their harness and checkers, and run A's figures for them
+(dma_read_proof 54 s, dma_hazard_proof 24 s, dma_write_cover 10 s of processor time) were taken at a lower
+load than runs B to D.
+
+The FIFO, arbiter, register, read DMA and hazard proofs cover every reachable state, and so do the write
+DMA's AW and table rules, response order, B routing and response accounting (dma_write_proof,
+dma_write_order, dma_write_routing and dma_write_response). The register and DMA proofs close by k-induction
+at depths of 2 to 4, with the invariants of section 7.7. The write DMA's W stream and beat buffer rules (dma_write_stream) and the
 scheduler proofs are bounded at the depths given, and a bounded proof covers only the behaviours of that many
-cycles after reset. PDR did not close on the scheduler proofs within 15 minutes. No invariants
-have been written yet for the write DMA's request, beat and response tracking, which dma_write and
-dma_write_response check, and the write DMA's FIFO handshake rules are now proved by dma_write alone.
+cycles after reset. The W stream rules with their invariants did not close by k-induction at a depth of 2,
+alone or with the AW and table rules, in runs of 12 to 21 minutes at a load average of about 20, so
+dma_write_stream checks them within 12 cycles. The scheduler's attempts are described in section 7.3.
 
 7.2 Properties
 --------------
@@ -934,8 +951,14 @@ dma_read        R routing and error, whose two-cycle history needs a third induc
 dma_hazard      on the memory port alone, no AR overlaps an AW that is up, and no AR overlaps a write from its
                 AW valid until its B response (a_read_after_response), with the rules of dma_read and the
                 invariants of section 7.7 as lemmas
-dma_write       responses in request order and one for each request, AW and W held and stable, W beats of each
-                burst matching AWLEN, no AW over a waiting read, error and idle
+dma_write       AW held and stable, AW fields and page, no AW over a waiting read, the table's issued entries,
+                and the table, range and buffer invariants of section 7.7
+dma_write       W held and stable, W beats of each burst matching AWLEN, no W gap within a burst, idle, and
+(stream)        the W stream and beat invariants of section 7.7
+dma_write       responses to each client in its request order and one for each request (a_done_expected,
+(order)         a_token_open, a_token_done), with the write table invariants as lemmas
+dma_write       B routing and error (a_done_delivered, a_done_source, a_error_raised, a_error_source), whose
+(routing)       two-cycle history needs a third induction step
 dma_write       the B response of every write chosen for AW goes, two cycles later, to exactly the client
 (response)      whose request it was, and only after the write's AW (a_response_owner, a_response_after_aw)
 arb_rr          one-hot grant to a requester, a waiting requester granted within 4 taken grants
@@ -971,6 +994,23 @@ and the run goes to a depth of 52, so the first job lies wholly inside the proof
 sched_length would need a depth of 76 under free timing, which was not run. The specification sets no
 job-length limit of its own, so the bound above is the verification's.
 
+Two attempts to make the job-length proof unbounded did not close, so sched_length and sched_timing stay
+bounded at 64 and 52 cycles. A step of k-induction longer than the job bound must hold a job start, so
+with an idle scheduler holding nothing the step reduces to a job run from reset. The first attempt tried to
+prove sched_timing that way at a depth of 52, with the walk, tag and idle rules of section 7.7 as harness
+lemmas. In 10 minutes on a machine with a load average of about 20 its base case reached step 19 and its
+induction step came down from step 52 to step 43, and it was stopped, which is already more than a CI run
+can give it. The second attempt tried to prove the walk, tag and idle rules alone by k-induction at a depth
+of 3. Each counterexample
+to the step asked for another rule (the level between the job's finest and coarsest, the outer count of the
+level, an error or abort leading only to the drain), and the third showed a reachable state that the idle
+rule excludes. A cover statement added to a copy of the sched_faults harness, which is not kept, reached it
+from reset in 10 cycles. A tile command that waits for its engine when an error or abort arrives is held through the drain,
+and in the done cycle, when the flush has ended and the register is not yet cleared, cmd_valid is high
+again, so an engine can take a tile of the ended job (doc/known_issues.rst). The engine and post models of
+the harness are therefore not idle in every idle cycle, and the rules that the checker states (section 7.7)
+leave them out. The harness lemmas of both attempts are not kept in dv/formal.
+
 7.4 Tracked items
 -----------------
 
@@ -997,7 +1037,8 @@ all               Reset comes in the first cycle and may come again at any time.
 dgv_fifo_formal   No push meets a full FIFO and no pop an empty one.
 dgv_dma_formal    Inputs are quiet in the first cycle after reset, because the checkers start one cycle
                   later. Addresses stay in the lowest two 4 KB pages, and data bits above bit 7 are tied to
-                  zero. Each write client sends requests of one length and marks the last beat of each. A
+                  zero. Each write client sends requests of one length and marks the last beat of each,
+                  and starts afresh when a flush empties the write DMA's buffers. A
                   write response comes only after its AW and its last W beat, which the harness checks
                   with counts of writes open rather than totals. Write flush is held until the write DMA
                   is idle, and no beats are sent meanwhile. Nothing keeps reads away from writes, so the
@@ -1039,10 +1080,12 @@ the tracked-item properties a_token_done, a_done_expected and a_w_token_last sta
 
 A proof by k-induction shows that the properties hold after any k cycles that keep them, starting from any
 state. The step therefore also starts from unreachable states, and the invariants below rule those out. The
-invariants on a unit's own signals are assertions of its checkers, so the simulators check them too. Those
-that reach into FIFO, RAM and table storage, into the stand-in descriptor check or into several checkers at
-once are immediate assertions of the harness, written with hierarchical names, and hold in proofs only. Every
-invariant is proved in the run that uses it. The proofs also keep the count, flag and pointer rules of the
+invariants on a unit's own signals are assertions of its checkers, so the simulators check them too. The
+write DMA checker also reads its request and beat buffers through upward hierarchical names
+(dgv_wdma.g_client[n].u_requests), which both simulators and the prover take. Those that reach into the
+register and read DMA storage, into the stand-in descriptor check, into several checkers at once or into the
+harness's own environment counts are immediate assertions of the harness, written with hierarchical names,
+and hold in proofs only. Every invariant is proved in the run that uses it. The proofs also keep the count, flag and pointer rules of the
 FIFO checker (a_count_range, a_count_step, a_full_flag, a_empty_flag, a_pointers) for the FIFOs whose
 contents they follow, and its reset state (i_reset_state).
 
@@ -1087,8 +1130,6 @@ i_props_reset,
 i_complete_reset
 i_reset_state          dgv_fifo_checker  A FIFO whose checker has not settled is empty with both pointers
                                          at zero. Simulation checks the same rule as a_reset_state.
-i_pending_fields,      dgv_dma_formal    The harness's struct view of each read and write queue head equals
-i_request_fields                         the DMA's own head request, field by field.
 i_pending_range,       dgv_dma_formal    Every queued read and write request ends in its own 4 KB page,
 i_request_range                          and its last beat is its first beat plus its length.
 i_write_waiting,       dgv_dma_formal    The write waiting for AW is the newest table entry, not issued,
@@ -1101,6 +1142,80 @@ i_aw_entry,            dgv_dma_formal    The AW register holds the newest issued
 i_tracked_entry                          the memory-port checker tracks is the issued entry as many places
                                          behind the head as responses are ahead of it.
 =====================  ================  ==================================================================
+
+The harnesses read the queue entries through the package types dma_read_request_t and dma_write_request_t,
+which both DMAs also use, so a changed request layout changes the harness with it.
+
+The invariants of the write DMA proofs are listed below. From its head the write table holds the write whose
+B response was taken, the writes open on the port, the write in the AW register and the write waiting for AW,
+in that order, and the W stream has started every write before w_next_q.
+
+=====================  ================  ==================================================================
+invariant              where             rule
+=====================  ================  ==================================================================
+a_table_entries        dgv_wdma_checker  The table's valid entries run from its head to its tail, and all
+                                         but the write waiting for AW are issued.
+a_table_open,          dgv_wdma_checker  The writes open on the port, the B register, the AW register and
+a_write_waiting                          the waiting write add up to the table entries, and the waiting
+                                         write is the newest.
+a_waiting_range,       dgv_wdma_checker  The waiting write and the AW register hold the range and length
+a_aw_entry                               of their table entries.
+a_table_range,         dgv_wdma_checker  Every table entry and every buffered request ends in its own 4 KB
+a_request_range                          page, and its last beat is its first beat plus its length.
+a_w_state              dgv_wdma_checker  The W stream lies between head and tail and never passes the
+                                         waiting write. A beat held in the W register is the last of its
+                                         burst or belongs to the burst being streamed, and a new AW is for a
+                                         write whose burst has not started.
+a_w_open,              dgv_wdma_checker  The bursts counted after their AW are the held last beat, the burst
+a_w_token_place                          being streamed and the issued writes not yet started, and the
+                                         tracked burst sits at its place among them with its length and the
+                                         beats it has sent.
+a_client_open,         dgv_wdma_checker  A client's open requests are its response in the output register,
+a_client_token                           its table entries and its buffered requests. The tracked request is
+                                         in the buffer at its place until it is selected, then in the table
+                                         slot that selection gave it, with its tag and as many entries of
+                                         the client ahead of it as the checker counts, and then in the
+                                         response register.
+a_beat_count           dgv_wdma_checker  A client's beat buffer holds the rest of the burst being streamed,
+                                         the beats of its table entries not yet started and the beats of
+                                         requests not yet selected.
+a_chosen_count,        dgv_wdma_props    The chosen and unissued counts match the table, the tracked write
+a_tracked_place,                         sits in the slot its count of responses ahead gives, with its owner,
+a_due_place                              issued exactly when its AW was taken, and its response goes from
+                                         the B register to the output register of its owner.
+i_checker_reset,       dgv_wdma_checker  A checker that has not settled holds the counts that reset left.
+i_client_reset                           Simulation checks the same rules as a_checker_reset and
+                                         a_client_reset.
+i_props_reset          dgv_wdma_props    The same for the response counts (a_props_reset in simulation).
+i_buffer_settled,      dgv_dma_formal    The client buffers and the response checker settle with the write
+i_write_props_settled                    DMA's checker.
+i_write_open           dgv_dma_formal    The harness's counts of writes open after AW and after the last W
+                                         beat match the table and the W stream.
+i_write_lengths,       dgv_dma_formal    Every request, table entry and burst of a client has the client's
+i_write_beats                            length, and the beats buffered for requests not yet selected are
+                                         whole bursts for the requests whose last beat has come, and the
+                                         beats sent of the next.
+=====================  ================  ==================================================================
+
+The scheduler checker states the rules below for its tile walks and tags. They hold in every test of make
+test SUITE=sched, and no proof uses them yet (section 7.3).
+
+=====================  ==================================================================================
+rule                   statement
+=====================  ==================================================================================
+a_walk_iter            A walking walk holds lo or the iteration after it, in the walk of its parity, and
+                       no iteration beyond the level's outer count.
+a_walk_position        A walk's position is a whole number of pitches from the level's origin and lies
+                       inside the level.
+a_tile_walking         A walk shows a tile only while it walks.
+a_tag_order            In each engine, prior tags come before the others and released tags before the
+                       unreleased ones.
+a_tag_place            Every tag in flight that is not prior is of lo or of the iteration after it, and
+                       one of the iteration after lo was issued only once the lo walk had passed its last
+                       neighbour.
+a_lo_range             During the run, lo lies between 1 and the level's outer count.
+a_idle_empty           An idle scheduler holds no command, tag, walk or release.
+=====================  ==================================================================================
 
 8 Build and CI time
 ===================
