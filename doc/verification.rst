@@ -995,21 +995,20 @@ sched_length would need a depth of 76 under free timing, which was not run. The 
 job-length limit of its own, so the bound above is the verification's.
 
 Two attempts to make the job-length proof unbounded did not close, so sched_length and sched_timing stay
-bounded at 64 and 52 cycles. A step of k-induction longer than the job bound must hold a job start, so
-with an idle scheduler holding nothing the step reduces to a job run from reset. The first attempt tried to
-prove sched_timing that way at a depth of 52, with the walk, tag and idle rules of section 7.7 as harness
-lemmas. In 10 minutes on a machine with a load average of about 20 its base case reached step 19 and its
-induction step came down from step 52 to step 43, and it was stopped, which is already more than a CI run
-can give it. The second attempt tried to prove the walk, tag and idle rules alone by k-induction at a depth
-of 3. Each counterexample
-to the step asked for another rule (the level between the job's finest and coarsest, the outer count of the
-level, an error or abort leading only to the drain), and the third showed a reachable state that the idle
-rule excludes. A cover statement added to a copy of the sched_faults harness, which is not kept, reached it
-from reset in 10 cycles. A tile command that waits for its engine when an error or abort arrives is held through the drain,
-and in the done cycle, when the flush has ended and the register is not yet cleared, cmd_valid is high
-again, so an engine can take a tile of the ended job (doc/known_issues.rst). The engine and post models of
-the harness are therefore not idle in every idle cycle, and the rules that the checker states (section 7.7)
-leave them out. The harness lemmas of both attempts are not kept in dv/formal.
+bounded at 64 and 52 cycles. A step of k-induction longer than the job bound must hold a job start, so with an
+idle scheduler holding nothing the step reduces to a job run from reset. The first attempt tried to prove
+sched_timing that way at a depth of 52, with the walk, tag and idle rules of section 7.7 as harness lemmas. In
+10 minutes on a machine with a load average of about 20 its base case reached step 19 and its induction step
+came down from step 52 to step 43, and it was stopped, which is already more than a CI run can give it. The
+second attempt tried to prove the walk, tag and idle rules alone by k-induction at a depth of 3. The first two
+counterexamples to the step asked for further rules (the level between the job's finest and coarsest, the
+outer count of the level, an error or abort leading only to the drain), and the third showed a reachable state
+that the idle rule excludes. A cover statement added to a copy of the sched_faults harness, which is not kept,
+reached it from reset in 10 cycles. A tile command that waits for its engine when an error or abort arrives is
+held through the drain, and in the done cycle, when the flush has ended and the register is not yet cleared,
+cmd_valid is high again, so an engine can take a tile of the ended job (doc/known_issues.rst). The engine and
+post models of the harness are therefore not idle in every idle cycle, and the rules that the checker states
+(section 7.7) leave them out. The harness lemmas of both attempts are not kept in dv/formal.
 
 7.4 Tracked items
 -----------------
