@@ -495,8 +495,10 @@ module dgv_sched
     end
   end
 
+  // A command still held when an error or abort drains the job is dropped with
+  // the flush, so no engine can take it in the done cycle, when flush is low
   always_ff @(posedge clk) begin
-    if (!rst_n || (state == StateDone)) begin
+    if (!rst_n || flush || (state == StateDone)) begin
       cmd_full <= '0;
     end else begin
       for (int index = 0; index < NumEngines; index++) begin

@@ -30,6 +30,7 @@ module dgv_sched_checker
     input logic      [           1:0]      post_done,
     input logic                            idle_state,
     input logic                            run_state,
+    input logic                            done_state,
     input logic      [OuterWidth-1:0]      outer_count,
     input logic      [    XWidth-1:0]      level_width,
     input logic      [    YWidth-1:0]      level_height,
@@ -242,6 +243,11 @@ module dgv_sched_checker
       && (tile_valid == '0) && (release_q == '0))
   else $error("idle with a tile held");
 
+  // The done cycle ends the job, so no engine may take a tile in it
+  a_no_command_at_done :
+  assert property (@(posedge clk) disable iff (!rst_n) done_state |-> (cmd_accept == '0))
+  else $error("tile command taken in the done cycle");
+
   a_lo_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       run_state |-> (lo_iter != '0) && (lo_iter <= outer_count))
@@ -275,6 +281,7 @@ bind dgv_sched dgv_sched_checker u_sched_checker (
     .post_done       (post_done),
     .idle_state      (state == StateIdle),
     .run_state       (state == StateRun),
+    .done_state      (state == StateDone),
     .outer_count     (outer_count),
     .level_width     (level_width),
     .level_height    (level_height),
