@@ -89,6 +89,7 @@ class Test:
         self.build = None
         self.status = "NOT RUN"
         self.seconds = 0.0
+        self.cpu_seconds = 0.0
         self.log = ""
 
     def key(self):
@@ -383,13 +384,7 @@ def run_process(test, command, build, timeout):
         log.flush()
         process = subprocess.Popen(command, cwd=build.root, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            # The simulator may have children of its own, so end its whole group
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+        code, test.cpu_seconds = wait_counted(process, timeout)
     test.seconds = time.time() - start
     text = Path(test.log).read_text(errors="replace")
     if code is None:
@@ -398,6 +393,25 @@ def run_process(test, command, build, timeout):
         test.status = "FAIL"
     else:
         test.status = "PASS"
+
+
+def wait_counted(process, timeout):
+    """Exit code (None after a time-out) and CPU seconds of a process and its children."""
+    deadline = time.time() + timeout
+    code = None
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            code = os.waitstatus_to_exitcode(status)
+            break
+        if time.time() > deadline:
+            # The simulator may have children of its own, so end its whole group
+            os.killpg(process.pid, signal.SIGKILL)
+            _, status, usage = os.wait4(process.pid, 0)
+            break
+        time.sleep(0.2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return code, usage.ru_utime + usage.ru_stime
 
 
 def main():
@@ -445,7 +459,8 @@ def main():
                          for t in tests if t.build is build]
             for run in concurrent.futures.as_completed(runs):
                 test = run.result()
-                print(f"{test.status:12} {test.name:28} {test.seconds:6.1f} s", flush=True)
+                print(f"{test.status:12} {test.name:28} {test.seconds:6.1f} s  "
+                      f"{test.cpu_seconds:7.1f} s CPU", flush=True)
                 test.build.pending -= 1
                 if args.prune and test.build.pending == 0:
                     test.build.prune()
@@ -462,12 +477,16 @@ def main():
         elif status != "PASS":
             failures += 1
         rows.append((test.suite, test.name, args.sim, str(test.seed), status,
-                     f"{test.seconds:.1f}", os.path.relpath(test.log) if test.log else "-"))
-    header = ("suite", "test", "simulator", "seed", "status", "seconds", "log")
+                     f"{test.seconds:.1f}", f"{test.cpu_seconds:.1f}",
+                     os.path.relpath(test.log) if test.log else "-"))
+    header = ("suite", "test", "simulator", "seed", "status", "seconds", "cpu_s", "log")
     widths = [max(len(r[i]) for r in rows + [header]) for i in range(len(header))]
     lines = ["  ".join(c.ljust(w) for c, w in zip(r, widths)).rstrip() for r in [header] + rows]
     passed_known = sum(1 for row in rows if row[4] == "XPASS")
     lines.append(f"{len(tests)} tests, {failures} failed, {passed_known} known failures passed")
+    build_cpu = sum(build.cpu_seconds for build in builds.values())
+    test_cpu = sum(test.cpu_seconds for test in tests)
+    lines.append(f"CPU time: builds {build_cpu:.0f} s, tests {test_cpu:.0f} s")
     summary = "\n".join(lines) + "\n"
     print(summary, end="")
     summary_path = Path(args.summary) if args.summary else build_base / "test_summary.txt"
