@@ -37,8 +37,14 @@ COMPILE_OPT = {
 COMPILE_OPT_DEFAULT = "-O2"
 # Line coverage also records if, else, case and ?: branches; user coverage
 # counts the cover properties. Coverage builds compile without optimization,
-# which builds the top level and engine testbenches about four times faster.
-VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user", "-CFLAGS", "-O0"]
+# which suits the short unit tests. The top-level coverage tests run about ten
+# times longer at -O0 than at -O2, far more than the build saves, so that
+# testbench is built at -O1.
+VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user"]
+COVERAGE_UNOPTIMIZED = ["-CFLAGS", "-O0"]
+COVERAGE_OPT = {
+    "tb_top": "-O1",
+}
 
 # The generated C++ is compiled through ccache when it is installed. Paths in
 # the tree are hashed relative to the object folder, which lies at the same
@@ -265,13 +271,19 @@ class Build:
         return sorted({str(Path(c).parent) for c in self.csources})
 
     def opt(self):
+        if self.coverage and self.top in COVERAGE_OPT:
+            return COVERAGE_OPT[self.top]
         return COMPILE_OPT.get(self.top, COMPILE_OPT_DEFAULT)
 
     def commands(self, threads):
         waivers = ["rtl/lint_waivers.vlt"] if (self.root / "rtl/lint_waivers.vlt").exists() else []
         if self.sim == "verilator":
             obj = self.folder / "obj"
-            command = VERILATOR_BUILD + (VERILATOR_COVERAGE if self.coverage else [])
+            command = list(VERILATOR_BUILD)
+            if self.coverage:
+                command += VERILATOR_COVERAGE
+                if self.top not in COVERAGE_OPT:
+                    command += COVERAGE_UNOPTIMIZED
             for include in self.c_includes():
                 command += ["-CFLAGS", f"-I{self.root.resolve() / include}"]
             sources = [str(self.c_object(c)) if c.endswith(".c") else c for c in self.csources]
