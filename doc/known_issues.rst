@@ -103,12 +103,14 @@ there at present.
        i_request_fields compare the harness's view of each FIFO head with the DMA's own, so a changed layout
        fails dma_read and dma_hazard rather than passing silently. i_request_fields runs in dma_hazard only.
    * - CI from a clean checkout takes more than 8,000 s of processor time, and no two-core run was made.
-     - The release before took about 13,700 s from a clean checkout on eight cores, which is about 115
-       minutes on two. This release's tree took 16,115 s and 1 h 15 min 32 s on eight cores shared with
-       layout and synthesis runs at a load average of 15 to 60 (doc/verification.rst, section 8.2).
-       Building the unit testbenches once with coverage counters for the test and coverage steps would save
-       only about 500 s, because the counters add about a quarter to each test, and it was not taken.
-       Shorter tests are the next step. No run restricted to two cores was made.
+     - On 2026-12-21, at a load average of 11 to 24, make test from an empty build folder took 8,199 s
+       (builds 3,273 s, of which tb_top 1,110 s, and tests 4,910 s, of which the top level 3,711 s), and
+       make coverage 3,749 s. The top-level coverage build now runs at -O1, which saves 917 s, and
+       top_random_all runs its first queued group only, which saves about 145 s (doc/verification.rst,
+       sections 8.4 to 8.6). With the other steps' earlier figures a clean run is estimated at about
+       13,300 s at that load, and the whole of .ci/run was not run. A single coverage build of each unit
+       testbench for both steps (estimated at 800 to 1,000 s) and shorter top-level tests other than the
+       six target measurements are the next steps. No run restricted to two cores was made.
    * - The formal step runs past its limits on a heavily loaded machine.
      - In the CI run of section 8.2, at a load average of 15 to 60, sched_tiles and regs_cover passed the
        2,400 s limit of .ci/run with a small share of a core, so that run failed. Both passed in 725 s and

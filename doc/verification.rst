@@ -1123,6 +1123,8 @@ OPT_FAST (generated code)                 -O1 for tb_engine, -O2 for the other  
                                           testbenches
 OPT_SLOW (constructors, initial values)   -O0                                    runs once
 OPT_GLOBAL (simulator run-time library)   -O2                                    small, runs all the time
+coverage builds                           -O1 for tb_top, -O0 for the other      measured build plus run time
+                                          testbenches                            (section 8.5)
 OBJCACHE                                  ccache, cache in build/ccache          a mutant's copy compiles only the
                                                                                  files that its fault changes
 ========================================  =====================================  ===================================
@@ -1371,9 +1373,9 @@ quiet machine at a load average of 10 to 13. Its test step passed all 215 tests 
 steps had not ended when this release was landed, so that run has no total.
 
 Building the unit testbenches once with coverage counters for both the test and coverage steps was
-measured on tb_cost, where the counters added 23 to 28 % to the processor time of each test. Over the
-whole test step that would save only about 500 s, so the change was not taken. No run of this release was
-made restricted to two cores.
+measured on tb_cost, where the counters added 23 to 28 % to the processor time of each test. Section 8.5
+weighs it against the build and test times of section 8.6. No run of this release was made restricted to
+two cores.
 
 8.3 Mutant builds
 -----------------
@@ -1405,7 +1407,7 @@ That figure is an estimate, because the whole of .ci/run was not run again.
 8.4 Shortened top-level tests
 -----------------------------
 
-Four of the slowest top-level tests were shortened for CI, as listed below. Each keeps its frame, its levels,
+Five of the slowest top-level tests were shortened for CI, as listed below. Each keeps its frame, its levels,
 its outer iterations and its memory settings, and still compares every pixel and every boundary record with
 the model. The random tests run the first jobs of the same random sequence, so their jobs are a subset of
 the longer runs. The tests whose figures the README quotes (top_util_hier, top_util_hier_l16_t32 and
@@ -1416,6 +1418,8 @@ test                       change
 =========================  ===============================================================================
 top_random_block           4 jobs instead of 8, which are its first queued group of four
 top_random_post            6 jobs instead of 8, which keep its group of four post-pass jobs in the queue
+top_random_all             3 jobs instead of 6, which are its first queued group (a hierarchical job, a
+                           block-based job on its scratch area and a second hierarchical job)
 top_hier_k2_three_levels   T = 4 instead of 8, with three levels, K = 2 and OV = 2
 top_slow_export_responses  T = 4 instead of 8, with two levels, K = 3 and scratch write responses after
                            3000 cycles
@@ -1438,17 +1442,105 @@ total                                                          660.8            
 top_slow_export_responses gains least, because most of its cycles wait for the slow scratch write responses.
 The figures of section 8.1 were measured with the longer tests.
 
+top_random_all was shortened later, and its second queued group of three hierarchical jobs was dropped. Its
+last job now ends at cycle 184,620 instead of 439,068, with the same first three jobs. It passed in 86.3 s of
+processor time in make test SUITE=top TEST=top_random_all JOBS=3, against 231.4 s in the test step of
+section 8.6. The load average fell from 17 to 8 during that run, so part of the difference is the lighter
+load.
+
 8.5 Coverage step
 -----------------
 
-The coverage step builds its thirteen testbenches again with coverage counters and without optimization.
-Its generated C++ and the run-time library (built with VM_COVERAGE=1) differ from those of the test step
-in every file, so none of its compiles hit the object cache. A coverage build of tb_sched after the test
-step's builds had filled the cache made 31 compiles and 31 misses. The selection names each of its 37 tests
-once (35 from the unit lists and top_regs and top_tile_128x32), and each testbench is built once, so
-nothing in it runs twice. Every test of the selection also runs in the test step, but there without
-coverage counters, so those runs cannot stand in for it. The step was left unchanged.
+The coverage step builds its thirteen testbenches again with coverage counters. Its generated C++ and the
+run-time library (built with VM_COVERAGE=1) differ from those of the test step in every file, so none of its
+compiles hit the object cache. A coverage build of tb_sched after the test step's builds had filled the cache
+made 31 compiles and 31 misses. The selection names each of its 39 tests once (35 from the unit lists and the
+four of dv/coverage/top.select), and each testbench is built once. Every test of the selection also runs in
+the test step, but there without coverage counters, so those runs cannot stand in for it.
 
-In the two-core run of section 8.2, which predates the five tests added for the cover points of
-section 6.1.2, the coverage step took 728 s. Its builds took 1,016 s of processor time between them (tb_top
-322 s, tb_engine 189 s) and ended after 589 s, and its tests took 369 s.
+The unit testbenches are compiled without optimization, which suits their short tests. The top-level
+testbench is compiled at -O1, because at -O0 its four tests ran about ten times longer than in the test
+step's -O2 build, far more than the build saves. The figures are listed below, in seconds of processor time,
+measured as described in section 8.6.
+
+==================  ==================  ==================  ==================
+build or test       test step, -O2      coverage, -O0       coverage, -O1
+==================  ==================  ==================  ==================
+tb_top build        1,110.2             631.0               788.9
+top_regs            4.6                 33.6                7.8
+top_tile_128x32     6.4                 77.9                12.8
+top_flush_points    60.9                612.0               107.7
+top_request_mux     47.9                576.2               96.1
+total                                   1,930.7             1,013.3
+==================  ==================  ==================  ==================
+
+The -O1 build took 158 s more than the -O0 build and its four tests 1,075 s less, so the step saves
+917 s. The -O1 figures are from a second make coverage JOBS=3 PRUNE=1 run on the same day, at a load average
+of 12 to 24, whose unit builds came from the object cache of the first. Both reports gave the same figures
+for every unit and file: 99.8 % of lines and 99.6 % of branches overall, and 130 of 131 cover points hit
+with 1 waived.
+
+The unit testbenches still have a build of their own for each step. A single build with counters and the
+test step's optimization, used by both steps, would remove the second build, and the coverage step would
+take every compile of it from the object cache. For the unit testbenches other than the node plane, the
+coverage builds took 940 s and their 32 coverage tests 548 s at -O0. Against that, the counters would slow
+the 570 s of their test-step runs by about a quarter (23 to 28 % on tb_cost), and the coverage step would
+still verilate and link each testbench. The saving is estimated at 800 to 1,000 s, but the change was not
+measured and is not made. The node plane would lose by it, because its test-step runs take 629 s.
+
+8.6 Processor time of the test and coverage steps
+-------------------------------------------------
+
+The test and coverage steps were measured on 2026-12-21 from an empty build folder, with the processor time
+(user and system, children included) that tools/run_tests.py prints for every build and every test and sums
+under its summary. make test JOBS=3 PRUNE=1 ran without the object cache, which was not installed on the
+machine at the time, and make coverage JOBS=3 PRUNE=1 compiled through an empty cache. The machine was shared
+with other work, at a one-minute load average of 14 to 22 on eight cores for the test step (after its first
+ten minutes, in which it rose from 4) and 11 to 24 for the coverage step, so every figure is higher than on an
+idle machine. The top-level build took 1,110 s here against 843 s in the clean run of section 8.2, and the
+engine build 637 s against 455 s. Every test passed, and the coverage report passed with the figures of
+section 6.1.3.
+
+The figures of the tree as it was, before the top-level coverage build moved to -O1, are listed below in
+seconds of processor time.
+
+============  ==========  =====  ==========  ==========  =====  ==========
+testbench     test        tests  test runs   coverage    tests  coverage
+              build                          build              runs
+============  ==========  =====  ==========  ==========  =====  ==========
+tb_top        1,110.2     67     3,710.7     631.0       4      1,299.7
+tb_engine     636.8       17     346.0       347.9       3      162.3
+tb_nodeplane  351.0       28     628.5       192.7       3      129.7
+tb_pe         297.6       9      13.1        124.1       1      18.9
+tb_cost       141.8       27     88.6        73.6        4      55.5
+tb_select     114.2       6      99.2        76.2        2      267.1
+tb_post       104.4       20     3.2         68.3        7      7.6
+tb_regs       102.8       8      4.6         49.7        4      5.7
+tb_boundary   94.3        13     9.1         49.4        5      20.7
+tb_sched      91.0        10     0.5         49.3        3      0.8
+tb_rdma       88.1        3      2.2         50.0        1      4.5
+tb_wdma       78.0        4      3.8         46.0        1      4.3
+tb_model      33.1        1      0.4
+tb_ram        29.6        2      0.6         5.7         1      1.0
+total         3,272.9     215    4,910.5     1,763.9     39     1,977.8
+============  ==========  =====  ==========  ==========  =====  ==========
+
+The whole test step took 1 h 27 min 18 s of wall-clock time and 8,199 s of processor time (8,015 s user,
+184 s system), and the coverage step 42 min 35 s and 3,749 s (3,540 s user, 209 s system). The
+longest test-step runs were the measurements top_util_hier (283 s), top_util_hier_l16_t32 (266 s) and
+top_accuracy_hier (237 s), then top_random_all (231 s), top_random_post (221 s), top_slow_export_responses
+(210 s) and top_behind_tile (166 s). The six target measurements took 1,015 s between them.
+
+With the top-level coverage build at -O1, the coverage step of a clean run is estimated at 2,830 s (builds
+1,922 s, tests 903 s), from the figures above with the -O1 build and tests of section 8.5 in place of the
+-O0 ones. The shorter top_random_all of section 8.4 takes about 145 s off the test step. Under this load the
+runs take more processor time than on a quieter machine: top_random_post took 220.7 s here against 127.6 s
+in section 8.4.
+
+The other steps were not run in this measurement. With the figures of earlier runs for the proofs (about
+1,300 s, section 7.1), the mutants (about 800 s, scaled from 644 s for 37 rows in section 8.3) and lint and
+synthesis lint (about 300 s on one core), and without the second simulator's tests, whose processor time
+was not measured, a clean run of this tree is estimated at about 13,300 s at this load. That is well above
+8,000 s, and the test step alone takes about as much. Getting below it also needs shorter top-level tests
+besides the target measurements, the shared unit builds of section 8.5, or both. The whole of .ci/run was not
+run.
