@@ -543,6 +543,110 @@ command. The checker dgv_engine_ctrl_checker asserts that the registered and the
 equal in every cycle in which the engine is offered a command, a queue holds one or a unit is not idle
 (a_desc_current).
 
+4.8 Lane groups
+---------------
+
+The store and the message array of an engine form one unit, dgv_np_array. It holds a core (dgv_np_core) and
+a column of NumGroups lane groups (dgv_np_group) of GroupRows = 8 consecutive rows each, NumPe / GroupRows = 8
+per engine. A group contains the PEs of its rows and the storage and logic that serve those rows alone. The
+core contains what serves the tile as a whole and the unit's interfaces (dgv_tile_if, dgv_cost_if,
+dgv_bnd_if and dgv_belief_if as source). The split is listed below.
+
+=====================  ==================================================================================
+part                   contents
+=====================  ==================================================================================
+core                   sequencer and zigzag planner, cost row-to-word buffer, north and south import and
+                       export rings by column, west and east records, seed window, export drain, reciprocal
+                       table, one chain per group, the merge of the groups' outputs
+lane group             PEs (dgv_pe) and their beat decode, message banks, norm capture register and norm
+                       ring, first-pass copy of the north and south border edges, lane read and write
+                       multiplexers, lane message registers, outer value and norm selects
+=====================  ==================================================================================
+
+The cost RAMs, the west and east record RAMs and the seed expansion move into the groups as group-side
+modules (dgv_np_group_<function>, parameters Rows and FirstRow) that follow the stage rules below.
+
+4.8.1 Chain and group time
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every stream from the core to a group leaves a core register, passes ChainHops registers of that group's own
+chain (dgv_np_chain) and is registered once more at the group's edge. A group therefore sees every stream
+exactly ChainHops + 1 cycles after the core issued it, and all groups see it in the same cycle. Inside a group
+every stream keeps the stage at which the core sent it, so the group runs the core's pipeline ChainHops + 1
+cycles late and no bookkeeping of the core changes. ChainHops is a parameter of dgv_np_array, dgv_engine and
+dgv_top, from 1 to 16 (2 by default, DefaultChainHops in dgv_np_pkg). The upper limit keeps the round trip
+below the shortest zigzag (section 4.8.4).
+
+Outputs of a group leave through a register at its exit, pass ChainHops registers of the return chain and
+reach the core ChainHops + 1 cycles after the group formed them. The core merges them in a registered stage
+where they need logic (the idle bits), and concatenates them where they do not (beliefs). Core consumers of
+group outputs use copies of their own beat and zigzag fields delayed by the round trip, 2 · ChainHops + 2
+cycles.
+
+The stages of a beat are numbered from the beat generator, as in the sequencer. They are listed below, each
+in the time of the part that uses it.
+
+=============  =====  ==============================================================================
+stage          cycle  use
+=============  =====  ==============================================================================
+S0             0      beat generator in the core
+S1             1      north and south norm read, seed gather
+S2             2      bank read addresses and import read addresses
+S3             3      bank reads
+S4             4      lane messages, outer values and norms, norm selects, edge_zero and lane_valid
+S5             5      beat presented to the PEs, cost of the beat
+W              8      message write-back (S5 + PeMsgLatency)
+N              10     norms of the last beat (S5 + PeNormLatency), registered in the capture register
+=============  =====  ==============================================================================
+
+4.8.2 Group ports
+~~~~~~~~~~~~~~~~~
+
+The ports of dgv_np_group are given below with the stage at which each one is valid in group time. Widths are
+for Rows = 8. Ports named in the lower half connect a group with the groups above and below it.
+
+=====================  ====  =====  =====  ======================================================================
+port                   dir   bits   stage  content
+=====================  ====  =====  =====  ======================================================================
+control                in    ~130   S2     beat (np_beat_t), the zigzag's bank, edge and norm fields, tile
+                                           constants, norm prefetch plan and launch
+cost                   in    128    S5     the cost of each lane
+outer                  in    ~930   S4     north and south import value and norm, west and east import value
+                                           per row pair, west and east import norm per row, initial message
+                                           of each lane
+result                 out   1,024  W, N   message write-back and norms of every lane
+belief                 out   128    S5+2   belief of every lane, with valid, first, last, descending and d
+idle                   out   1      any    no beat, write-back, norm or ring write in flight
+north_in, south_in     in    80     S4, W  bank output (south or north slot of both banks), PE output and
+                                           norm capture of the row across the group edge, and the norm ring
+                                           entry of its row pair
+north_out, south_out   out   80     S4, W  the same fields of this group's edge rows
+=====================  ====  =====  =====  ======================================================================
+
+The ports between groups are one-cycle paths from the bank outputs, the PE output registers, the norm
+capture register and the prefetched ring entry, with no register of their own. The edge rows of a group
+therefore see the same latency as its inner rows, and the zigzag period stays 2L + 5. The outer and result
+ports carry every lane's values while the records and seeds are formed in the core, and shrink to the
+sender rows' values and the parent terms once those functions sit in the groups.
+
+4.8.3 Macros
+~~~~~~~~~~~~
+
+Each row has two message banks of 256 words of 64 bits, each of two 128-word register files, so a group holds
+32 register files for messages. The norm ring of a group holds its four row pairs in two words of 128 bits
+for each of the MaxIter + 1 diagonals. The first-pass copy of the border edges stays in flops.
+
+4.8.4 Idle and flush
+~~~~~~~~~~~~~~~~~~~~
+
+A group is idle when no beat is in its pipeline from S2 to N and no norm ring write is pending. Its idle bit
+returns through the exit register and the return chain, and the core ANDs the bits of all groups in one
+register. The sequencer ends a tile, and a flush ends, only when its drain count has run out and that
+register is set. The drain count runs 2L + 13 cycles from the last launch, which is longer than the round trip
+of 2 · ChainHops + 3 cycles for every L of at least MinDisp at the specification's limit of 16 hops. The bit
+seen when the count runs out therefore shows the last zigzag in flight, and the tile ends once every group
+has drained it. No group output reaches the core while the store reports idle, and a checker asserts it.
+
 5 Scheduling and ordering
 =========================
 

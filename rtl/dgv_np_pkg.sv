@@ -54,6 +54,14 @@ package dgv_np_pkg;
   localparam int ExportSlotWidth = $clog2(ExportSlots);
 
   // ---------------------------------------------------------------------------
+  // Lane groups
+  // ---------------------------------------------------------------------------
+  localparam int GroupRows        = 8;
+  localparam int NumGroups        = NumPe / GroupRows;
+  localparam int DefaultChainHops = 2;
+  localparam int MaxChainHops     = 16;
+
+  // ---------------------------------------------------------------------------
   // Sweep geometry
   // ---------------------------------------------------------------------------
   // Local columns run from -2 (fill) to cols + T (drain)
