@@ -43,4 +43,15 @@ interface dgv_belief_if;
   );
 
   modport store(input credit);
+
+  modport array(
+      output valid,
+      output first,
+      output last,
+      output descending,
+      output d,
+      output belief,
+      output info,
+      input  credit
+  );
 endinterface

@@ -5,7 +5,9 @@
 
 module dgv_engine
   import dgv_pkg::*;
-(
+#(
+    parameter int ChainHops = dgv_np_pkg::DefaultChainHops
+) (
     input logic        clk,
     input logic        rst_n,
     dgv_tile_if.engine tile,
@@ -27,7 +29,6 @@ module dgv_engine
   // ---------------------------------------------------------------------------
   dgv_cost_if #(.Columns(CostLanes)) level0_cost ();
   dgv_cost_if #(.Columns(2))         level_cost ();
-  dgv_pe_if                          pe ();
   dgv_belief_if                      node_belief ();
   dgv_bnd_if                         bnd ();
 
@@ -56,12 +57,13 @@ module dgv_engine
       .cost_out(level_cost)
   );
 
-  dgv_nodeplane u_nodeplane (
+  dgv_np_array #(
+      .ChainHops(ChainHops)
+  ) u_np_array (
       .clk    (clk),
       .rst_n  (rst_n),
       .tile   (store_tile),
       .cost_in(level_cost),
-      .pe     (pe),
       .bnd    (bnd),
       .belief (node_belief)
   );
@@ -73,13 +75,6 @@ module dgv_engine
       .bnd  (bnd),
       .rd   (boundary_rd),
       .wr   (boundary_wr)
-  );
-
-  dgv_msg_array u_msg_array (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .pe    (pe),
-      .belief(node_belief)
   );
 
   dgv_select u_select (

@@ -103,8 +103,8 @@ module dgv_nodeplane_cover
 
 endmodule
 
-bind dgv_nodeplane dgv_nodeplane_cover #(
-    .CreditWidth($clog2(belief.Credits + 1))
+bind dgv_np_core dgv_nodeplane_cover #(
+    .CreditWidth($clog2(Credits + 1))
 ) u_cover (
     .clk        (clk),
     .rst_n      (rst_n),

@@ -7,31 +7,40 @@ module dgv_np_msgmem
   import dgv_pkg::*;
   import dgv_np_pkg::*;
 #(
-    parameter int Rows = NumPe
+    parameter int Rows     = GroupRows,
+    parameter int FirstRow = 0
 ) (
-    input logic     clk,
-    input logic     rst_n,
-    input np_tile_t tile,
+    input logic           clk,
+    input logic           rst_n,
+    input np_group_tile_t tile,
 
     // Reads, stages 2 to 4
-    input  np_beat_t                                         beat_s2,
-    input  np_beat_t                                         beat_s4,
-    input  np_zig_t                                          zig_s2,
-    input  np_zig_t                                          zig_s4,
-    output logic     [NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] lane_msg,
+    input  np_beat_t                                             beat_s2,
+    input  np_beat_t                                             beat_s4,
+    input  np_group_zig_t                                        zig_s2,
+    input  np_group_zig_t                                        zig_s4,
+    output logic          [Rows-1:0][NumEdges-1:0][MsgWidth-1:0] lane_msg,
 
     // Values of edges that leave the tile, and the sides whose border slots
     // are kept in the banks for the second pass
-    input logic [   NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] outer_msg,
+    input logic [    Rows-1:0][NumEdges-1:0][MsgWidth-1:0] outer_msg,
     input logic [NumEdges-1:0]                             border_bank,
-    input logic [   NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] init_msg,
+    input logic [    Rows-1:0][NumEdges-1:0][MsgWidth-1:0] init_msg,
 
     // Write-back
-    input np_beat_t                                         beat_out,
-    input np_zig_t                                          zig_out,
-    input np_beat_t                                         beat_write,
-    input np_zig_t                                          zig_write,
-    input logic     [NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] out_msg,
+    input np_beat_t                                             beat_out,
+    input np_group_zig_t                                        zig_out,
+    input np_beat_t                                             beat_write,
+    input np_group_zig_t                                        zig_write,
+    input logic          [Rows-1:0][NumEdges-1:0][MsgWidth-1:0] out_msg,
+
+    // Rows across the group's edges
+    input  logic [1:0][MsgWidth-1:0] north_bank,
+    input  logic [     MsgWidth-1:0] north_msg,
+    input  logic [1:0][MsgWidth-1:0] south_bank,
+    input  logic [     MsgWidth-1:0] south_msg,
+    output logic [1:0][MsgWidth-1:0] top_bank,
+    output logic [1:0][MsgWidth-1:0] bottom_bank,
 
     // Bank ports, for the checker
     output logic [2*Rows-1:0]                   bank_write_en,
@@ -78,7 +87,7 @@ module dgv_np_msgmem
 
   always_comb begin
     for (int r = 0; r < Rows; r++) begin
-      row_in_tile[r] = ((RowWidth + 1)'(r) < tile.rows);
+      row_in_tile[r] = ((RowWidth + 1)'(FirstRow + r) < tile.rows);
     end
   end
 
@@ -97,26 +106,24 @@ module dgv_np_msgmem
   // The first pass of level 1 reads the initial message, so the banks are never
   // cleared between sweeps. Edges that leave the tile present the outer value,
   // except on the second pass of a west or east border slot kept in the banks.
-  word_t [NumPe-1:0] lane_next;
+  word_t [Rows-1:0] lane_next;
 
   always_comb begin
     lane_next = '0;
     for (int r = 0; r < Rows; r++) begin
       logic                 odd;
-      int                   above;
-      int                   below;
       logic  [  RowWidth:0] row;
       logic  [NumEdges-1:0] in_tile;
       word_t                own;
       logic  [MsgWidth-1:0] left_east;
       logic  [MsgWidth-1:0] right_west;
+      logic  [MsgWidth-1:0] from_above;
+      logic  [MsgWidth-1:0] from_below;
 
       odd                = lane_odd(r, tile.parity);
-      above              = (r == 0) ? 0 : r - 1;
-      below              = (r == Rows - 1) ? r : r + 1;
-      row                = (RowWidth + 1)'(r);
+      row                = (RowWidth + 1)'(FirstRow + r);
 
-      in_tile[EdgeNorth] = (r != 0);
+      in_tile[EdgeNorth] = (FirstRow + r != 0);
       in_tile[EdgeEast]  = zig_s4.east_in[odd];
       in_tile[EdgeSouth] = (row + 1 < tile.rows);
       in_tile[EdgeWest]  = zig_s4.west_in[odd];
@@ -124,13 +131,23 @@ module dgv_np_msgmem
       own                = read_data[2*r+int'(zig_s4.pos_parity[1+odd])];
       left_east          = read_data[2*r+int'(zig_s4.pos_parity[{1'b0, odd}])][EdgeEast];
       right_west         = read_data[2*r+int'(zig_s4.pos_parity[2+odd])][EdgeWest];
+      if (r == 0) begin
+        from_above = north_bank[zig_s4.pos_parity[1+odd]];
+      end else begin
+        from_above = read_data[2*(r-1)+int'(zig_s4.pos_parity[1+odd])][EdgeSouth];
+      end
+      if (r == Rows - 1) begin
+        from_below = south_bank[zig_s4.pos_parity[1+odd]];
+      end else begin
+        from_below = read_data[2*(r+1)+int'(zig_s4.pos_parity[1+odd])][EdgeNorth];
+      end
 
       if (zig_s4.centralized) begin
         lane_next[r] = own;
       end else begin
-        lane_next[r][EdgeNorth] = read_data[2*above+int'(zig_s4.pos_parity[1+odd])][EdgeSouth];
+        lane_next[r][EdgeNorth] = from_above;
         lane_next[r][EdgeEast]  = right_west;
-        lane_next[r][EdgeSouth] = read_data[2*below+int'(zig_s4.pos_parity[1+odd])][EdgeNorth];
+        lane_next[r][EdgeSouth] = from_below;
         lane_next[r][EdgeWest]  = left_east;
       end
 
@@ -202,15 +219,15 @@ module dgv_np_msgmem
         r        = b / 2;
         p        = b % 2;
         odd      = lane_odd(r, tile.parity);
-        row      = (RowWidth + 1)'(r);
+        row      = (RowWidth + 1)'(FirstRow + r);
         lane_ok  = (row < tile.rows) && zig_out.col_ok[odd];
-        above_ok = (r != 0) && zig_out.col_ok[!odd];
-        below_ok = (row + 1 < tile.rows) && (r != Rows - 1) && zig_out.col_ok[!odd];
+        above_ok = (FirstRow + r != 0) && zig_out.col_ok[!odd];
+        below_ok = (row + 1 < tile.rows) && zig_out.col_ok[!odd];
         active   = lane_ok && zig_out.bank_active[odd][p];
 
         slots    = '0;
         if (zig_out.centralized) begin
-          slots[EdgeNorth] = active && (r != 0);
+          slots[EdgeNorth] = active && (FirstRow + r != 0);
           slots[EdgeEast]  = active && (zig_out.east_in[odd] || border_bank[EdgeEast]);
           slots[EdgeSouth] = active && (row + 1 < tile.rows);
           slots[EdgeWest]  = active && (zig_out.west_in[odd] || border_bank[EdgeWest]);
@@ -246,18 +263,14 @@ module dgv_np_msgmem
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
       int r;
-      int above;
-      int below;
 
       r             = b / 2;
-      above         = (r == 0) ? 0 : r - 1;
-      below         = (r == Rows - 1) ? r : r + 1;
 
       write_data[b] = out_msg[r];
       if (!zig_write.centralized) begin
-        write_data[b][EdgeNorth] = out_msg[above][EdgeSouth];
+        write_data[b][EdgeNorth] = (r == 0) ? north_msg : out_msg[r-1][EdgeSouth];
         write_data[b][EdgeEast]  = out_msg[r][EdgeWest];
-        write_data[b][EdgeSouth] = out_msg[below][EdgeNorth];
+        write_data[b][EdgeSouth] = (r == Rows - 1) ? south_msg : out_msg[r+1][EdgeNorth];
         write_data[b][EdgeWest]  = out_msg[r][EdgeEast];
       end
 
@@ -269,6 +282,11 @@ module dgv_np_msgmem
   // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
+  for (genvar p = 0; p < 2; p++) begin : g_edge
+    assign top_bank[p]    = read_data[p][EdgeNorth];
+    assign bottom_bank[p] = read_data[2*(Rows-1)+p][EdgeSouth];
+  end
+
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     dgv_ram_1r1w #(
         .Width    (MsgWordWidth),

@@ -12,29 +12,40 @@ module dgv_np_norm
   import dgv_pkg::*;
   import dgv_np_pkg::*;
 #(
-    parameter int Rows = NumPe
+    parameter int Rows     = GroupRows,
+    parameter int FirstRow = 0
 ) (
-    input logic     clk,
-    input logic     rst_n,
-    input np_tile_t tile,
+    input logic           clk,
+    input logic           rst_n,
+    input np_group_tile_t tile,
 
     // Norms of the zigzag that just finished
-    input logic                                              norm_valid,
-    input logic [    NumPe-1:0][NumEdges-1:0][NormWidth-1:0] out_norm,
+    input logic                                             norm_valid,
+    input logic [     Rows-1:0][NumEdges-1:0][NormWidth-1:0] out_norm,
     input logic [DiagWidth-1:0]                              capture_diag,
 
     // Prefetch for the next zigzag
-    input  logic    plan_valid,
-    input  np_zig_t plan_zig,
-    input  logic    launch,
-    input  logic    sample,
-    output logic    prefetch_ready,
+    input logic                 plan_valid,
+    input logic                 plan_prefetch,
+    input logic [DiagWidth-1:0] plan_diag,
+    input logic                 launch,
+    input logic                 sample,
 
     // Norms of the presented zigzag, and of edges that leave the tile
-    input  logic                                             load_select,
-    input  np_zig_t                                          zig_s4,
-    input  logic    [NumPe-1:0][NumEdges-1:0][NormWidth-1:0] outer_norm,
-    output logic    [NumPe-1:0][NumEdges-1:0][NormWidth-1:0] lane_norm
+    input  logic                                                 load_select,
+    input  np_group_zig_t                                        zig_s4,
+    input  logic          [Rows-1:0][NumEdges-1:0][NormWidth-1:0] outer_norm,
+    output logic          [Rows-1:0][NumEdges-1:0][NormWidth-1:0] lane_norm,
+
+    // Rows across the group's edges
+    input  logic [NormWidth-1:0] north_captured,
+    input  logic [NormWidth-1:0] north_ring,
+    input  logic [NormWidth-1:0] south_captured,
+    input  logic [NormWidth-1:0] south_ring,
+    output logic [NormWidth-1:0] top_captured,
+    output logic [NormWidth-1:0] top_ring,
+    output logic [NormWidth-1:0] bottom_captured,
+    output logic [NormWidth-1:0] bottom_ring
 );
 
   localparam int Pairs = Rows / 2;
@@ -46,7 +57,7 @@ module dgv_np_norm
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{tile, plan_zig, zig_s4, out_norm};
+  assign unused_inputs = ^{tile, zig_s4, out_norm};
 
   typedef struct packed {
     logic [NormWidth-1:0] south;
@@ -62,7 +73,7 @@ module dgv_np_norm
 
   always_ff @(posedge clk) begin
     if (norm_valid) begin
-      captured <= out_norm[Rows-1:0];
+      captured <= out_norm;
     end
   end
 
@@ -112,56 +123,29 @@ module dgv_np_norm
   end
 
   // ---------------------------------------------------------------------------
-  // Prefetch of the next zigzag's ring entry, after the current one has sampled
+  // Prefetch of the next zigzag's ring entry
   // ---------------------------------------------------------------------------
-  logic                  hold;
-  logic                  requested;
   logic                  reading;
-  logic                  read_done;
   logic [ChunkWidth-1:0] read_chunk;
   logic                  arrived;
   logic [ChunkWidth-1:0] arrived_chunk;
-  logic                  start_read;
+  logic                  unused_ready;
 
-  assign start_read = plan_valid && plan_zig.prefetch && !hold && !requested && !launch;
-  assign prefetch_ready = read_done;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hold      <= 1'b0;
-      requested <= 1'b0;
-      reading   <= 1'b0;
-      read_done <= 1'b0;
-      arrived   <= 1'b0;
-    end else begin
-      if (launch) begin
-        hold <= 1'b1;
-      end else if (sample) begin
-        hold <= 1'b0;
-      end
-      if (launch) begin
-        requested <= 1'b0;
-      end else if (start_read) begin
-        requested <= 1'b1;
-      end
-      if (start_read) begin
-        reading    <= 1'b1;
-        read_chunk <= '0;
-      end else if (reading) begin
-        read_chunk <= read_chunk + 1;
-        if (read_chunk == ChunkWidth'(Chunks - 1)) begin
-          reading <= 1'b0;
-        end
-      end
-      arrived       <= reading;
-      arrived_chunk <= read_chunk;
-      if (launch) begin
-        read_done <= 1'b0;
-      end else if (arrived && (arrived_chunk == ChunkWidth'(Chunks - 1))) begin
-        read_done <= 1'b1;
-      end
-    end
-  end
+  dgv_np_prefetch #(
+      .Chunks(Chunks)
+  ) u_prefetch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .plan_valid   (plan_valid),
+      .plan_prefetch(plan_prefetch),
+      .launch       (launch),
+      .sample       (sample),
+      .reading      (reading),
+      .read_chunk   (read_chunk),
+      .arrived      (arrived),
+      .arrived_chunk(arrived_chunk),
+      .ready        (unused_ready)
+  );
 
   logic  [NormChunkWidth-1:0] read_data;
   pair_t [         Pairs-1:0] prefetched;
@@ -176,7 +160,7 @@ module dgv_np_norm
       .write_data(write_data),
       .write_mask('1),
       .read_en   (reading),
-      .read_addr (RingAddrWidth'({plan_zig.diag, read_chunk})),
+      .read_addr (RingAddrWidth'({plan_diag, read_chunk})),
       .read_data (read_data)
   );
 
@@ -214,10 +198,10 @@ module dgv_np_norm
         logic [NumEdges-1:0] imported;
 
         odd      = (r % 2 == 1) ^ tile.parity;
-        row      = (RowWidth + 1)'(r);
+        row      = (RowWidth + 1)'(FirstRow + r);
         lane_on  = zig_s4.col_ok[odd] && (row < tile.rows);
         inner_ok = lane_on && !zig_s4.first_level;
-        inner    = lane_inner_edges(r, tile.rows, zig_s4.east_in, zig_s4.west_in, odd);
+        inner    = lane_inner_edges(FirstRow + r, tile.rows, zig_s4.east_in, zig_s4.west_in, odd);
         for (int j = 0; j < NumEdges; j++) begin
           imported[j] = (tile.side[j] == SideImport);
         end
@@ -246,22 +230,17 @@ module dgv_np_norm
   always_comb begin
     lane_norm = '0;
     for (int r = 0; r < Rows; r++) begin
-      int                                 above;
-      int                                 below;
       logic [NumEdges-1:0][NormWidth-1:0] from_capture;
       logic [NumEdges-1:0][NormWidth-1:0] from_ring;
 
-      above                   = (r == 0) ? 0 : r - 1;
-      below                   = (r == Rows - 1) ? r : r + 1;
-
-      from_capture[EdgeNorth] = captured[above][EdgeSouth];
+      from_capture[EdgeNorth] = (r == 0) ? north_captured : captured[r-1][EdgeSouth];
       from_capture[EdgeEast]  = captured[r][EdgeWest];
-      from_capture[EdgeSouth] = captured[below][EdgeNorth];
+      from_capture[EdgeSouth] = (r == Rows - 1) ? south_captured : captured[r+1][EdgeNorth];
       from_capture[EdgeWest]  = captured[r][EdgeEast];
 
-      from_ring[EdgeNorth]    = prefetched[above/2].south;
+      from_ring[EdgeNorth]    = (r == 0) ? north_ring : prefetched[(r-1)/2].south;
       from_ring[EdgeEast]     = '0;
-      from_ring[EdgeSouth]    = prefetched[below/2].north;
+      from_ring[EdgeSouth]    = (r == Rows - 1) ? south_ring : prefetched[(r+1)/2].north;
       from_ring[EdgeWest]     = (r % 2 == 1) ? prefetched[r/2].east_odd : prefetched[r/2].east_even;
 
       for (int j = 0; j < NumEdges; j++) begin
@@ -271,5 +250,10 @@ module dgv_np_norm
       end
     end
   end
+
+  assign top_captured    = captured[0][EdgeNorth];
+  assign top_ring        = prefetched[0].north;
+  assign bottom_captured = captured[Rows-1][EdgeSouth];
+  assign bottom_ring     = prefetched[Pairs-1].south;
 
 endmodule

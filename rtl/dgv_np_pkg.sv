@@ -172,4 +172,70 @@ package dgv_np_pkg;
     logic [DispIdxWidth-1:0] index;
   } np_beat_t;
 
+  // ---------------------------------------------------------------------------
+  // Control word of the group chains
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [PositionCount-1:0][MsgAddrWidth-1:0] pos_base;
+    logic [PositionCount-1:0]                   pos_parity;
+    logic [1:0][1:0][1:0]                       bank_index;
+    logic [1:0][1:0]                            bank_active;
+    logic                                       centralized;
+    logic                                       first_level;
+    logic [1:0]                                 col_ok;
+    logic [1:0]                                 east_in;
+    logic [1:0]                                 west_in;
+    logic                                       norm_bypass;
+    logic [DiagWidth-1:0]                       diag;
+  } np_group_zig_t;
+
+  typedef struct packed {
+    logic                     parity;
+    logic [RowWidth:0]        rows;
+    logic [NumEdges-1:0][1:0] side;
+    logic [DispCntWidth-1:0]  disp_range;
+    logic [SlopeWidth-1:0]    slope;
+    logic [TruncWidth-1:0]    trunc;
+    logic [RecipWidth-1:0]    recip;
+  } np_group_tile_t;
+
+  typedef struct packed {
+    np_beat_t             beat;
+    np_group_zig_t        zig;
+    np_group_tile_t       tile;
+    logic                 plan_valid;
+    logic                 plan_prefetch;
+    logic [DiagWidth-1:0] plan_diag;
+    logic                 launch;
+  } np_control_t;
+
+  // ---------------------------------------------------------------------------
+  // Port between adjacent groups
+  // ---------------------------------------------------------------------------
+  // Fields of the edge row that faces the neighbour: the slot of both banks
+  // that points at it, the PE's message to it, the captured norm and the ring
+  // entry of the row's pair
+  typedef struct packed {
+    logic [1:0][MsgWidth-1:0] bank;
+    logic [MsgWidth-1:0]      msg;
+    logic [NormWidth-1:0]     captured;
+    logic [NormWidth-1:0]     ring;
+  } np_edge_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic np_group_zig_t group_zig(input np_zig_t z);
+    group_zig.pos_base    = z.pos_base;
+    group_zig.pos_parity  = z.pos_parity;
+    group_zig.bank_index  = z.bank_index;
+    group_zig.bank_active = z.bank_active;
+    group_zig.centralized = z.centralized;
+    group_zig.first_level = z.first_level;
+    group_zig.col_ok      = z.col_ok;
+    group_zig.east_in     = z.east_in;
+    group_zig.west_in     = z.west_in;
+    group_zig.norm_bypass = z.norm_bypass;
+    group_zig.diag        = z.diag;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

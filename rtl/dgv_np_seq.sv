@@ -14,8 +14,9 @@ module dgv_np_seq
     input logic              rst_n,
           dgv_tile_if.engine tile_port,
 
-    // Queue slots freed in selection
+    // Queue slots freed in selection, and every group drained
     input logic credit_return,
+    input logic groups_idle,
 
     // Tile constants: the tile being swept, and the tile whose costs are taken
     output np_tile_t tile,
@@ -62,10 +63,8 @@ module dgv_np_seq
     output logic     [DiagWidth-1:0] capture_diag,
     output logic                     sample,
 
-    // Per-zigzag fields of the PE beat
-    output logic       [NumPe-1:0]               lane_valid,
-    output logic       [NumPe-1:0][NumEdges-1:0] edge_zero,
-    output node_info_t                           info
+    // Per-zigzag fields of the beliefs
+    output node_info_t info
 );
 
   localparam int DrainExtra = 8 + PeNormLatency;
@@ -110,7 +109,7 @@ module dgv_np_seq
     end
   end
 
-  assign finish = (state == StateWait) && !flush_q && (drain == '0);
+  assign finish = (state == StateWait) && !flush_q && (drain == '0) && groups_idle;
   assign tile_port.cmd_ready = !flush_q && !finish && ((state == StateIdle)
       || (((state == StateRun) || (state == StateWait)) && !next_valid && writer_free));
   assign accept = tile_port.cmd_valid && tile_port.cmd_ready;
@@ -298,7 +297,7 @@ module dgv_np_seq
           end
         end
         default: begin
-          if (drain == '0) begin
+          if ((drain == '0) && groups_idle) begin
             state <= StateIdle;
           end
         end
@@ -576,28 +575,12 @@ module dgv_np_seq
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lane_valid <= '0;
-    end else if (start_s4) begin
-      for (int r = 0; r < NumPe; r++) begin
-        lane_valid[r] <= (r < Rows) && ((RowWidth + 1)'(r) < tile.rows)
-            && zig_s4.col_ok[r[0] ^ tile.parity];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (start_s4) begin
       for (int r = 0; r < NumPe; r++) begin
-        logic                odd;
-        logic                core_row;
-        logic [NumEdges-1:0] leaves;
+        logic odd;
+        logic core_row;
         odd      = r[0] ^ tile.parity;
         core_row = final_row(r, tile);
-        leaves   = ~lane_inner_edges(r, tile.rows, zig_s4.east_in, zig_s4.west_in, odd);
-        for (int j = 0; j < NumEdges; j++) begin
-          edge_zero[r][j] <= leaves[j] && (tile.side[j] == SideZero);
-        end
         info.col_odd[r] <= odd;
         info.final_node[r] <= core_row && zig_s4.final_level && zig_s4.col_ok[odd]
             && zig_s4.core_col[odd];

@@ -4,7 +4,9 @@
 
 module dgv_pe_checker
   import dgv_pkg::*;
-(
+#(
+    parameter int Rows = NumPe
+) (
     input logic                                   clk,
     input logic                                   rst_n,
     input logic                                   valid,
@@ -15,8 +17,8 @@ module dgv_pe_checker
     input logic [DispIdxWidth-1:0]                d,
     input logic                                   bypass,
     input logic [DispCntWidth-1:0]                disp_range,
-    input logic [       NumPe-1:0]                lane_valid,
-    input logic [       NumPe-1:0][CostWidth-1:0] cost,
+    input logic [       Rows-1:0]                lane_valid,
+    input logic [       Rows-1:0][CostWidth-1:0] cost,
     input logic                                   out_valid,
     input logic                                   out_second,
     input logic [DispIdxWidth-1:0]                out_d,
@@ -171,7 +173,7 @@ module dgv_pe_checker
         "zigzag started %0d cycles after the last beat, before the norm turnaround", since_last_q
     );
 
-  for (genvar lane = 0; lane < NumPe; lane++) begin : g_lane
+  for (genvar lane = 0; lane < Rows; lane++) begin : g_lane
     a_cost_range :
     assert property (valid && lane_valid[lane] && !second |-> !cost[lane][CostWidth-1])
     else $error("lane %0d cost above 32767", lane);
@@ -216,25 +218,27 @@ module dgv_pe_checker
 
 endmodule
 
-bind dgv_msg_array dgv_pe_checker u_pe_checker (
+bind dgv_np_lanes dgv_pe_checker #(
+    .Rows(Rows)
+) u_pe_checker (
     .clk         (clk),
     .rst_n       (rst_n),
-    .valid       (pe.valid),
-    .first       (pe.first),
-    .last        (pe.last),
-    .second      (pe.second),
-    .descending  (pe.descending),
-    .d           (pe.d),
+    .valid       (valid),
+    .first       (first),
+    .last        (last),
+    .second      (second),
+    .descending  (descending),
+    .d           (d),
     .bypass      (port_beat.bypass),
-    .disp_range  (pe.disp_range),
-    .lane_valid  (pe.lane_valid),
-    .cost        (pe.cost),
-    .out_valid   (pe.out_valid),
-    .out_second  (pe.out_second),
-    .out_d       (pe.out_d),
-    .norm_valid  (pe.norm_valid),
-    .belief_valid(belief.valid),
-    .belief_first(belief.first),
-    .belief_last (belief.last),
-    .belief_d    (belief.d)
+    .disp_range  (disp_range),
+    .lane_valid  (lane_valid),
+    .cost        (cost),
+    .out_valid   (out_valid),
+    .out_second  (out_second),
+    .out_d       (out_d),
+    .norm_valid  (norm_valid),
+    .belief_valid(belief_valid),
+    .belief_first(belief_first),
+    .belief_last (belief_last),
+    .belief_d    (belief_d)
 );

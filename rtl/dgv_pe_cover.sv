@@ -5,7 +5,9 @@
 
 module dgv_pe_cover
   import dgv_pkg::*;
-(
+#(
+    parameter int Rows = NumPe
+) (
     input logic                                                 clk,
     input logic                                                 rst_n,
     input logic                                                 valid,
@@ -14,17 +16,17 @@ module dgv_pe_cover
     input logic                                                 second,
     input logic                                                 bypass,
     input logic [DispCntWidth-1:0]                              disp_range,
-    input logic [       NumPe-1:0]                              lane_valid,
-    input logic [       NumPe-1:0][NumEdges-1:0]                edge_zero,
-    input logic [       NumPe-1:0][NumEdges-1:0][ MsgWidth-1:0] msg,
-    input logic [       NumPe-1:0][NumEdges-1:0][NormWidth-1:0] norm,
+    input logic [       Rows-1:0]                              lane_valid,
+    input logic [       Rows-1:0][NumEdges-1:0]                edge_zero,
+    input logic [       Rows-1:0][NumEdges-1:0][ MsgWidth-1:0] msg,
+    input logic [       Rows-1:0][NumEdges-1:0][NormWidth-1:0] norm,
     input logic                                                 out_valid,
-    input logic [       NumPe-1:0]                              out_lane_valid,
-    input logic [       NumPe-1:0][NumEdges-1:0][ MsgWidth-1:0] out_msg,
+    input logic [       Rows-1:0]                              out_lane_valid,
+    input logic [       Rows-1:0][NumEdges-1:0][ MsgWidth-1:0] out_msg,
     input logic                                                 norm_valid,
-    input logic [       NumPe-1:0][NumEdges-1:0][NormWidth-1:0] out_norm,
+    input logic [       Rows-1:0][NumEdges-1:0][NormWidth-1:0] out_norm,
     input logic                                                 belief_valid,
-    input logic [       NumPe-1:0][MsgWidth-1:0]                belief
+    input logic [       Rows-1:0][MsgWidth-1:0]                belief
 );
 
   localparam logic [MsgWidth-1:0] MsgMax = {1'b0, {(MsgWidth - 1) {1'b1}}};
@@ -32,10 +34,10 @@ module dgv_pe_cover
 
   logic                                                    settled;
   logic                                                    checking;
-  logic [          NumPe-1:0][NumEdges-1:0][NormWidth-1:0] norm_q;
-  logic [          NumPe-1:0][NumEdges-1:0]                zero_q;
-  logic [          NumPe-1:0]                              lanes_q;
-  logic [PeBeliefLatency-1:0][   NumPe-1:0]                belief_lanes;
+  logic [          Rows-1:0][NumEdges-1:0][NormWidth-1:0] norm_q;
+  logic [          Rows-1:0][NumEdges-1:0]                zero_q;
+  logic [          Rows-1:0]                              lanes_q;
+  logic [PeBeliefLatency-1:0][   Rows-1:0]                belief_lanes;
   logic                                                    beat_q;
   logic                                                    first_pass_q;
   logic                                                    seen_first;
@@ -109,7 +111,7 @@ module dgv_pe_cover
     norm_clamped   = 1'b0;
     belief_high    = 1'b0;
     all_edges_zero = 1'b0;
-    for (int lane = 0; lane < NumPe; lane++) begin
+    for (int lane = 0; lane < Rows; lane++) begin
       for (int j = 0; j < NumEdges; j++) begin
         logic signed [MsgWidth:0] difference;
         logic                     zero;
@@ -189,24 +191,26 @@ module dgv_pe_cover
 
 endmodule
 
-bind dgv_msg_array dgv_pe_cover u_pe_cover (
+bind dgv_np_lanes dgv_pe_cover #(
+    .Rows(Rows)
+) u_pe_cover (
     .clk           (clk),
     .rst_n         (rst_n),
-    .valid         (pe.valid),
-    .first         (pe.first),
-    .last          (pe.last),
-    .second        (pe.second),
+    .valid         (valid),
+    .first         (first),
+    .last          (last),
+    .second        (second),
     .bypass        (port_beat.bypass),
-    .disp_range    (pe.disp_range),
-    .lane_valid    (pe.lane_valid),
-    .edge_zero     (pe.edge_zero),
-    .msg           (pe.msg),
-    .norm          (pe.norm),
-    .out_valid     (pe.out_valid),
-    .out_lane_valid(pe.out_lane_valid),
-    .out_msg       (pe.out_msg),
-    .norm_valid    (pe.norm_valid),
-    .out_norm      (pe.out_norm),
-    .belief_valid  (belief.valid),
-    .belief        (belief.belief)
+    .disp_range    (disp_range),
+    .lane_valid    (lane_valid),
+    .edge_zero     (edge_zero),
+    .msg           (msg),
+    .norm          (norm),
+    .out_valid     (out_valid),
+    .out_lane_valid(out_lane_valid),
+    .out_msg       (out_msg),
+    .norm_valid    (norm_valid),
+    .out_norm      (out_norm),
+    .belief_valid  (belief_valid),
+    .belief        (belief)
 );

@@ -47,10 +47,14 @@ rtl/dgv_np_hexp.sv
 rtl/dgv_np_export.sv
 rtl/dgv_np_seed.sv
 rtl/dgv_np_seq.sv
-rtl/dgv_nodeplane.sv
+rtl/dgv_np_prefetch.sv
+rtl/dgv_np_chain.sv
 rtl/dgv_recip_rom.sv
 rtl/dgv_pe.sv
-rtl/dgv_msg_array.sv
+rtl/dgv_np_lanes.sv
+rtl/dgv_np_group.sv
+rtl/dgv_np_core.sv
+rtl/dgv_np_array.sv
 rtl/dgv_select_track.sv
 rtl/dgv_select_div.sv
 rtl/dgv_select_layout.sv

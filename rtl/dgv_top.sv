@@ -5,7 +5,9 @@
 
 module dgv_top
   import dgv_pkg::*;
-(
+#(
+    parameter int ChainHops = dgv_np_pkg::DefaultChainHops
+) (
     input  logic                       clk,
     input  logic                       rst_n,
     output logic                       irq,
@@ -198,7 +200,9 @@ module dgv_top
   // Engines
   // ---------------------------------------------------------------------------
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
-    dgv_engine u_engine (
+    dgv_engine #(
+        .ChainHops(ChainHops)
+    ) u_engine (
         .clk   (clk),
         .rst_n (rst_n),
         .tile  (engine_tile[engine]),

@@ -6,7 +6,8 @@ module dgv_np_array_flat
   import dgv_pkg::*;
   import dgv_np_pkg::*;
 #(
-    parameter int Rows = NumPe
+    parameter int Rows      = NumPe,
+    parameter int ChainHops = DefaultChainHops
 ) (
     input logic clk,
     input logic rst_n,
@@ -70,7 +71,6 @@ module dgv_np_array_flat
 
   dgv_tile_if tile ();
   dgv_cost_if #(.Columns(2)) cost_in ();
-  dgv_pe_if pe ();
   dgv_bnd_if bnd ();
   dgv_belief_if node_belief ();
 
@@ -126,25 +126,16 @@ module dgv_np_array_flat
   assign belief_info        = node_belief.info;
   assign node_belief.credit = select_credit;
 
-  dgv_nodeplane #(
-      .Rows(Rows)
-  ) u_nodeplane (
+  dgv_np_array #(
+      .Rows     (Rows),
+      .ChainHops(ChainHops)
+  ) u_np_array (
       .clk    (clk),
       .rst_n  (rst_n),
       .tile   (tile),
       .cost_in(cost_in),
-      .pe     (pe),
       .bnd    (bnd),
       .belief (node_belief)
-  );
-
-  dgv_msg_array #(
-      .Rows(Rows)
-  ) u_msg_array (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .pe    (pe),
-      .belief(node_belief)
   );
 
 endmodule

@@ -61,19 +61,19 @@ module tb_top;
         .cmd_ready       (dut.u_top.engine_tile[engine].cmd_ready),
         .queue_room      (dut.u_top.g_engine[engine].u_engine.u_ctrl.queue_room),
         .queue_nonempty  (dut.u_top.g_engine[engine].u_engine.u_ctrl.queue_nonempty),
-        .seq_state       (dut.u_top.g_engine[engine].u_engine.u_nodeplane.u_seq.state),
-        .wait_count      (dut.u_top.g_engine[engine].u_engine.u_nodeplane.u_seq.wait_count),
-        .launch          (dut.u_top.g_engine[engine].u_engine.u_nodeplane.u_seq.launch),
-        .plan_valid      (dut.u_top.g_engine[engine].u_engine.u_nodeplane.u_seq.plan_valid),
-        .zig             (dut.u_top.g_engine[engine].u_engine.u_nodeplane.u_seq.zig),
-        .tile            (dut.u_top.g_engine[engine].u_engine.u_nodeplane.u_seq.tile),
-        .pairs_in        (dut.u_top.g_engine[engine].u_engine.u_nodeplane.u_seq.pairs_in),
-        .prefetch_ready  (dut.u_top.g_engine[engine].u_engine.u_nodeplane.u_seq.prefetch_ready),
-        .vert_ok         (dut.u_top.g_engine[engine].u_engine.u_nodeplane.vert_ok),
-        .horiz_ok        (dut.u_top.g_engine[engine].u_engine.u_nodeplane.horiz_ok),
-        .horiz_export_ok (dut.u_top.g_engine[engine].u_engine.u_nodeplane.horiz_export_ok),
-        .seed_ok         (dut.u_top.g_engine[engine].u_engine.u_nodeplane.seed_ok),
-        .export_order_ok (dut.u_top.g_engine[engine].u_engine.u_nodeplane.export_order_ok)
+        .seq_state       (dut.u_top.g_engine[engine].u_engine.u_np_array.u_core.u_seq.state),
+        .wait_count      (dut.u_top.g_engine[engine].u_engine.u_np_array.u_core.u_seq.wait_count),
+        .launch          (dut.u_top.g_engine[engine].u_engine.u_np_array.u_core.u_seq.launch),
+        .plan_valid      (dut.u_top.g_engine[engine].u_engine.u_np_array.u_core.u_seq.plan_valid),
+        .zig             (dut.u_top.g_engine[engine].u_engine.u_np_array.u_core.u_seq.zig),
+        .tile            (dut.u_top.g_engine[engine].u_engine.u_np_array.u_core.u_seq.tile),
+        .pairs_in        (dut.u_top.g_engine[engine].u_engine.u_np_array.u_core.u_seq.pairs_in),
+        .prefetch_ready  (dut.u_top.g_engine[engine].u_engine.u_np_array.u_core.u_seq.prefetch_ready),
+        .vert_ok         (dut.u_top.g_engine[engine].u_engine.u_np_array.u_core.vert_ok),
+        .horiz_ok        (dut.u_top.g_engine[engine].u_engine.u_np_array.u_core.horiz_ok),
+        .horiz_export_ok (dut.u_top.g_engine[engine].u_engine.u_np_array.u_core.horiz_export_ok),
+        .seed_ok         (dut.u_top.g_engine[engine].u_engine.u_np_array.u_core.seed_ok),
+        .export_order_ok (dut.u_top.g_engine[engine].u_engine.u_np_array.u_core.export_order_ok)
     );
   end
 `endif

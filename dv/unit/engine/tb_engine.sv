@@ -145,15 +145,68 @@ module tb_engine;
   dgv_wr_if map_wr ();
   dgv_bnd_if bnd_if ();
 
-  dgv_nodeplane u_nodeplane (
+  // The scoreboard watches the PE port of every lane, which the groups hold.
+  // The groups see each beat ChainHops + 1 cycles after the core, so the
+  // zigzag fields that stay in the core are delayed to match.
+`ifdef DGV_TB_CHAIN_HOPS
+  localparam int ChainHops = `DGV_TB_CHAIN_HOPS;
+`else
+  localparam int ChainHops = dgv_np_pkg::DefaultChainHops;
+`endif
+  localparam int Lag = ChainHops + 1;
+
+  dgv_np_array #(
+      .ChainHops(ChainHops)
+  ) u_np_array (
       .clk    (clk),
       .rst_n  (rst_n),
       .tile   (tile_store),
       .cost_in(cost_bus),
-      .pe     (pe),
       .bnd    (bnd_if),
       .belief (belief_bus)
   );
+
+  node_info_t info_line[Lag];
+
+  always @(posedge clk) begin
+    info_line[0] <= u_np_array.u_core.info;
+    for (int k = 1; k < Lag; k++) begin
+      info_line[k] <= info_line[k-1];
+    end
+  end
+
+  assign pe.valid      = u_np_array.g_group[0].u_group.u_lanes.valid;
+  assign pe.first      = u_np_array.g_group[0].u_group.u_lanes.first;
+  assign pe.last       = u_np_array.g_group[0].u_group.u_lanes.last;
+  assign pe.second     = u_np_array.g_group[0].u_group.u_lanes.second;
+  assign pe.descending = u_np_array.g_group[0].u_group.u_lanes.descending;
+  assign pe.d          = u_np_array.g_group[0].u_group.u_lanes.d;
+  assign pe.disp_range = u_np_array.g_group[0].u_group.u_lanes.disp_range;
+  assign pe.slope      = u_np_array.g_group[0].u_group.u_lanes.slope;
+  assign pe.trunc      = u_np_array.g_group[0].u_group.u_lanes.trunc;
+  assign pe.info       = info_line[Lag-1];
+  assign pe.out_valid  = u_np_array.g_group[0].u_group.u_lanes.out_valid;
+  assign pe.out_second = u_np_array.g_group[0].u_group.u_lanes.out_second;
+  assign pe.out_d      = u_np_array.g_group[0].u_group.u_lanes.out_d;
+  assign pe.norm_valid = u_np_array.g_group[0].u_group.u_lanes.norm_valid;
+
+  logic unused_pe;
+
+  assign unused_pe = pe.last;
+
+  for (genvar g = 0; g < dgv_np_pkg::NumGroups; g++) begin : g_lanes
+    localparam int First = g * dgv_np_pkg::GroupRows;
+    localparam int Count = dgv_np_pkg::GroupRows;
+
+    assign pe.lane_valid[First+:Count]     = u_np_array.g_group[g].u_group.u_lanes.lane_valid;
+    assign pe.edge_zero[First+:Count]      = u_np_array.g_group[g].u_group.u_lanes.edge_zero;
+    assign pe.cost[First+:Count]           = u_np_array.g_group[g].u_group.u_lanes.cost;
+    assign pe.msg[First+:Count]            = u_np_array.g_group[g].u_group.u_lanes.msg;
+    assign pe.norm[First+:Count]           = u_np_array.g_group[g].u_group.u_lanes.norm;
+    assign pe.out_lane_valid[First+:Count] = u_np_array.g_group[g].u_group.u_lanes.out_lane_valid;
+    assign pe.out_msg[First+:Count]        = u_np_array.g_group[g].u_group.u_lanes.out_msg;
+    assign pe.out_norm[First+:Count]       = u_np_array.g_group[g].u_group.u_lanes.out_norm;
+  end
 
   initial begin
     bnd_if.vert_valid  = 1'b0;
@@ -177,13 +230,6 @@ module tb_engine;
   assign unused_boundary = ^{bnd_if.vert_ready, bnd_if.horiz_ready, bnd_if.seed_ready,
                              bnd_if.exp_valid, bnd_if.exp_side, bnd_if.exp_pos, bnd_if.exp_beat,
                              bnd_if.exp_data, bnd_if.exp_last};
-
-  dgv_msg_array u_msg_array (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .pe    (pe),
-      .belief(belief_bus)
-  );
 
   dgv_select u_select (
       .clk   (clk),

@@ -17,4 +17,9 @@ rtl/dgv_np_himp.sv
 rtl/dgv_np_hexp.sv
 rtl/dgv_np_export.sv
 rtl/dgv_np_seed.sv
-rtl/dgv_nodeplane.sv
+rtl/dgv_np_prefetch.sv
+rtl/dgv_np_chain.sv
+rtl/dgv_recip_rom.sv
+rtl/dgv_np_group.sv
+rtl/dgv_np_core.sv
+rtl/dgv_np_array.sv

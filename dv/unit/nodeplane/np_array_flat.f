@@ -1,5 +1,4 @@
 -f dv/unit/nodeplane/nodeplane_rtl.f
-rtl/dgv_recip_rom.sv
 rtl/dgv_pe.sv
-rtl/dgv_msg_array.sv
+rtl/dgv_np_lanes.sv
 syn/dgv_np_array_flat.sv

@@ -40,30 +40,58 @@ module tb_nodeplane;
   // ---------------------------------------------------------------------------
   // Design, behavioural PE
   // ---------------------------------------------------------------------------
-  dgv_nodeplane u_dut (
+  // The build replaces the groups' PEs with a stand-in that takes its
+  // results from pe_if, and pe_if gathers the lanes of every group. The
+  // groups see each beat ChainHops + 1 cycles after the core, so the zigzag
+  // fields that stay in the core are delayed to match.
+  localparam int ChainHops = dgv_np_pkg::DefaultChainHops;
+  localparam int Lag = ChainHops + 1;
+
+  dgv_np_array #(
+      .ChainHops(ChainHops)
+  ) u_dut (
       .clk    (clk),
       .rst_n  (rst_n),
       .tile   (tile_if),
       .cost_in(cost_if),
-      .pe     (pe_if),
       .bnd    (bnd_if),
       .belief (belief_if)
   );
+
+  node_info_t info_line[Lag];
+
+  always @(posedge clk) begin
+    info_line[0] <= u_dut.u_core.info;
+    for (int k = 1; k < Lag; k++) begin
+      info_line[k] <= info_line[k-1];
+    end
+  end
+
+  assign pe_if.valid      = u_dut.g_group[0].u_group.u_lanes.valid;
+  assign pe_if.first      = u_dut.g_group[0].u_group.u_lanes.first;
+  assign pe_if.last       = u_dut.g_group[0].u_group.u_lanes.last;
+  assign pe_if.second     = u_dut.g_group[0].u_group.u_lanes.second;
+  assign pe_if.descending = u_dut.g_group[0].u_group.u_lanes.descending;
+  assign pe_if.d          = u_dut.g_group[0].u_group.u_lanes.d;
+  assign pe_if.disp_range = u_dut.g_group[0].u_group.u_lanes.disp_range;
+  assign pe_if.slope      = u_dut.g_group[0].u_group.u_lanes.slope;
+  assign pe_if.trunc      = u_dut.g_group[0].u_group.u_lanes.trunc;
+  assign pe_if.info       = info_line[Lag-1];
+
+  for (genvar g = 0; g < dgv_np_pkg::NumGroups; g++) begin : g_lanes
+    localparam int First = g * dgv_np_pkg::GroupRows;
+
+    assign pe_if.lane_valid[First+:dgv_np_pkg::GroupRows] = u_dut.g_group[g].u_group.u_lanes.lane_valid;
+    assign pe_if.edge_zero[First+:dgv_np_pkg::GroupRows]  = u_dut.g_group[g].u_group.u_lanes.edge_zero;
+    assign pe_if.cost[First+:dgv_np_pkg::GroupRows]       = u_dut.g_group[g].u_group.u_lanes.cost;
+    assign pe_if.msg[First+:dgv_np_pkg::GroupRows]        = u_dut.g_group[g].u_group.u_lanes.msg;
+    assign pe_if.norm[First+:dgv_np_pkg::GroupRows]       = u_dut.g_group[g].u_group.u_lanes.norm;
+  end
 
   // Selection credits come back as soon as a zigzag with final nodes is
   // presented, so the store never waits for them here
   always @(posedge clk) begin
     belief_if.credit <= rst_n && pe_if.valid && pe_if.first && (pe_if.info.final_node != '0);
-  end
-
-  initial begin
-    belief_if.valid      = 1'b0;
-    belief_if.first      = 1'b0;
-    belief_if.last       = 1'b0;
-    belief_if.descending = 1'b0;
-    belief_if.d          = '0;
-    belief_if.belief     = '0;
-    belief_if.info       = '0;
   end
 
   logic unused_beliefs;

@@ -50,12 +50,55 @@ module tb_pe;
   dgv_pe_if pe ();
   dgv_belief_if beliefs ();
 
-  dgv_msg_array u_dut (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .pe    (pe),
-      .belief(beliefs)
+  // The PEs of all 64 lanes, with the reciprocal and the zigzag fields that
+  // the store's core supplies in an engine
+  logic [RecipWidth-1:0] lane_recip;
+
+  dgv_recip_rom u_lane_recip (
+      .disp_range(pe.disp_range),
+      .recip     (lane_recip)
   );
+
+  dgv_np_lanes #(
+      .Rows(NumPe)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .valid            (pe.valid),
+      .first            (pe.first),
+      .last             (pe.last),
+      .second           (pe.second),
+      .descending       (pe.descending),
+      .d                (pe.d),
+      .disp_range       (pe.disp_range),
+      .slope            (pe.slope),
+      .trunc            (pe.trunc),
+      .recip            (lane_recip),
+      .lane_valid       (pe.lane_valid),
+      .edge_zero        (pe.edge_zero),
+      .cost             (pe.cost),
+      .msg              (pe.msg),
+      .norm             (pe.norm),
+      .out_valid        (pe.out_valid),
+      .out_second       (pe.out_second),
+      .out_d            (pe.out_d),
+      .out_lane_valid   (pe.out_lane_valid),
+      .out_msg          (pe.out_msg),
+      .norm_valid       (pe.norm_valid),
+      .out_norm         (pe.out_norm),
+      .belief_valid     (beliefs.valid),
+      .belief_first     (beliefs.first),
+      .belief_last      (beliefs.last),
+      .belief_descending(beliefs.descending),
+      .belief_d         (beliefs.d),
+      .belief           (beliefs.belief)
+  );
+
+  always_ff @(posedge clk) begin
+    if (pe.valid && pe.first) begin
+      beliefs.info <= pe.info;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Settings

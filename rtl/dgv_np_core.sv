@@ -1,22 +1,55 @@
 // =============================================================================
-// dgv_nodeplane.sv
-// Node-plane store of one engine
+// dgv_np_core.sv
+// Core of the node-plane store: control, costs, boundary
 // =============================================================================
 
-module dgv_nodeplane
+module dgv_np_core
   import dgv_pkg::*;
   import dgv_np_pkg::*;
 #(
-    parameter int Rows = NumPe
+    parameter int Rows      = NumPe,
+    parameter int ChainHops = DefaultChainHops,
+    parameter int Credits   = 4,
+    localparam int Groups   = Rows / GroupRows
 ) (
-    input logic               clk,
-    input logic               rst_n,
-          dgv_tile_if.engine  tile,
-          dgv_cost_if.sink    cost_in,
-          dgv_pe_if.store     pe,
-          dgv_bnd_if.store    bnd,
-          dgv_belief_if.store belief
+    input logic            clk,
+    input logic            rst_n,
+          dgv_tile_if.engine tile,
+          dgv_cost_if.sink   cost_in,
+          dgv_bnd_if.store   bnd,
+    input logic            credit_return,
+
+    // Streams to the groups, before their chains
+    output np_control_t                                          control,
+    output logic        [  Rows-1:0][CostWidth-1:0]              lane_cost,
+    output logic        [       1:0][ MsgWidth-1:0]              horiz_value,
+    output logic        [       1:0][NormWidth-1:0]              horiz_norm,
+    output logic        [Rows/2-1:0][ MsgWidth-1:0]              pair_value,
+    output logic        [       1:0][     Rows-1:0][NormWidth-1:0] side_norm,
+    output logic        [  Rows-1:0][ NumEdges-1:0][ MsgWidth-1:0] init_msg,
+
+    // Results of the groups, after their return chains
+    input logic                                          result_norm_valid,
+    input logic [Rows-1:0][NumEdges-1:0][ MsgWidth-1:0]  result_msg,
+    input logic [Rows-1:0][NumEdges-1:0][NormWidth-1:0]  result_norm,
+    input logic [Groups-1:0]                             group_idle,
+
+    // Zigzag fields of the returning beliefs
+    output node_info_t belief_info
 );
+
+  // A result of the groups reaches the core this many cycles after the core
+  // issued the beat that formed it
+  localparam int RoundTrip = 2 * ChainHops + 2;
+
+  // Returning results and the beat and zigzag that formed them
+  np_beat_t                                      late_line  [1:RoundTrip];
+  np_beat_t                                      beat_late;
+  np_zig_t                                       zig_late;
+  logic     [NumPe-1:0][NumEdges-1:0][ MsgWidth-1:0] late_msg;
+  logic     [NumPe-1:0][NumEdges-1:0][NormWidth-1:0] late_norm;
+  node_info_t                                    info;
+  logic                                          groups_idle;
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -39,9 +72,6 @@ module dgv_nodeplane
   logic                                                             boundary_ready;
   np_beat_t                                                         beat_s1;
   np_zig_t                                                          zig_s1;
-  logic     [               NumPe-1:0][NumEdges-1:0][ MsgWidth-1:0] outer_msg;
-  logic     [               NumPe-1:0][NumEdges-1:0][NormWidth-1:0] outer_norm;
-  logic     [            NumEdges-1:0]                              border_bank;
   logic                                                             horiz_export_ok;
   logic     [                     1:0]                              vert_export_ready;
   logic     [                     1:0][  RowWidth:0]                vert_export_rows;
@@ -54,7 +84,6 @@ module dgv_nodeplane
   logic     [        BndBeatWidth-1:0]                              drain_beat;
   logic     [                     1:0]                              vert_capture_full;
   logic                                                             seed_ok;
-  logic     [               NumPe-1:0][NumEdges-1:0][ MsgWidth-1:0] init_msg;
   logic     [                     1:0]                              vert_capture_write;
   logic     [                     1:0]                              horiz_capture_write;
   logic     [                     1:0]                              horiz_capture_busy;
@@ -76,12 +105,13 @@ module dgv_nodeplane
 
   dgv_np_seq #(
       .Rows   (Rows),
-      .Credits(belief.Credits)
+      .Credits(Credits)
   ) u_seq (
       .clk           (clk),
       .rst_n         (rst_n),
       .tile_port     (tile),
-      .credit_return (belief.credit),
+      .credit_return (credit_return),
+      .groups_idle   (groups_idle),
       .tile          (tile_const),
       .writer_tile   (writer_tile),
       .start         (start),
@@ -115,24 +145,13 @@ module dgv_nodeplane
       .zig_write     (zig_write),
       .capture_diag  (capture_diag),
       .sample        (sample),
-      .lane_valid    (pe.lane_valid),
-      .edge_zero     (pe.edge_zero),
-      .info          (pe.info)
+      .info          (info)
   );
-
-  assign pe.valid      = beat_out.valid;
-  assign pe.first      = beat_out.first;
-  assign pe.last       = beat_out.last;
-  assign pe.second     = beat_out.second;
-  assign pe.descending = beat_out.descending;
-  assign pe.d          = beat_out.d;
-  assign pe.disp_range = tile_const.disp_range;
-  assign pe.slope      = tile_const.slope;
-  assign pe.trunc      = tile_const.trunc;
 
   // ---------------------------------------------------------------------------
   // Cost store
   // ---------------------------------------------------------------------------
+  logic [ NumPe-1:0][CostWidth-1:0]            all_cost;
   logic [Rows/2-1:0]                           cost_write_en;
   logic [Rows/2-1:0][$clog2(CostRamDepth)-1:0] cost_write_addr;
 
@@ -159,65 +178,18 @@ module dgv_nodeplane
       .fetch_addr    (fetch_addr),
       .beat_s2       (beat_s2),
       .beat_s3       (beat_s3),
-      .lane_cost     (pe.cost),
+      .lane_cost     (all_cost),
       .ram_write_en  (cost_write_en),
       .ram_write_addr(cost_write_addr)
   );
 
-  // ---------------------------------------------------------------------------
-  // Message banks
-  // ---------------------------------------------------------------------------
-  logic [2*Rows-1:0]                   bank_write_en;
-  logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_write_addr;
-  logic [2*Rows-1:0][    NumEdges-1:0] bank_write_mask;
-  logic [2*Rows-1:0]                   bank_read_en;
-  logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_read_addr;
-
-  dgv_np_msgmem #(
-      .Rows(Rows)
-  ) u_msgmem (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tile           (tile_const),
-      .beat_s2        (beat_s2),
-      .beat_s4        (beat_s4),
-      .zig_s2         (zig_s2),
-      .zig_s4         (zig_s4),
-      .lane_msg       (pe.msg),
-      .outer_msg      (outer_msg),
-      .border_bank    (border_bank),
-      .init_msg       (init_msg),
-      .beat_out       (beat_out),
-      .zig_out        (zig_out),
-      .beat_write     (beat_write),
-      .zig_write      (zig_write),
-      .out_msg        (pe.out_msg),
-      .bank_write_en  (bank_write_en),
-      .bank_write_addr(bank_write_addr),
-      .bank_write_mask(bank_write_mask),
-      .bank_read_en   (bank_read_en),
-      .bank_read_addr (bank_read_addr)
-  );
-
-  // Bank ports are observed by the bound checker only. The write-back follows
-  // the store's own copy of each beat, which the checker compares with the PE's.
-  logic unused_probes;
-  logic unused_ports;
-
-  assign unused_probes = ^{beat_out, cost_write_en, cost_write_addr, bank_write_en, bank_write_addr,
-                           bank_write_mask, bank_read_en, bank_read_addr};
-  assign unused_ports = ^{tile.cmd, tile.desc, cost_in.level, cost_in.col, cost_in.col_count,
-                          cost_in.last, pe.out_valid, pe.out_second, pe.out_d, pe.out_lane_valid};
+  assign lane_cost = all_cost[Rows-1:0];
 
   // ---------------------------------------------------------------------------
   // Imports
   // ---------------------------------------------------------------------------
   logic                                            vert_ok;
   logic                                            horiz_ok;
-  logic [Rows/2-1:0][ MsgWidth-1:0]                pair_value;
-  logic [       1:0][     Rows-1:0][NormWidth-1:0] side_norm;
-  logic [       1:0][ MsgWidth-1:0]                horiz_value;
-  logic [       1:0][NormWidth-1:0]                horiz_norm;
   logic                                            vert_take;
   logic                                            vert_take_next;
   logic                                            west_dead;
@@ -250,11 +222,11 @@ module dgv_nodeplane
       .zig_s2       (zig_s2),
       .pair_value   (pair_value),
       .side_norm    (side_norm),
-      .beat_write   (beat_write),
-      .zig_write    (zig_write),
-      .out_msg      (pe.out_msg),
-      .norm_valid   (pe.norm_valid),
-      .out_norm     (pe.out_norm),
+      .beat_write   (beat_late),
+      .zig_write    (zig_late),
+      .out_msg      (late_msg),
+      .norm_valid   (result_norm_valid),
+      .out_norm     (late_norm),
       .export_ready (vert_export_ready),
       .export_rows  (vert_export_rows),
       .drain_req    (vert_drain_req),
@@ -294,8 +266,6 @@ module dgv_nodeplane
       .beat_s2    (beat_s2),
       .zig_s2     (zig_s2),
       .beat_s3    (beat_s3),
-      .beat_write (beat_write),
-      .out_msg    (pe.out_msg),
       .value      (horiz_value),
       .norm       (horiz_norm),
       .take       (horiz_take),
@@ -364,46 +334,6 @@ module dgv_nodeplane
 
   assign boundary_ready = vert_ok && horiz_ok && horiz_export_ok && seed_ok && export_order_ok;
 
-  // Outer values by side source: an import, or the initial message, which is
-  // zero in an unseeded tile. The north and south second pass reads back the
-  // border copies. Outer norms go ungated, because the norm store's lane
-  // selects already hold which sides are imported.
-  always_comb begin
-    logic [NumEdges-1:0] imported;
-    logic [NumEdges-1:0] kept;
-    for (int j = 0; j < NumEdges; j++) begin
-      imported[j]    = (tile_const.side[j] == SideImport);
-      kept[j]        = (tile_const.side[j] != SideZero);
-      border_bank[j] = kept[j] && ((j == int'(EdgeEast)) || (j == int'(EdgeWest)));
-    end
-    outer_msg  = '0;
-    outer_norm = '0;
-    for (int r = 0; r < Rows; r++) begin
-      if (beat_s4.second) begin
-        outer_msg[r][EdgeNorth] = kept[EdgeNorth] ? horiz_value[SideNorth] : '0;
-        outer_msg[r][EdgeSouth] = kept[EdgeSouth] ? horiz_value[SideSouth] : '0;
-      end else begin
-        outer_msg[r] = init_msg[r];
-        if (imported[EdgeNorth]) begin
-          outer_msg[r][EdgeNorth] = horiz_value[SideNorth];
-        end
-        if (imported[EdgeSouth]) begin
-          outer_msg[r][EdgeSouth] = horiz_value[SideSouth];
-        end
-        if (imported[EdgeWest]) begin
-          outer_msg[r][EdgeWest] = pair_value[r/2];
-        end
-        if (imported[EdgeEast]) begin
-          outer_msg[r][EdgeEast] = pair_value[r/2];
-        end
-      end
-      outer_norm[r][EdgeNorth] = horiz_norm[SideNorth];
-      outer_norm[r][EdgeSouth] = horiz_norm[SideSouth];
-      outer_norm[r][EdgeWest]  = side_norm[SideWest][r];
-      outer_norm[r][EdgeEast]  = side_norm[SideEast][r];
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Exports
   // ---------------------------------------------------------------------------
@@ -424,11 +354,11 @@ module dgv_nodeplane
       .flushing     (flushing),
       .plan_zig     (plan_zig),
       .plan_ok      (horiz_export_ok),
-      .beat_write   (beat_write),
-      .zig_write    (zig_write),
-      .out_msg      (pe.out_msg),
-      .norm_valid   (pe.norm_valid),
-      .out_norm     (pe.out_norm),
+      .beat_write   (beat_late),
+      .zig_write    (zig_late),
+      .out_msg      (late_msg),
+      .norm_valid   (result_norm_valid),
+      .out_norm     (late_norm),
       .record_ready (horiz_record_ready),
       .next_position(horiz_next_position),
       .positions    (horiz_positions),
@@ -502,37 +432,140 @@ module dgv_nodeplane
       .seed_msg   (seed_msg)
   );
 
-  assign init_msg = tile_const.seeded ? seed_msg : '0;
+  assign init_msg = tile_const.seeded ? seed_msg[Rows-1:0] : '0;
 
   assign unused_boundary = ^{vert_take, vert_take_next, west_dead, vert_loaded, horiz_take,
                              horiz_columns, vert_capture_full, vert_capture_write,
                              horiz_capture_write, horiz_capture_busy};
 
   // ---------------------------------------------------------------------------
-  // Norms
+  // Norm prefetch timing
   // ---------------------------------------------------------------------------
-  logic start_s4;
+  localparam int Chunks = (GroupRows / 2) / (NormChunkWidth / NormPairWidth);
+  localparam int ChunkWidth = (Chunks > 1) ? $clog2(Chunks) : 1;
 
-  assign start_s4 = beat_s4.valid && beat_s4.first;
+  logic                  unused_reading;
+  logic [ChunkWidth-1:0] unused_read_chunk;
+  logic                  unused_arrived;
+  logic [ChunkWidth-1:0] unused_arrived_chunk;
 
-  dgv_np_norm #(
-      .Rows(Rows)
-  ) u_norm (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .tile          (tile_const),
-      .norm_valid    (pe.norm_valid),
-      .out_norm      (pe.out_norm),
-      .capture_diag  (capture_diag),
-      .plan_valid    (plan_valid),
-      .plan_zig      (plan_zig),
-      .launch        (launch),
-      .sample        (sample),
-      .prefetch_ready(prefetch_ready),
-      .load_select   (start_s4),
-      .zig_s4        (zig_s4),
-      .outer_norm    (outer_norm),
-      .lane_norm     (pe.norm)
+  dgv_np_prefetch #(
+      .Chunks(Chunks)
+  ) u_prefetch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .plan_valid   (plan_valid),
+      .plan_prefetch(plan_zig.prefetch),
+      .launch       (launch),
+      .sample       (sample),
+      .reading      (unused_reading),
+      .read_chunk   (unused_read_chunk),
+      .arrived      (unused_arrived),
+      .arrived_chunk(unused_arrived_chunk),
+      .ready        (prefetch_ready)
   );
+
+  // ---------------------------------------------------------------------------
+  // Control word of the chains (stage 2)
+  // ---------------------------------------------------------------------------
+  logic [RecipWidth-1:0] recip;
+
+  dgv_recip_rom u_recip_rom (
+      .disp_range(tile_const.disp_range),
+      .recip     (recip)
+  );
+
+  always_comb begin
+    control                 = '0;
+    control.beat            = beat_s2;
+    control.zig             = group_zig(zig_s2);
+    control.tile.parity     = tile_const.parity;
+    control.tile.rows       = tile_const.rows;
+    control.tile.side       = tile_const.side;
+    control.tile.disp_range = tile_const.disp_range;
+    control.tile.slope      = tile_const.slope;
+    control.tile.trunc      = tile_const.trunc;
+    control.tile.recip      = recip;
+    control.plan_valid      = plan_valid;
+    control.plan_prefetch   = plan_zig.prefetch;
+    control.plan_diag       = plan_zig.diag;
+    control.launch          = launch;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat and zigzag of the returning results
+  // ---------------------------------------------------------------------------
+  // The records take the groups' write-back and norms with copies of the
+  // write-back beat and zigzag delayed by the round trip
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 1; k <= RoundTrip; k++) begin
+        late_line[k].valid <= 1'b0;
+      end
+    end else begin
+      late_line[1].valid <= beat_write.valid;
+      for (int k = 2; k <= RoundTrip; k++) begin
+        late_line[k].valid <= late_line[k-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    late_line[1][$bits(np_beat_t)-2:0] <= beat_write[$bits(np_beat_t)-2:0];
+    for (int k = 2; k <= RoundTrip; k++) begin
+      late_line[k][$bits(np_beat_t)-2:0] <= late_line[k-1][$bits(np_beat_t)-2:0];
+    end
+    if (late_line[RoundTrip-1].valid && late_line[RoundTrip-1].first) begin
+      zig_late <= zig_write;
+    end
+  end
+
+  assign beat_late = late_line[RoundTrip];
+
+
+  always_comb begin
+    late_msg            = '0;
+    late_norm           = '0;
+    late_msg[Rows-1:0]  = result_msg;
+    late_norm[Rows-1:0] = result_norm;
+  end
+
+  // The beliefs of a zigzag return a round trip after its first beat
+  logic [RoundTrip:1]   first_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_line <= '0;
+    end else begin
+      first_line <= RoundTrip'({first_line, beat_out.valid && beat_out.first});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_line[RoundTrip]) begin
+      belief_info <= info;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Idle bits of the groups
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      groups_idle <= 1'b1;
+    end else begin
+      groups_idle <= &group_idle;
+    end
+  end
+
+  logic unused_ports;
+  logic unused_probes;
+
+  assign unused_ports = ^{tile.cmd, tile.desc, cost_in.level, cost_in.col, cost_in.col_count,
+                          cost_in.last, beat_out, beat_s4, zig_s4, zig_out, capture_diag, all_cost,
+                          seed_msg};
+  assign unused_probes = ^{cost_write_en, cost_write_addr};
 
 endmodule

@@ -1,2 +1,0 @@
--f dv/unit/nodeplane/nodeplane_rtl.f
-syn/dgv_nodeplane_flat.sv

@@ -1,0 +1,9 @@
+rtl/dgv_pkg.sv
+rtl/dgv_np_pkg.sv
+rtl/dgv_ram_1r1w.sv
+rtl/dgv_pe.sv
+rtl/dgv_np_lanes.sv
+rtl/dgv_np_prefetch.sv
+rtl/dgv_np_msgmem.sv
+rtl/dgv_np_norm.sv
+rtl/dgv_np_group.sv

@@ -1,2 +1,0 @@
--f dv/unit/pe/pe_rtl.f
-syn/dgv_msg_array_flat.sv

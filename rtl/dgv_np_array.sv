@@ -1,0 +1,255 @@
+// =============================================================================
+// dgv_np_array.sv
+// Node-plane store and message array of one engine
+// =============================================================================
+
+module dgv_np_array
+  import dgv_pkg::*;
+  import dgv_np_pkg::*;
+#(
+    parameter int Rows      = NumPe,
+    parameter int ChainHops = DefaultChainHops
+) (
+    input logic               clk,
+    input logic               rst_n,
+          dgv_tile_if.engine  tile,
+          dgv_cost_if.sink    cost_in,
+          dgv_bnd_if.store    bnd,
+          dgv_belief_if.array belief
+);
+
+  localparam int Groups = NumGroups * Rows / NumPe;
+  localparam int Pairs = GroupRows / 2;
+
+  initial begin
+    assert (Groups * GroupRows == Rows)
+    else $error("dgv_np_array: Rows %0d is not a multiple of %0d", Rows, GroupRows);
+    assert ((ChainHops >= 1) && (ChainHops <= MaxChainHops))
+    else $error("dgv_np_array: ChainHops %0d outside 1 to %0d", ChainHops, MaxChainHops);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Core
+  // ---------------------------------------------------------------------------
+  np_control_t                                              control;
+  logic        [  Rows-1:0][CostWidth-1:0]                  lane_cost;
+  logic        [       1:0][ MsgWidth-1:0]                  horiz_value;
+  logic        [       1:0][NormWidth-1:0]                  horiz_norm;
+  logic        [Rows/2-1:0][ MsgWidth-1:0]                  pair_value;
+  logic        [       1:0][     Rows-1:0][NormWidth-1:0]   side_norm;
+  logic        [  Rows-1:0][ NumEdges-1:0][ MsgWidth-1:0]   init_msg;
+  logic                                                     result_norm_valid;
+  logic        [  Rows-1:0][ NumEdges-1:0][ MsgWidth-1:0]   result_msg;
+  logic        [  Rows-1:0][ NumEdges-1:0][NormWidth-1:0]   result_norm;
+  logic        [Groups-1:0]                                 group_idle;
+  node_info_t                                               belief_info;
+
+  dgv_np_core #(
+      .Rows     (Rows),
+      .ChainHops(ChainHops),
+      .Credits  (belief.Credits)
+  ) u_core (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tile             (tile),
+      .cost_in          (cost_in),
+      .bnd              (bnd),
+      .credit_return    (belief.credit),
+      .control          (control),
+      .lane_cost        (lane_cost),
+      .horiz_value      (horiz_value),
+      .horiz_norm       (horiz_norm),
+      .pair_value       (pair_value),
+      .side_norm        (side_norm),
+      .init_msg         (init_msg),
+      .result_norm_valid(result_norm_valid),
+      .result_msg       (result_msg),
+      .result_norm      (result_norm),
+      .group_idle       (group_idle),
+      .belief_info      (belief_info)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Groups, each with its own chains
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [GroupRows-1:0][CostWidth-1:0]                 cost;
+    logic [1:0][MsgWidth-1:0]                            horiz_value;
+    logic [1:0][NormWidth-1:0]                           horiz_norm;
+    logic [Pairs-1:0][MsgWidth-1:0]                      pair_value;
+    logic [1:0][GroupRows-1:0][NormWidth-1:0]            side_norm;
+    logic [GroupRows-1:0][NumEdges-1:0][MsgWidth-1:0]    init_msg;
+  } inbound_t;
+
+  typedef struct packed {
+    logic result_norm_valid;
+    logic belief_valid;
+    logic belief_first;
+    logic belief_last;
+    logic idle;
+  } outbound_flags_t;
+
+  typedef struct packed {
+    logic [GroupRows-1:0][NumEdges-1:0][MsgWidth-1:0]  result_msg;
+    logic [GroupRows-1:0][NumEdges-1:0][NormWidth-1:0] result_norm;
+    logic                                              belief_descending;
+    logic [DispIdxWidth-1:0]                           belief_d;
+    logic [GroupRows-1:0][MsgWidth-1:0]                belief;
+  } outbound_t;
+
+  np_edge_t        [Groups-1:0] north_out;
+  np_edge_t        [Groups-1:0] south_out;
+  outbound_flags_t [Groups-1:0] flags_back;
+  outbound_t       [Groups-1:0] data_back;
+  logic            [Groups-1:0] flags_result_norm_valid;
+  logic            [Groups-1:0] flags_belief_valid;
+
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    localparam int FirstRow = g * GroupRows;
+
+    inbound_t        inbound;
+    inbound_t        inbound_edge;
+    np_control_t     control_edge;
+    outbound_flags_t flags_exit;
+    outbound_t       data_exit;
+    np_edge_t        north_in;
+    np_edge_t        south_in;
+
+    always_comb begin
+      inbound.cost        = lane_cost[FirstRow+:GroupRows];
+      inbound.horiz_value = horiz_value;
+      inbound.horiz_norm  = horiz_norm;
+      inbound.pair_value  = pair_value[FirstRow/2+:Pairs];
+      inbound.init_msg    = init_msg[FirstRow+:GroupRows];
+      for (int s = 0; s < 2; s++) begin
+        inbound.side_norm[s] = side_norm[s][FirstRow+:GroupRows];
+      end
+    end
+
+    dgv_np_chain #(
+        .Width($bits(np_control_t)),
+        .Hops (ChainHops),
+        .Reset(1'b1)
+    ) u_control_chain (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .in   (control),
+        .out  (control_edge)
+    );
+
+    dgv_np_chain #(
+        .Width($bits(inbound_t)),
+        .Hops (ChainHops)
+    ) u_data_chain (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .in   (inbound),
+        .out  (inbound_edge)
+    );
+
+    if (g == 0) begin : g_top
+      assign north_in = '0;
+    end else begin : g_inner_top
+      assign north_in = south_out[g-1];
+    end
+
+    if (g == Groups - 1) begin : g_bottom
+      assign south_in = '0;
+    end else begin : g_inner_bottom
+      assign south_in = north_out[g+1];
+    end
+
+    dgv_np_group #(
+        .Rows    (GroupRows),
+        .FirstRow(FirstRow)
+    ) u_group (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .control          (control_edge),
+        .cost             (inbound_edge.cost),
+        .horiz_value      (inbound_edge.horiz_value),
+        .horiz_norm       (inbound_edge.horiz_norm),
+        .pair_value       (inbound_edge.pair_value),
+        .side_norm        (inbound_edge.side_norm),
+        .init_msg         (inbound_edge.init_msg),
+        .result_norm_valid(flags_exit.result_norm_valid),
+        .result_msg       (data_exit.result_msg),
+        .result_norm      (data_exit.result_norm),
+        .belief_valid     (flags_exit.belief_valid),
+        .belief_first     (flags_exit.belief_first),
+        .belief_last      (flags_exit.belief_last),
+        .belief_descending(data_exit.belief_descending),
+        .belief_d         (data_exit.belief_d),
+        .belief           (data_exit.belief),
+        .idle             (flags_exit.idle),
+        .north_in         (north_in),
+        .south_in         (south_in),
+        .north_out        (north_out[g]),
+        .south_out        (south_out[g])
+    );
+
+    dgv_np_chain #(
+        .Width($bits(outbound_flags_t)),
+        .Hops (ChainHops),
+        .Reset(1'b1)
+    ) u_flags_return (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .in   (flags_exit),
+        .out  (flags_back[g])
+    );
+
+    dgv_np_chain #(
+        .Width($bits(outbound_t)),
+        .Hops (ChainHops)
+    ) u_data_return (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .in   (data_exit),
+        .out  (data_back[g])
+    );
+
+    assign result_msg[FirstRow+:GroupRows]  = data_back[g].result_msg;
+    assign result_norm[FirstRow+:GroupRows] = data_back[g].result_norm;
+    assign group_idle[g]                    = flags_back[g].idle;
+    assign flags_result_norm_valid[g]       = flags_back[g].result_norm_valid;
+    assign flags_belief_valid[g]            = flags_back[g].belief_valid;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Merge of the returning results
+  // ---------------------------------------------------------------------------
+  // Every group runs the same beats, so the flags of group 0 stand for all
+  logic unused_flags;
+  logic unused_edges;
+
+  assign unused_edges = ^{north_out[0], south_out[Groups-1], flags_result_norm_valid,
+                          flags_belief_valid};
+
+  always_comb begin
+    logic any;
+    any = 1'b0;
+    for (int g = 1; g < Groups; g++) begin
+      any ^= ^{flags_back[g].result_norm_valid, flags_back[g].belief_valid,
+               flags_back[g].belief_first, flags_back[g].belief_last,
+               data_back[g].belief_descending, data_back[g].belief_d};
+    end
+    unused_flags = any;
+  end
+
+  assign result_norm_valid = flags_back[0].result_norm_valid;
+  assign belief.valid      = flags_back[0].belief_valid;
+  assign belief.first      = flags_back[0].belief_first;
+  assign belief.last       = flags_back[0].belief_last;
+  assign belief.descending = data_back[0].belief_descending;
+  assign belief.d          = data_back[0].belief_d;
+  assign belief.info       = belief_info;
+
+  always_comb begin
+    belief.belief = '0;
+    for (int g = 0; g < Groups; g++) begin
+      belief.belief[g*GroupRows+:GroupRows] = data_back[g].belief;
+    end
+  end
+
+endmodule

@@ -1,0 +1,354 @@
+// =============================================================================
+// dgv_np_array_checker.sv
+// Store checks across the core and its lane groups
+// =============================================================================
+
+// The groups run every beat Lag cycles after the core, so the store checker
+// takes the core's signals through a line of Lag registers and every group
+// signal as it is. The checks of this module see both in their own time.
+module dgv_np_array_checker
+  import dgv_pkg::*;
+  import dgv_np_pkg::*;
+#(
+    parameter int Rows      = NumPe,
+    parameter int ChainHops = DefaultChainHops,
+    parameter int Groups    = Rows / GroupRows
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Tile and cost ports
+    input logic                                                  cmd_valid,
+    input logic                                                  cmd_ready,
+    input tile_cmd_t                                             cmd,
+    input job_desc_t                                             desc,
+    input logic                                                  done,
+    input logic                                                  flush,
+    input logic                                                  idle,
+    input logic                                                  cost_valid,
+    input logic                                                  cost_ready,
+    input logic      [      RowWidth:0]                          cost_row,
+    input logic      [      XWidth-1:0]                          cost_col,
+    input logic      [DispIdxWidth-1:0]                          cost_d_base,
+    input logic      [             1:0][CostLanes-1:0][CostWidth-1:0] cost_data,
+
+    // Boundary streams
+    input logic                     vert_valid,
+    input logic                     vert_ready,
+    input logic                     vert_side,
+    input logic  [    RowWidth-1:0] vert_pos,
+    input logic  [BndBeatWidth-1:0] vert_beat,
+    input logic                     horiz_valid,
+    input logic                     horiz_ready,
+    input logic                     horiz_side,
+    input logic  [      XWidth-1:0] horiz_pos,
+    input logic  [BndBeatWidth-1:0] horiz_beat,
+    input logic                     exp_valid,
+    input logic                     exp_ready,
+    input edge_e                    exp_side,
+    input logic  [      XWidth-1:0] exp_pos,
+    input logic  [BndBeatWidth-1:0] exp_beat,
+    input logic  [AxiDataWidth-1:0] exp_data,
+    input logic                     exp_last,
+
+    // Results returning from the groups
+    input logic [Groups-1:0] result_norm_valid,
+    input logic [Groups-1:0] belief_valid
+);
+
+  localparam int Lag = ChainHops + 1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Core signals in group time
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                                              rst_n;
+    logic                                              cmd_valid;
+    logic                                              cmd_ready;
+    tile_cmd_t                                         cmd;
+    job_desc_t                                         desc;
+    logic                                              done;
+    logic                                              flush;
+    logic                                              idle;
+    logic                                              cost_valid;
+    logic                                              cost_ready;
+    logic [RowWidth:0]                                 cost_row;
+    logic [XWidth-1:0]                                 cost_col;
+    logic [DispIdxWidth-1:0]                           cost_d_base;
+    logic [1:0][CostLanes-1:0][CostWidth-1:0]          cost_data;
+    node_info_t                                        info;
+    logic [Rows/2-1:0]                                 cost_write_en;
+    logic [Rows/2-1:0][$clog2(CostRamDepth)-1:0]       cost_write_addr;
+    logic                                              vert_valid;
+    logic                                              vert_ready;
+    logic                                              vert_side;
+    logic [RowWidth-1:0]                               vert_pos;
+    logic [BndBeatWidth-1:0]                           vert_beat;
+    logic                                              horiz_valid;
+    logic                                              horiz_ready;
+    logic                                              horiz_side;
+    logic [XWidth-1:0]                                 horiz_pos;
+    logic [BndBeatWidth-1:0]                           horiz_beat;
+    logic                                              exp_valid;
+    logic                                              exp_ready;
+    edge_e                                             exp_side;
+    logic [XWidth-1:0]                                 exp_pos;
+    logic [BndBeatWidth-1:0]                           exp_beat;
+    logic [AxiDataWidth-1:0]                           exp_data;
+    logic                                              exp_last;
+    logic                                              vert_take_next;
+    logic                                              west_dead;
+    logic [1:0]                                        vert_loaded;
+    logic [1:0]                                        vert_capture_full;
+    logic [1:0]                                        vert_capture_write;
+    logic [1:0]                                        horiz_capture_write;
+    logic [1:0]                                        horiz_capture_busy;
+  } core_t;
+
+  core_t now;
+  core_t line[Lag];
+  core_t lagged;
+
+  /* verilator lint_off PROCASSINIT */
+  logic started = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_comb begin
+    now.rst_n               = rst_n;
+    now.cmd_valid           = cmd_valid;
+    now.cmd_ready           = cmd_ready;
+    now.cmd                 = cmd;
+    now.desc                = desc;
+    now.done                = done;
+    now.flush               = flush;
+    now.idle                = idle;
+    now.cost_valid          = cost_valid;
+    now.cost_ready          = cost_ready;
+    now.cost_row            = cost_row;
+    now.cost_col            = cost_col;
+    now.cost_d_base         = cost_d_base;
+    now.cost_data           = cost_data;
+    now.info                = u_core.info;
+    now.cost_write_en       = u_core.cost_write_en;
+    now.cost_write_addr     = u_core.cost_write_addr;
+    now.vert_valid          = vert_valid;
+    now.vert_ready          = vert_ready;
+    now.vert_side           = vert_side;
+    now.vert_pos            = vert_pos;
+    now.vert_beat           = vert_beat;
+    now.horiz_valid         = horiz_valid;
+    now.horiz_ready         = horiz_ready;
+    now.horiz_side          = horiz_side;
+    now.horiz_pos           = horiz_pos;
+    now.horiz_beat          = horiz_beat;
+    now.exp_valid           = exp_valid && started;
+    now.exp_ready           = exp_ready;
+    now.exp_side            = exp_side;
+    now.exp_pos             = exp_pos;
+    now.exp_beat            = exp_beat;
+    now.exp_data            = exp_data;
+    now.exp_last            = exp_last;
+    now.vert_take_next      = u_core.vert_take_next;
+    now.west_dead           = u_core.west_dead;
+    now.vert_loaded         = u_core.vert_loaded;
+    now.vert_capture_full   = u_core.vert_capture_full;
+    now.vert_capture_write  = u_core.vert_capture_write;
+    now.horiz_capture_write = u_core.horiz_capture_write;
+    now.horiz_capture_busy  = u_core.horiz_capture_busy;
+  end
+
+  // The line starts in reset. The export valid of the first sample is its
+  // power-up value, which no reset has cleared yet, so it enters the line low.
+
+  initial begin
+    for (int k = 0; k < Lag; k++) begin
+      line[k] = '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    line[0] <= now;
+    for (int k = 1; k < Lag; k++) begin
+      line[k] <= line[k-1];
+    end
+  end
+
+  assign lagged = line[Lag-1];
+
+  // ---------------------------------------------------------------------------
+  // Group signals: the PE port of every lane and the banks
+  // ---------------------------------------------------------------------------
+  logic [Rows-1:0]                     lane_valid;
+  logic [Rows-1:0]                     out_lane_valid;
+  logic [2*Rows-1:0]                   bank_write_en;
+  logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_write_addr;
+  logic [2*Rows-1:0][    NumEdges-1:0] bank_write_mask;
+  logic [2*Rows-1:0]                   bank_read_en;
+  logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_read_addr;
+  np_beat_t [Groups-1:0]               group_beat_s4;
+  np_beat_t [Groups-1:0]               group_beat_write;
+  logic [Groups-1:0][PositionCount-1:0] group_parity_s4;
+  logic [Groups-1:0]                   group_busy;
+
+  for (genvar g = 0; g < Groups; g++) begin : g_probe
+    localparam int First = g * GroupRows;
+
+    assign lane_valid[First+:GroupRows]          = g_group[g].u_group.u_lanes.lane_valid;
+    assign out_lane_valid[First+:GroupRows]      = g_group[g].u_group.u_lanes.out_lane_valid;
+    assign bank_write_en[2*First+:2*GroupRows]   = g_group[g].u_group.u_msgmem.bank_write_en;
+    assign bank_write_addr[2*First+:2*GroupRows] = g_group[g].u_group.u_msgmem.bank_write_addr;
+    assign bank_write_mask[2*First+:2*GroupRows] = g_group[g].u_group.u_msgmem.bank_write_mask;
+    assign bank_read_en[2*First+:2*GroupRows]    = g_group[g].u_group.u_msgmem.bank_read_en;
+    assign bank_read_addr[2*First+:2*GroupRows]  = g_group[g].u_group.u_msgmem.bank_read_addr;
+    assign group_beat_s4[g]                      = g_group[g].u_group.beat_s4;
+    assign group_beat_write[g]                   = g_group[g].u_group.beat_write;
+    assign group_parity_s4[g]                    = g_group[g].u_group.zig_s4.pos_parity;
+    assign group_busy[g]                         = !g_group[g].u_group.idle;
+  end
+
+  dgv_nodeplane_checker #(
+      .Rows(Rows)
+  ) u_checker (
+      .clk                (clk),
+      .rst_n              (lagged.rst_n),
+      .cmd_valid          (lagged.cmd_valid),
+      .cmd_ready          (lagged.cmd_ready),
+      .cmd                (lagged.cmd),
+      .desc               (lagged.desc),
+      .done               (lagged.done),
+      .flush              (lagged.flush),
+      .idle               (lagged.idle),
+      .cost_valid         (lagged.cost_valid),
+      .cost_ready         (lagged.cost_ready),
+      .cost_row           (lagged.cost_row),
+      .cost_col           (lagged.cost_col),
+      .cost_d_base        (lagged.cost_d_base),
+      .cost_data          (lagged.cost_data),
+      .valid              (g_group[0].u_group.u_lanes.valid),
+      .first              (g_group[0].u_group.u_lanes.first),
+      .last               (g_group[0].u_group.u_lanes.last),
+      .second             (g_group[0].u_group.u_lanes.second),
+      .d                  (g_group[0].u_group.u_lanes.d),
+      .lane_valid         (lane_valid),
+      .info               (lagged.info),
+      .out_valid          (g_group[0].u_group.u_lanes.out_valid),
+      .out_second         (g_group[0].u_group.u_lanes.out_second),
+      .out_d              (g_group[0].u_group.u_lanes.out_d),
+      .out_lane_valid     (out_lane_valid),
+      .norm_valid         (g_group[0].u_group.u_lanes.norm_valid),
+      .bank_write_en      (bank_write_en),
+      .bank_write_addr    (bank_write_addr),
+      .bank_write_mask    (bank_write_mask),
+      .bank_read_en       (bank_read_en),
+      .bank_read_addr     (bank_read_addr),
+      .cost_write_en      (lagged.cost_write_en),
+      .cost_write_addr    (lagged.cost_write_addr),
+      .vert_valid         (lagged.vert_valid),
+      .vert_ready         (lagged.vert_ready),
+      .vert_side          (lagged.vert_side),
+      .vert_pos           (lagged.vert_pos),
+      .vert_beat          (lagged.vert_beat),
+      .horiz_valid        (lagged.horiz_valid),
+      .horiz_ready        (lagged.horiz_ready),
+      .horiz_side         (lagged.horiz_side),
+      .horiz_pos          (lagged.horiz_pos),
+      .horiz_beat         (lagged.horiz_beat),
+      .exp_valid          (lagged.exp_valid),
+      .exp_ready          (lagged.exp_ready),
+      .exp_side           (lagged.exp_side),
+      .exp_pos            (lagged.exp_pos),
+      .exp_beat           (lagged.exp_beat),
+      .exp_data           (lagged.exp_data),
+      .exp_last           (lagged.exp_last),
+      .vert_take_next     (lagged.vert_take_next),
+      .west_dead          (lagged.west_dead),
+      .vert_loaded        (lagged.vert_loaded),
+      .vert_capture_full  (lagged.vert_capture_full),
+      .vert_capture_write (lagged.vert_capture_write),
+      .horiz_capture_write(lagged.horiz_capture_write),
+      .horiz_capture_busy (lagged.horiz_capture_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Lane groups
+  // ---------------------------------------------------------------------------
+  default clocking @(posedge clk);
+  endclocking
+
+  logic settled;
+
+  always_ff @(posedge clk) begin
+    settled <= rst_n;
+  end
+
+  default disable iff (!rst_n || !settled);
+
+  // The ports between groups are unregistered, so both ends must hold the
+  // same beat at stage 4 (bank outputs) and at the write-back (PE outputs)
+  for (genvar g = 1; g < Groups; g++) begin : g_edge
+    a_edge_beat :
+    assert property ((group_beat_s4[g].valid == group_beat_s4[g-1].valid)
+                     && (group_beat_write[g].valid == group_beat_write[g-1].valid)
+                     && (!group_beat_s4[g].valid || ((group_beat_s4[g] == group_beat_s4[g-1])
+                         && (group_parity_s4[g] == group_parity_s4[g-1])))
+                     && (!group_beat_write[g].valid || (group_beat_write[g] == group_beat_write[g-1])))
+    else $error("groups %0d and %0d hold different beats at their shared edge", g - 1, g);
+  end
+
+  a_idle_results :
+  assert property (idle |-> (result_norm_valid == '0) && (belief_valid == '0))
+  else $error("a group result reached the core while the store was idle");
+
+  a_idle_groups :
+  assert property (idle |-> group_busy == '0)
+  else $error("a group was busy while the store was idle");
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
+
+bind dgv_np_array dgv_np_array_checker #(
+    .Rows     (Rows),
+    .ChainHops(ChainHops)
+) u_array_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cmd_valid        (tile.cmd_valid),
+    .cmd_ready        (tile.cmd_ready),
+    .cmd              (tile.cmd),
+    .desc             (tile.desc),
+    .done             (tile.done),
+    .flush            (tile.flush),
+    .idle             (tile.idle),
+    .cost_valid       (cost_in.valid),
+    .cost_ready       (cost_in.ready),
+    .cost_row         (cost_in.row),
+    .cost_col         (cost_in.col),
+    .cost_d_base      (cost_in.d_base),
+    .cost_data        (cost_in.cost),
+    .vert_valid       (bnd.vert_valid),
+    .vert_ready       (bnd.vert_ready),
+    .vert_side        (bnd.vert_side),
+    .vert_pos         (bnd.vert_pos),
+    .vert_beat        (bnd.vert_beat),
+    .horiz_valid      (bnd.horiz_valid),
+    .horiz_ready      (bnd.horiz_ready),
+    .horiz_side       (bnd.horiz_side),
+    .horiz_pos        (bnd.horiz_pos),
+    .horiz_beat       (bnd.horiz_beat),
+    .exp_valid        (bnd.exp_valid),
+    .exp_ready        (bnd.exp_ready),
+    .exp_side         (bnd.exp_side),
+    .exp_pos          (bnd.exp_pos),
+    .exp_beat         (bnd.exp_beat),
+    .exp_data         (bnd.exp_data),
+    .exp_last         (bnd.exp_last),
+    .result_norm_valid(flags_result_norm_valid),
+    .belief_valid     (flags_belief_valid)
+);

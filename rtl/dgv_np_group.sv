@@ -1,0 +1,505 @@
+// =============================================================================
+// dgv_np_group.sv
+// Lane group: PEs and storage of consecutive rows
+// =============================================================================
+
+module dgv_np_group
+  import dgv_pkg::*;
+  import dgv_np_pkg::*;
+#(
+    parameter int Rows     = GroupRows,
+    parameter int FirstRow = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Streams of the chain
+    input np_control_t                                        control,
+    input logic        [    Rows-1:0][CostWidth-1:0]          cost,
+    input logic        [         1:0][ MsgWidth-1:0]          horiz_value,
+    input logic        [         1:0][NormWidth-1:0]          horiz_norm,
+    input logic        [  Rows/2-1:0][ MsgWidth-1:0]          pair_value,
+    input logic        [         1:0][     Rows-1:0][NormWidth-1:0] side_norm,
+    input logic        [    Rows-1:0][ NumEdges-1:0][ MsgWidth-1:0] init_msg,
+
+    // Results, from the exit registers
+    output logic                                              result_norm_valid,
+    output logic [Rows-1:0][NumEdges-1:0][ MsgWidth-1:0]      result_msg,
+    output logic [Rows-1:0][NumEdges-1:0][NormWidth-1:0]      result_norm,
+    output logic                                              belief_valid,
+    output logic                                              belief_first,
+    output logic                                              belief_last,
+    output logic                                              belief_descending,
+    output logic [DispIdxWidth-1:0]                           belief_d,
+    output logic [    Rows-1:0][MsgWidth-1:0]                 belief,
+    output logic                                              idle,
+
+    // Groups above and below
+    input  np_edge_t north_in,
+    input  np_edge_t south_in,
+    output np_edge_t north_out,
+    output np_edge_t south_out
+);
+
+  localparam int Chunks = (Rows / 2) / (NormChunkWidth / NormPairWidth);
+
+  // ---------------------------------------------------------------------------
+  // Edge registers
+  // ---------------------------------------------------------------------------
+  np_control_t                                          control_q;
+  logic        [Rows-1:0][ CostWidth-1:0]               cost_q;
+  logic        [     1:0][  MsgWidth-1:0]               horiz_value_q;
+  logic        [     1:0][ NormWidth-1:0]               horiz_norm_q;
+  logic        [Rows/2-1:0][MsgWidth-1:0]               pair_value_q;
+  logic        [     1:0][      Rows-1:0][NormWidth-1:0] side_norm_q;
+  logic        [Rows-1:0][  NumEdges-1:0][ MsgWidth-1:0] init_msg_q;
+
+  // Only the valid bits of the control word are reset
+  always_ff @(posedge clk) begin
+    control_q <= control;
+    if (!rst_n) begin
+      control_q.beat.valid <= 1'b0;
+      control_q.plan_valid <= 1'b0;
+      control_q.launch     <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cost_q        <= cost;
+    horiz_value_q <= horiz_value;
+    horiz_norm_q  <= horiz_norm;
+    pair_value_q  <= pair_value;
+    side_norm_q   <= side_norm;
+    init_msg_q    <= init_msg;
+  end
+
+  np_group_tile_t tile;
+
+  assign tile = control_q.tile;
+
+  // ---------------------------------------------------------------------------
+  // Beat pipeline from stage 2
+  // ---------------------------------------------------------------------------
+  np_beat_t      beat_s2;
+  np_beat_t      beat_s3;
+  np_beat_t      beat_s4;
+  np_beat_t      beat_out;
+  np_group_zig_t zig_s2;
+  np_group_zig_t zig_s3;
+  np_group_zig_t zig_s4;
+  np_group_zig_t zig_out;
+  logic          start_s4;
+
+  assign beat_s2  = control_q.beat;
+  assign zig_s2   = control_q.zig;
+  assign start_s4 = beat_s4.valid && beat_s4.first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_s3.valid  <= 1'b0;
+      beat_s4.valid  <= 1'b0;
+      beat_out.valid <= 1'b0;
+    end else begin
+      beat_s3.valid  <= beat_s2.valid;
+      beat_s4.valid  <= beat_s3.valid;
+      beat_out.valid <= beat_s4.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_s3[$bits(np_beat_t)-2:0]  <= beat_s2[$bits(np_beat_t)-2:0];
+    beat_s4[$bits(np_beat_t)-2:0]  <= beat_s3[$bits(np_beat_t)-2:0];
+    beat_out[$bits(np_beat_t)-2:0] <= beat_s4[$bits(np_beat_t)-2:0];
+    if (beat_s2.valid && beat_s2.first) begin
+      zig_s3 <= zig_s2;
+    end
+    if (beat_s3.valid && beat_s3.first) begin
+      zig_s4 <= zig_s3;
+    end
+    if (start_s4) begin
+      zig_out <= zig_s4;
+    end
+  end
+
+  // Entry k holds the presented beat k cycles later
+  np_beat_t      write_line[1:PeMsgLatency];
+  np_beat_t      beat_write;
+  np_group_zig_t zig_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 1; k <= PeMsgLatency; k++) begin
+        write_line[k].valid <= 1'b0;
+      end
+    end else begin
+      write_line[1].valid <= beat_out.valid;
+      for (int k = 2; k <= PeMsgLatency; k++) begin
+        write_line[k].valid <= write_line[k-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_line[1][$bits(np_beat_t)-2:0] <= beat_out[$bits(np_beat_t)-2:0];
+    for (int k = 2; k <= PeMsgLatency; k++) begin
+      write_line[k][$bits(np_beat_t)-2:0] <= write_line[k-1][$bits(np_beat_t)-2:0];
+    end
+  end
+
+  assign beat_write = write_line[PeMsgLatency];
+
+  always_ff @(posedge clk) begin
+    if (write_line[PeMsgLatency-1].valid && write_line[PeMsgLatency-1].first) begin
+      zig_write <= zig_out;
+    end
+  end
+
+  // Norm capture diagonal and sample point
+  logic [DiagWidth-1:0] capture_diag;
+  logic [ PeNormSkew:0] sample_line;
+
+  always_ff @(posedge clk) begin
+    if (beat_out.valid && beat_out.last) begin
+      capture_diag <= zig_out.diag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sample_line <= '0;
+    end else begin
+      sample_line <= (PeNormSkew + 1)'({sample_line, start_s4});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane fields of the zigzag (stage 4)
+  // ---------------------------------------------------------------------------
+  logic [Rows-1:0]               lane_valid;
+  logic [Rows-1:0][NumEdges-1:0] edge_zero;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_valid <= '0;
+    end else if (start_s4) begin
+      for (int r = 0; r < Rows; r++) begin
+        lane_valid[r] <= ((RowWidth + 1)'(FirstRow + r) < tile.rows)
+            && zig_s4.col_ok[r[0]^tile.parity];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_s4) begin
+      for (int r = 0; r < Rows; r++) begin
+        logic [NumEdges-1:0] leaves;
+        leaves = ~lane_inner_edges(FirstRow + r, tile.rows, zig_s4.east_in, zig_s4.west_in,
+                                   r[0] ^ tile.parity);
+        for (int j = 0; j < NumEdges; j++) begin
+          edge_zero[r][j] <= leaves[j] && (tile.side[j] == SideZero);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // First-pass copies of the north and south border edges
+  // ---------------------------------------------------------------------------
+  // The edge between a border lane and the row outside has no bank slot, so
+  // its first-pass values wait here for the second pass of the same zigzag.
+  // The south border row can be any row, so every group keeps a copy.
+  logic [Rows-1:0][NumEdges-1:0][MsgWidth-1:0] out_msg;
+  logic [     1:0][  MsgWidth-1:0]             copy_out;
+  logic                                        copy_read;
+  logic [DispIdxWidth-1:0]                     copy_addr;
+  logic                                        copy_write;
+  logic [  MsgWidth-1:0]                       south_in_value;
+
+  always_comb begin
+    south_in_value = '0;
+    for (int r = 0; r < Rows; r++) begin
+      if ((RowWidth + 1)'(FirstRow + r + 1) == tile.rows) begin
+        south_in_value = out_msg[r][EdgeSouth];
+      end
+    end
+  end
+
+  assign copy_write = beat_write.valid && !beat_write.second;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_read <= 1'b0;
+    end else begin
+      copy_read <= beat_s2.valid && beat_s2.second;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    copy_addr <= beat_s2.d;
+  end
+
+  dgv_ram_1r1w #(
+      .Width(MsgWidth),
+      .Depth(MaxDisp)
+  ) u_copy_south (
+      .clk       (clk),
+      .write_en  (copy_write),
+      .write_addr(beat_write.d),
+      .write_data(south_in_value),
+      .write_mask('1),
+      .read_en   (copy_read),
+      .read_addr (copy_addr),
+      .read_data (copy_out[SideSouth])
+  );
+
+  if (FirstRow == 0) begin : g_copy_north
+    dgv_ram_1r1w #(
+        .Width(MsgWidth),
+        .Depth(MaxDisp)
+    ) u_copy (
+        .clk       (clk),
+        .write_en  (copy_write),
+        .write_addr(beat_write.d),
+        .write_data(out_msg[0][EdgeNorth]),
+        .write_mask('1),
+        .read_en   (copy_read),
+        .read_addr (copy_addr),
+        .read_data (copy_out[SideNorth])
+    );
+  end else begin : g_no_north
+    assign copy_out[SideNorth] = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outer values and norms (stage 4)
+  // ---------------------------------------------------------------------------
+  // Outer values by side source: an import, or the initial message, which is
+  // zero in an unseeded tile. The north and south second pass reads back the
+  // border copies. Outer norms go ungated, because the lane norm selects
+  // already hold which sides are imported.
+  logic [Rows-1:0][NumEdges-1:0][ MsgWidth-1:0] outer_msg;
+  logic [Rows-1:0][NumEdges-1:0][NormWidth-1:0] outer_norm;
+  logic [NumEdges-1:0]                          border_bank;
+
+  always_comb begin
+    logic [NumEdges-1:0] imported;
+    logic [NumEdges-1:0] kept;
+    for (int j = 0; j < NumEdges; j++) begin
+      imported[j]    = (tile.side[j] == SideImport);
+      kept[j]        = (tile.side[j] != SideZero);
+      border_bank[j] = kept[j] && ((j == int'(EdgeEast)) || (j == int'(EdgeWest)));
+    end
+    outer_msg  = '0;
+    outer_norm = '0;
+    for (int r = 0; r < Rows; r++) begin
+      if (beat_s4.second) begin
+        outer_msg[r][EdgeNorth] = kept[EdgeNorth] ? copy_out[SideNorth] : '0;
+        outer_msg[r][EdgeSouth] = kept[EdgeSouth] ? copy_out[SideSouth] : '0;
+      end else begin
+        outer_msg[r] = init_msg_q[r];
+        if (imported[EdgeNorth]) begin
+          outer_msg[r][EdgeNorth] = horiz_value_q[SideNorth];
+        end
+        if (imported[EdgeSouth]) begin
+          outer_msg[r][EdgeSouth] = horiz_value_q[SideSouth];
+        end
+        if (imported[EdgeWest]) begin
+          outer_msg[r][EdgeWest] = pair_value_q[r/2];
+        end
+        if (imported[EdgeEast]) begin
+          outer_msg[r][EdgeEast] = pair_value_q[r/2];
+        end
+      end
+      outer_norm[r][EdgeNorth] = horiz_norm_q[SideNorth];
+      outer_norm[r][EdgeSouth] = horiz_norm_q[SideSouth];
+      outer_norm[r][EdgeWest]  = side_norm_q[SideWest][r];
+      outer_norm[r][EdgeEast]  = side_norm_q[SideEast][r];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Message banks
+  // ---------------------------------------------------------------------------
+  logic [Rows-1:0][NumEdges-1:0][MsgWidth-1:0] lane_msg;
+  logic [2*Rows-1:0]                           bank_write_en;
+  logic [2*Rows-1:0][MsgAddrWidth-1:0]         bank_write_addr;
+  logic [2*Rows-1:0][    NumEdges-1:0]         bank_write_mask;
+  logic [2*Rows-1:0]                           bank_read_en;
+  logic [2*Rows-1:0][MsgAddrWidth-1:0]         bank_read_addr;
+
+  dgv_np_msgmem #(
+      .Rows    (Rows),
+      .FirstRow(FirstRow)
+  ) u_msgmem (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tile           (tile),
+      .beat_s2        (beat_s2),
+      .beat_s4        (beat_s4),
+      .zig_s2         (zig_s2),
+      .zig_s4         (zig_s4),
+      .lane_msg       (lane_msg),
+      .outer_msg      (outer_msg),
+      .border_bank    (border_bank),
+      .init_msg       (init_msg_q),
+      .beat_out       (beat_out),
+      .zig_out        (zig_out),
+      .beat_write     (beat_write),
+      .zig_write      (zig_write),
+      .out_msg        (out_msg),
+      .north_bank     (north_in.bank),
+      .north_msg      (north_in.msg),
+      .south_bank     (south_in.bank),
+      .south_msg      (south_in.msg),
+      .top_bank       (north_out.bank),
+      .bottom_bank    (south_out.bank),
+      .bank_write_en  (bank_write_en),
+      .bank_write_addr(bank_write_addr),
+      .bank_write_mask(bank_write_mask),
+      .bank_read_en   (bank_read_en),
+      .bank_read_addr (bank_read_addr)
+  );
+
+  assign north_out.msg = out_msg[0][EdgeNorth];
+  assign south_out.msg = out_msg[Rows-1][EdgeSouth];
+
+  // ---------------------------------------------------------------------------
+  // Norms
+  // ---------------------------------------------------------------------------
+  logic                                         norm_valid;
+  logic [Rows-1:0][NumEdges-1:0][NormWidth-1:0] out_norm;
+  logic [Rows-1:0][NumEdges-1:0][NormWidth-1:0] lane_norm;
+
+  dgv_np_norm #(
+      .Rows    (Rows),
+      .FirstRow(FirstRow)
+  ) u_norm (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tile           (tile),
+      .norm_valid     (norm_valid),
+      .out_norm       (out_norm),
+      .capture_diag   (capture_diag),
+      .plan_valid     (control_q.plan_valid),
+      .plan_prefetch  (control_q.plan_prefetch),
+      .plan_diag      (control_q.plan_diag),
+      .launch         (control_q.launch),
+      .sample         (sample_line[PeNormSkew]),
+      .load_select    (start_s4),
+      .zig_s4         (zig_s4),
+      .outer_norm     (outer_norm),
+      .lane_norm      (lane_norm),
+      .north_captured (north_in.captured),
+      .north_ring     (north_in.ring),
+      .south_captured (south_in.captured),
+      .south_ring     (south_in.ring),
+      .top_captured   (north_out.captured),
+      .top_ring       (north_out.ring),
+      .bottom_captured(south_out.captured),
+      .bottom_ring    (south_out.ring)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PEs
+  // ---------------------------------------------------------------------------
+  logic                                lanes_belief_valid;
+  logic                                lanes_belief_first;
+  logic                                lanes_belief_last;
+  logic                                lanes_belief_descending;
+  logic [DispIdxWidth-1:0]             lanes_belief_d;
+  logic [    Rows-1:0][MsgWidth-1:0]   lanes_belief;
+  logic                                out_valid;
+  logic                                out_second;
+  logic [DispIdxWidth-1:0]             out_d;
+  logic [    Rows-1:0]                 out_lane_valid;
+
+  dgv_np_lanes #(
+      .Rows    (Rows),
+      .FirstRow(FirstRow)
+  ) u_lanes (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .valid            (beat_out.valid),
+      .first            (beat_out.first),
+      .last             (beat_out.last),
+      .second           (beat_out.second),
+      .descending       (beat_out.descending),
+      .d                (beat_out.d),
+      .disp_range       (tile.disp_range),
+      .slope            (tile.slope),
+      .trunc            (tile.trunc),
+      .recip            (tile.recip),
+      .lane_valid       (lane_valid),
+      .edge_zero        (edge_zero),
+      .cost             (cost_q),
+      .msg              (lane_msg),
+      .norm             (lane_norm),
+      .out_valid        (out_valid),
+      .out_second       (out_second),
+      .out_d            (out_d),
+      .out_lane_valid   (out_lane_valid),
+      .out_msg          (out_msg),
+      .norm_valid       (norm_valid),
+      .out_norm         (out_norm),
+      .belief_valid     (lanes_belief_valid),
+      .belief_first     (lanes_belief_first),
+      .belief_last      (lanes_belief_last),
+      .belief_descending(lanes_belief_descending),
+      .belief_d         (lanes_belief_d),
+      .belief           (lanes_belief)
+  );
+
+  logic unused_probes;
+
+  assign unused_probes = ^{out_valid, out_second, out_d, out_lane_valid, bank_write_en,
+                           bank_write_addr, bank_write_mask, bank_read_en, bank_read_addr};
+
+  // ---------------------------------------------------------------------------
+  // Idle: no beat from stage 2 to the last ring write
+  // ---------------------------------------------------------------------------
+  localparam int TailCycles = PeNormLatency + Chunks + 1;
+  localparam int TailWidth = $clog2(TailCycles + 1);
+
+  logic [TailWidth-1:0] tail;
+  logic                 busy;
+
+  assign busy = beat_s2.valid || beat_s3.valid || beat_s4.valid || beat_out.valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail <= '0;
+    end else if (busy) begin
+      tail <= TailWidth'(TailCycles);
+    end else if (tail != '0) begin
+      tail <= tail - 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Exit registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_norm_valid <= 1'b0;
+      belief_valid      <= 1'b0;
+      belief_first      <= 1'b0;
+      belief_last       <= 1'b0;
+      idle              <= 1'b1;
+    end else begin
+      result_norm_valid <= norm_valid;
+      belief_valid      <= lanes_belief_valid;
+      belief_first      <= lanes_belief_first;
+      belief_last       <= lanes_belief_last;
+      idle              <= !busy && (tail == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    result_msg        <= out_msg;
+    result_norm       <= out_norm;
+    belief_descending <= lanes_belief_descending;
+    belief_d          <= lanes_belief_d;
+    belief            <= lanes_belief;
+  end
+
+endmodule
