@@ -253,16 +253,16 @@ read DMA               dgv_rdma                   AXI4 AR and R, 16 bursts in fl
 write DMA              dgv_wdma                   AXI4 AW, W and B, writes issued with buffered data
 cost channel           dgv_cost                   pixel buffers, census, Hamming and AD blend
 pyramid unit           dgv_pyramid                coarse-level 2x2 sums
-node-plane store       dgv_nodeplane              message, norm and cost storage, spinning-message
-                                                  addressing, zigzag sequencing
-message array          dgv_msg_array, dgv_pe      64 buffer-free PEs per engine
+node-plane store and   dgv_np_array, dgv_np_core, message, norm and cost storage, spinning-message
+message array          dgv_np_group, dgv_pe       addressing, zigzag sequencing, 64 buffer-free PEs
+                                                  per engine in eight lane groups (section 4.8)
 selection              dgv_select                 argmin, subpixel fit, confidence, map writes
 boundary unit          dgv_boundary               per engine: boundary record reads and writes,
                                                   seed reads, scratch addresses
 engine control         dgv_engine_ctrl            per engine: unit command queues, read and write
                                                   request multiplexers, write-order FIFO,
                                                   completion counters, descriptor register
-engine                 dgv_engine                 one cost channel, pyramid unit, store, message
+engine                 dgv_engine                 one cost channel, pyramid unit, store and message
                                                   array, selection, boundary unit and engine control
 post-filter            dgv_postfilter             uniqueness threshold and 3x3 median over the raw
                                                   maps, 4 pixels per cycle
@@ -550,7 +550,7 @@ The store and the message array of an engine form one unit, dgv_np_array. It hol
 a column of NumGroups lane groups (dgv_np_group) of GroupRows = 8 consecutive rows each, NumPe / GroupRows = 8
 per engine. A group contains the PEs of its rows and the storage and logic that serve those rows alone. The
 core contains what serves the tile as a whole and the unit's interfaces (dgv_tile_if, dgv_cost_if,
-dgv_bnd_if and dgv_belief_if as source). The split is listed below.
+dgv_bnd_if, and dgv_belief_if through its array modport). The split is listed below.
 
 =====================  ==================================================================================
 part                   contents
@@ -603,19 +603,27 @@ N              10     norms of the last beat (S5 + PeNormLatency), registered in
 ~~~~~~~~~~~~~~~~~
 
 The ports of dgv_np_group are given below with the stage at which each one is valid in group time. Widths are
-for Rows = 8. Ports named in the lower half connect a group with the groups above and below it.
+for Rows = 8, and the group has 2,662 signal pins besides clk and rst_n (make synth TOP=dgv_np_group
+FILELIST=dv/unit/nodeplane/np_group.f). Ports named in the lower part of the table connect a group with the
+groups above and below it.
 
 =====================  ====  =====  =====  ======================================================================
 port                   dir   bits   stage  content
 =====================  ====  =====  =====  ======================================================================
-control                in    ~130   S2     beat (np_beat_t), the zigzag's bank, edge and norm fields, tile
-                                           constants, norm prefetch plan and launch
+control                in    153    S2     beat (np_beat_t), the zigzag's bank, edge and norm fields, tile
+                                           constants with the reciprocal of L, norm prefetch plan and launch
 cost                   in    128    S5     the cost of each lane
-outer                  in    ~930   S4     north and south import value and norm, west and east import value
-                                           per row pair, west and east import norm per row, initial message
-                                           of each lane
-result                 out   1,024  W, N   message write-back and norms of every lane
-belief                 out   128    S5+2   belief of every lane, with valid, first, last, descending and d
+horiz_value            in    32     S4     north and south import value
+horiz_norm             in    32     S4     north and south import norm
+pair_value             in    64     S4     west or east import value of each row pair
+side_norm              in    256    any    west and east import norm of each row
+init_msg               in    512    S4     initial message of each lane and edge
+result_msg             out   512    W      message write-back of every lane
+result_norm            out   512    N      norms of every lane
+result_norm_valid      out   1      N      the norms are valid
+belief                 out   128    S5+2   belief of every lane
+belief_valid, first,   out   11     S5+2   beat fields of the beliefs
+last, descending, d
 idle                   out   1      any    no beat, write-back, norm or ring write in flight
 north_in, south_in     in    80     S4, W  bank output (south or north slot of both banks), PE output and
                                            norm capture of the row across the group edge, and the norm ring
@@ -625,16 +633,28 @@ north_out, south_out   out   80     S4, W  the same fields of this group's edge 
 
 The ports between groups are one-cycle paths from the bank outputs, the PE output registers, the norm
 capture register and the prefetched ring entry, with no register of their own. The edge rows of a group
-therefore see the same latency as its inner rows, and the zigzag period stays 2L + 5. The outer and result
-ports carry every lane's values while the records and seeds are formed in the core, and shrink to the
-sender rows' values and the parent terms once those functions sit in the groups.
+therefore see the same latency as its inner rows, and the zigzag period stays 2L + 5. The cost, import,
+initial message and result ports carry every lane's values while the records, the cost RAMs and the seeds
+are held in the core. They account for 2,048 of the pins, against the specification's budget of about 1,000
+to 1,400 signal pins per group, and they shrink to the sender rows' values, the parent terms and the cost
+words once those functions sit in the groups.
 
 4.8.3 Macros
 ~~~~~~~~~~~~
 
-Each row has two message banks of 256 words of 64 bits, each of two 128-word register files, so a group holds
-32 register files for messages. The norm ring of a group holds its four row pairs in two words of 128 bits
-for each of the MaxIter + 1 diagonals. The first-pass copy of the border edges stays in flops.
+Each row has two message banks of 256 words of 64 bits, each of two 128-word register files, and the norm
+ring of a group holds its four row pairs in two words of 128 bits for each of the MaxIter + 1 diagonals. The
+first-pass copy of the border edges stays in flops. The counts below were taken from the group's synthesis
+run and from the macro count of the nodeplane testbench (make test SUITE=nodeplane).
+
+=====================  ==========  ==========  ==================================================
+macro use              per group   per engine  macro
+=====================  ==========  ==========  ==================================================
+message banks          32          256         fakeregfile_128x64
+norm ring              2           16          fakeregfile_128x64
+cost store             0           96          in the core
+records and rings      0           88          in the core
+=====================  ==========  ==========  ==================================================
 
 4.8.4 Idle and flush
 ~~~~~~~~~~~~~~~~~~~~
