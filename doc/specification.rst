@@ -25,7 +25,7 @@ The block diagram below shows the data path of one job.
     AXI4 <==> dgv_rdma --> cost channel --> pyramid --> node-plane store <--> 64 PEs --> selection
          <==> dgv_wdma <-------------------------------------------------------------------'
 
-    engine = dgv_cost + dgv_pyramid + dgv_nodeplane + dgv_msg_array + dgv_select
+    engine = dgv_cost + dgv_pyramid + dgv_np_array (store and PEs) + dgv_select
 
 There is one clock, 400 MHz on ASAP7 at the slow corner, and one synchronous active-low reset. The interface
 (ports, registers, descriptor, memory formats and the outcome of concurrent accesses) is specified in

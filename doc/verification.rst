@@ -411,8 +411,9 @@ rdma        dgv_rdma
 wdma        dgv_wdma
 cost        dgv_cost, dgv_cost_*
 pyramid     dgv_pyramid
-store       dgv_nodeplane, dgv_np_*
-msg_array   dgv_msg_array, dgv_pe, dgv_recip_rom
+np_group    dgv_np_group, dgv_np_lanes, dgv_np_msgmem, dgv_np_norm, dgv_pe
+np_core     dgv_np_core, dgv_np_array, dgv_np_chain, dgv_np_prefetch, dgv_recip_rom
+store       dgv_np_*
 select      dgv_select, dgv_select_*
 boundary    dgv_boundary, dgv_boundary_*
 postfilter  dgv_postfilter, dgv_postfilter_read, dgv_median9, dgv_post_fifo, dgv_post_rob,
@@ -460,8 +461,8 @@ module         internal signals of the bind
 =============  ===================================================================
 dgv_cost       advance, right_ready, left_ready, walk_active
 dgv_pyramid    ctx_count, ctx.level, in_next.row_shift
-dgv_nodeplane  plan_valid, launch, u_seq.credits, u_seq.credit_take
-dgv_msg_array  port_beat.bypass
+dgv_np_core    plan_valid, launch, u_seq.credits, u_seq.credit_take
+dgv_np_lanes   port_beat.bypass
 =============  ===================================================================
 
 The cover points of the cost channel (dgv_cost_cover) are listed below.
@@ -565,7 +566,9 @@ c_zigzag_at_full_rate       a zigzag that starts 2L + 5 cycles or less after the
 .............
 
 The figures below were measured by make coverage in the final eight-core CI run of section 8.2, with 40
-tests. Excluded lines and branches are not part of the totals.
+tests. Excluded lines and branches are not part of the totals. The store and msg_array rows were measured before the store and
+the array were rebuilt as lane groups (design specification, section 4.8), and the units np_group, np_core
+and store of dv/coverage/units.txt have not been measured since.
 
 ==========  ======  =======  ========  ==========  ========  ==========
 unit        lines   lines    branches  branches    excluded  excluded
@@ -805,8 +808,8 @@ dma        dgv_wdma                                    3     3       0       0  
 cost       dgv_pyramid, dgv_cost_slots, dgv_cost_tile  10    9       1       0       0         0      yes
 post       dgv_postfilter*, dgv_median9,               9     7       1       0       0         1      yes
            dgv_upsample*
-nodeplane  dgv_nodeplane, dgv_np_*                     4     3       0       1       0         0      yes
-pe         dgv_pe, dgv_msg_array                       6     4       0       0       0         2      yes
+nodeplane  dgv_np_*                                    4     3       0       1       0         0      yes
+pe         dgv_pe                                      6     4       0       0       0         2      yes
 select     dgv_select*                                 15    8       1       0       0         6      yes
 boundary   dgv_boundary*                               5     4       0       0       0         1      yes
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====

@@ -10,11 +10,11 @@ one clock at 400 MHz on ASAP7.
  irq <-------'  queue,      levels,     +--> engine 1 --+
                 shadow,     tiles,                      |
                 checks      errors                      v
- AXI4 <==> dgv_rdma --+--> dgv_cost --> dgv_pyramid --> dgv_nodeplane <--> dgv_msg_array (64 PEs) --> dgv_select
-                      |                                   ^    |                                          |
-                      +--> dgv_boundary (imports, seeds) -'    |                                          |
-      <==> dgv_wdma <-+--- dgv_boundary (exports) <------------'                                          |
-                      +--- dgv_select (maps, seeds) <-------------------------------------------------------'
+ AXI4 <==> dgv_rdma --+--> dgv_cost --> dgv_pyramid --> dgv_np_array (store, 64 PEs in 8 lane groups) --> dgv_select
+                      |                                   ^    |                                                   |
+                      +--> dgv_boundary (imports, seeds) -'    |                                                   |
+      <==> dgv_wdma <-+--- dgv_boundary (exports) <------------'                                                   |
+                      +--- dgv_select (maps, seeds) <----------------------------------------------------------------'
                       +--- dgv_postfilter, dgv_upsample (post-pass over the raw maps)
 ```
 
@@ -108,9 +108,8 @@ synthesis is unchanged.
 | engine control | +1,042 ps, +981 ps in the layout estimate | `make synth TOP=dgv_engine_ctrl_flat FILELIST=dv/unit/engine/engine_ctrl_flat.f` |
 | both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
 | cost channel / pyramid | +154 ps, +257 ps in the layout estimate / +199 ps, +80 ps in the layout estimate | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
-| node-plane store (64 rows, 450 macros, 45,166 flops) | +110 ps, +11 ps in the layout estimate | `make synth TOP=dgv_nodeplane_flat FILELIST=dv/unit/nodeplane/nodeplane_flat.f` |
-| message array (64 PEs) | −306 ps before buffering, +24 ps in the layout estimate | `make synth TOP=dgv_msg_array_flat FILELIST=dv/unit/pe/pe_flat.f` |
-| store and message array as one unit (64 rows, PEs as hard blocks) | −35 ps before buffering, +25 ps in the layout estimate | `make synth TOP=dgv_np_array_flat FILELIST=dv/unit/nodeplane/np_array_flat.f SYNTH_BLOCKS=dgv_pe` |
+| lane group of the store and array (8 rows and their PEs, 34 macros, 16,695 registers) | +122 ps | `make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f` |
+| store and message array as one unit, organized by function before the lane groups (64 rows, PEs as hard blocks) | −35 ps before buffering, +25 ps in the layout estimate | `make synth TOP=dgv_np_array_flat FILELIST=dv/unit/nodeplane/np_array_flat.f SYNTH_BLOCKS=dgv_pe` |
 | selection | +238 ps, +289 ps in the layout estimate | `make synth TOP=dgv_select_flat FILELIST=dv/unit/select/select_flat.f` |
 | boundary unit | +99 ps, +131 ps in the layout estimate | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
 | post-filter / upsampler | +213 ps / +261 ps, +347 ps in the layout estimate | `make synth TOP=dgv_postfilter_flat FILELIST=dv/unit/post/post_flat.f` / `TOP=dgv_upsample_flat FILELIST=dv/unit/post/post_flat.f` |
@@ -133,11 +132,13 @@ with those constraints, and each routed netlist was proved equal to its RTL (`ma
 | dgv_upsample_flat | 53,272 | 34 | 15,528 | 41.9 % | +494 | +37 | +1,393 | +12 | 0 | 0 |
 | dgv_engine_ctrl_flat | 14,023 | 0 | 1,702 | 13.2 % | +1,271 | +35 | +1,384 | +37 | 0 | 0 |
 
-The node-plane store and the message array do not route. Laid out alone (dgv_nodeplane_flat, and
-dgv_msg_array_flat around 64 copies of the dgv_pe layout) each stopped at global routing in the release
-before. Laid out together as one unit, at full size (dgv_np_array_flat) and at a reduced 16 rows
+The node-plane store and the message array do not route. Laid out alone (as two units, the store and
+the array around 64 copies of the dgv_pe layout) each stopped at global routing in the release before.
+Laid out together as one unit, at full size (dgv_np_array_flat) and at a reduced 16 rows
 (dgv_np_array16_flat), they missed setup after clock tree synthesis at full size and ended detailed routing
-with 8,527 violations at 16 rows. The cost channel, which routed clean with the port timing of the release
+with 8,527 violations at 16 rows. Both were organized by function across all 64 rows. The store and array
+are now built as eight lane groups beside a core (doc/specification.rst, section 4.8), and neither the
+group nor the unit in that form has been laid out yet. The cost channel, which routed clean with the port timing of the release
 before, ended detailed routing unfinished with about 10,000 violations at its register-file pin edges with
 this release's port timing. doc/known_issues.rst gives the figures of each attempt.
 
