@@ -31,7 +31,23 @@ there at present.
        global routing left 1,333 tracks and detailed routing ended with 8,527 violations, 7,818 of them
        minimum-step faults on M8, and unrouted nets, which is the best figure. No routed netlist exists
        for make equiv, so the store's and array's own logic (banks, sequencer, beat decode, dgv_recip_rom)
-       is in no routed unit. A two-dimensional arrangement around a central store is the next step.
+       is in no routed unit. The store and array are now rebuilt as eight lane groups beside a core
+       (design specification, section 4.8). The units named above were organized by function and have
+       been retired, and neither the lane group nor the unit in its new form has been laid out yet.
+   * - A lane group has 2,662 signal pins, above the specification's budget of about 1,000 to 1,400.
+     - The cost RAMs, the west and east records and the seed expansion are still held in the core, so the
+       group takes the cost, the imported values and norms and the initial message of every lane, and
+       returns every lane's write-back and norms to the records (2,048 pins together). These ports shrink
+       once those functions move into the groups. Synthesis of the group alone (make synth TOP=dgv_np_group
+       FILELIST=dv/unit/nodeplane/np_group.f) gives 87,470 cells, 16,695 of them registers, 34 register
+       files and +122 ps.
+   * - The first-pass copy of the north and south border edges takes 18,432 flops per engine.
+     - The south border row can be any row of an edge tile, so every group keeps a copy of 128 values for
+       it, and group 0 one more for the north border, where the store organized by function kept one copy
+       of 4,096 bits.
+   * - The norm ring takes 16 register files per engine, two in each group.
+     - Each group keeps the ring of its own four row pairs, two words of 128 bits for each of the 33
+       diagonals, which fills two register files of 128 words but holds only 66 of them.
    * - The cost channel does not route clean with this release's port timing.
      - make pnr UNIT=dgv_cost_flat met timing through global routing (worst setup slack +887 ps at WC, no
        hold miss), but detailed routing stayed between 10,000 and 13,000 violations from its seventh round

@@ -569,8 +569,8 @@ modules (dgv_np_group_<function>, parameters Rows and FirstRow) that follow the 
 4.8.1 Chain and group time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every stream from the core to a group leaves a core register, passes ChainHops registers of that group's own
-chain (dgv_np_chain) and is registered once more at the group's edge. A group therefore sees every stream
+Every stream from the core to a group passes ChainHops registers of that group's own chain (dgv_np_chain)
+and is registered once more at the group's edge. A group therefore sees every stream
 exactly ChainHops + 1 cycles after the core issued it, and all groups see it in the same cycle. Inside a group
 every stream keeps the stage at which the core sent it, so the group runs the core's pipeline ChainHops + 1
 cycles late and no bookkeeping of the core changes. ChainHops is a parameter of dgv_np_array, dgv_engine and

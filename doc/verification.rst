@@ -204,6 +204,13 @@ The monitor reads the muxes inside the engine, so the test runs on the RTL only.
 4.2 Node-plane boundary exchange
 --------------------------------
 
+The nodeplane testbench drives dgv_np_array with the groups' PEs replaced. Its build lists a stand-in
+of dgv_np_lanes (tb_nodeplane_lanes.sv) that returns the behavioural PE's write-back and norms to each group,
+and the behavioural PE sees the lanes of all groups through one dgv_pe_if. The store's checker is bound to
+dgv_np_array through dgv_np_array_checker, which delays the core's signals by ChainHops + 1 cycles to the
+groups' time. The same checker asserts that adjacent groups hold the same beat at stage 4 and at the
+write-back, that no group result reaches the core while the store is idle, and that no group is busy then.
+
 The export scenario of the nodeplane testbench (+scenario=export) runs tiles of a tile-based job that have
 neighbours. It holds inner tiles, tiles on the edges and corners of their level, tiles of levels 0 to 4, last
 tiles of two and three columns, a 200-column tile with north and south records only, and two tiles that write
