@@ -113,6 +113,13 @@ module tb_engine;
   localparam longint ConfBase = 'h8_0000;
   localparam longint ScratchBase = 'h10_0000;
 
+  // Register hops between the store's core and its lane groups
+`ifdef DGV_TB_CHAIN_HOPS
+  localparam int ChainHops = `DGV_TB_CHAIN_HOPS;
+`else
+  localparam int ChainHops = 2;
+`endif
+
   // Scene size and map stride, changed by the cases with wide tiles
   int     SceneWidth = 256;
   int     SceneHeight = 128;
@@ -148,11 +155,6 @@ module tb_engine;
   // The scoreboard watches the PE port of every lane, which the groups hold.
   // The groups see each beat ChainHops + 1 cycles after the core, so the
   // zigzag fields that stay in the core are delayed to match.
-`ifdef DGV_TB_CHAIN_HOPS
-  localparam int ChainHops = `DGV_TB_CHAIN_HOPS;
-`else
-  localparam int ChainHops = dgv_np_pkg::DefaultChainHops;
-`endif
   localparam int Lag = ChainHops + 1;
 
   dgv_np_array #(
