@@ -133,36 +133,68 @@ module dgv_nodeplane
   // ---------------------------------------------------------------------------
   // Cost store
   // ---------------------------------------------------------------------------
-  logic [Rows/2-1:0]                           cost_write_en;
-  logic [Rows/2-1:0][$clog2(CostRamDepth)-1:0] cost_write_addr;
+  localparam int GroupRows = 8;
+  localparam int Groups = Rows / GroupRows;
 
-  dgv_np_cost #(
-      .Rows(Rows)
-  ) u_cost (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cost_in       (cost_in),
-      .tile          (tile_const),
-      .writer_tile   (writer_tile),
-      .start         (start),
-      .writer_reset  (writer_reset),
-      .writer_next   (writer_next),
-      .promote       (promote),
-      .tile_active   (tile_active),
-      .flushing      (flushing),
-      .writer_free   (writer_free),
-      .pairs_in      (pairs_in),
-      .pairs_freed   (pairs_freed),
-      .zig_cost      (zig_cost),
-      .fetch_a       (fetch_a),
-      .fetch_b       (fetch_b),
-      .fetch_addr    (fetch_addr),
-      .beat_s2       (beat_s2),
-      .beat_s3       (beat_s3),
-      .lane_cost     (pe.cost),
-      .ram_write_en  (cost_write_en),
-      .ram_write_addr(cost_write_addr)
+  if (Groups * GroupRows != Rows) begin : g_bad_rows
+    $error("dgv_nodeplane: Rows %0d is not a multiple of %0d", Rows, GroupRows);
+  end
+
+  logic                                               cost_valid;
+  logic [       RowWidth:0]                           cost_row;
+  logic [CostRingWidth-1:0]                           cost_ring;
+  logic [CostWordWidth-1:0]                           cost_word;
+  logic [         Rows-1:0][           CostWidth-1:0] lane_cost;
+  logic [       Rows/2-1:0]                           cost_write_en;
+  logic [       Rows/2-1:0][$clog2(CostRamDepth)-1:0] cost_write_addr;
+
+  dgv_np_cost u_cost (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cost_in     (cost_in),
+      .tile        (tile_const),
+      .writer_tile (writer_tile),
+      .start       (start),
+      .writer_reset(writer_reset),
+      .writer_next (writer_next),
+      .promote     (promote),
+      .tile_active (tile_active),
+      .flushing    (flushing),
+      .writer_free (writer_free),
+      .pairs_in    (pairs_in),
+      .pairs_freed (pairs_freed),
+      .write_valid (cost_valid),
+      .write_row   (cost_row),
+      .write_ring  (cost_ring),
+      .write_word  (cost_word)
   );
+
+  for (genvar k = 0; k < Groups; k++) begin : g_cost_group
+    dgv_np_group_cost #(
+        .Rows    (GroupRows),
+        .FirstRow(k * GroupRows)
+    ) u_cost (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .tile_rows     (tile_const.rows),
+        .tile_parity   (tile_const.parity),
+        .write_valid   (cost_valid),
+        .write_row     (cost_row),
+        .write_ring    (cost_ring),
+        .write_word    (cost_word),
+        .fetch_a       (fetch_a),
+        .fetch_b       (fetch_b),
+        .fetch_addr    (fetch_addr),
+        .col_half      (zig_cost.col_half),
+        .beat_s2       (beat_s2),
+        .beat_s3       (beat_s3),
+        .lane_cost     (lane_cost[k*GroupRows+:GroupRows]),
+        .ram_write_en  (cost_write_en[k*GroupRows/2+:GroupRows/2]),
+        .ram_write_addr(cost_write_addr[k*GroupRows/2+:GroupRows/2])
+    );
+  end
+
+  assign pe.cost = (NumPe * CostWidth)'(lane_cost);
 
   // ---------------------------------------------------------------------------
   // Message banks

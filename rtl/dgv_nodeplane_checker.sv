@@ -398,7 +398,6 @@ module dgv_nodeplane_checker
     int rows;
     int iterations;
     int range;
-    int high_offset;
     int pairs;
     bit keep_west;
     bit keep_east;
@@ -485,23 +484,22 @@ module dgv_nodeplane_checker
   // ---------------------------------------------------------------------------
   // Physical words
   // ---------------------------------------------------------------------------
-  int                    owner_tile  [     Banks] [ MsgBankDepth];
-  int                    owner_col   [     Banks] [ MsgBankDepth];
-  int                    owner_d     [     Banks] [ MsgBankDepth];
-  logic   [NumEdges-1:0] pending     [     Banks] [ MsgBankDepth];
-  int                    live_words  [     Banks];
+  int                    owner_tile [     Banks] [ MsgBankDepth];
+  int                    owner_col  [     Banks] [ MsgBankDepth];
+  int                    owner_d    [     Banks] [ MsgBankDepth];
+  logic   [NumEdges-1:0] pending    [     Banks] [ MsgBankDepth];
+  int                    live_words [     Banks];
   int                    peak_live;
-  int                    read_tile   [ReadLead+1] [        Banks];
-  int                    read_owner  [ReadLead+1] [        Banks];
-  int                    read_d      [ReadLead+1] [        Banks];
-  bit                    read_seen   [ReadLead+1] [        Banks];
-  longint                cost_owner  [      Rows] [CostRingDepth];
-  int                    cost_left   [longint];
+  int                    read_tile  [ReadLead+1] [        Banks];
+  int                    read_owner [ReadLead+1] [        Banks];
+  int                    read_d     [ReadLead+1] [        Banks];
+  bit                    read_seen  [ReadLead+1] [        Banks];
+  longint                cost_owner [      Rows] [CostRingDepth];
+  int                    cost_left  [longint];
   int                    cost_pairs;
   bit                    cost_taken;
   longint                cost_pair;
   int                    cost_row_q;
-  int                    cost_offset;
   int                    cost_reads;
 
   function automatic void clear_all();
@@ -582,17 +580,16 @@ module dgv_nodeplane_checker
       // New tile
       if (cmd_valid && cmd_ready) begin
         tile_t t;
-        t.serial      = serial++;
-        t.x0          = int'(cmd.x0);
-        t.y0          = int'(cmd.y0);
-        t.cols        = int'(cmd.cols);
-        t.rows        = int'(cmd.rows);
-        t.iterations  = int'(desc.iterations);
-        t.range       = int'(desc.disp_range);
-        t.high_offset = (int'(cmd.level) >= 2) ? TileHeight[cmd.level] : 0;
-        t.pairs       = (t.cols + 1) / 2;
-        t.keep_west   = (cmd.side[EdgeWest] != SideZero);
-        t.keep_east   = (cmd.side[EdgeEast] != SideZero);
+        t.serial     = serial++;
+        t.x0         = int'(cmd.x0);
+        t.y0         = int'(cmd.y0);
+        t.cols       = int'(cmd.cols);
+        t.rows       = int'(cmd.rows);
+        t.iterations = int'(desc.iterations);
+        t.range      = int'(desc.disp_range);
+        t.pairs      = (t.cols + 1) / 2;
+        t.keep_west  = (cmd.side[EdgeWest] != SideZero);
+        t.keep_east  = (cmd.side[EdgeEast] != SideZero);
         if (sweep_queue.size() == 0) begin
           sweep = t;
         end
@@ -659,11 +656,10 @@ module dgv_nodeplane_checker
         tile_t t;
         assert (cost_queue.size() != 0)
         else $fatal(1, "cost beat without a tile");
-        t           = cost_queue[0];
-        cost_pair   = pair_key(t.serial, (int'(cost_col) - t.x0) / 2);
-        cost_row_q  = int'(cost_row);
-        cost_offset = t.high_offset;
-        cost_reads  = ((int'(cost_col) - t.x0 + 1 < t.cols) ? 2 : 1) * t.iterations / 2;
+        t          = cost_queue[0];
+        cost_pair  = pair_key(t.serial, (int'(cost_col) - t.x0) / 2);
+        cost_row_q = int'(cost_row);
+        cost_reads = ((int'(cost_col) - t.x0 + 1 < t.cols) ? 2 : 1) * t.iterations / 2;
         assert ((int'(cost_col) - t.x0) / 2 == cost_pairs)
         else $error("cost beat of column %0d out of pair order", cost_col);
         if (int'(cost_row) == t.rows - 1 && int'(cost_d_base) + CostLanes >= t.range) begin
@@ -826,7 +822,7 @@ module dgv_nodeplane_checker
       ring = int'(cost_write_addr[g][CostRingWidth-1:0]);
       assert (cost_taken)
       else $error("cost RAM %0d written without a cost beat", g);
-      assert (s == cost_row_q || s == cost_row_q + cost_offset)
+      assert (s == cost_row_q)
       else $error("cost beat of row %0d written to row %0d", cost_row_q, s);
       if (cost_owner[s][ring] >= 0 && cost_owner[s][ring] != cost_pair) begin
         key = cost_key(s, cost_owner[s][ring]);
@@ -856,20 +852,13 @@ module dgv_nodeplane_checker
     z = in_zig;
     for (int r = 0; r < Rows; r++) begin
       if (z.on[r]) begin
-        for (int h = 0; h < 2; h++) begin
-          int     s;
-          longint key;
-          s = r + h * sweep.high_offset;
-          if (h == 1 && sweep.high_offset == 0) begin
-            continue;
-          end
-          key = cost_key(s, pair_key(sweep.serial, z.col[r] / 2));
-          assert (cost_left.exists(key) && cost_left[key] > 0)
-          else
-            $error("cost of row %0d column %0d read more often than its node updates", s, z.col[r]);
-          if (cost_left.exists(key)) begin
-            cost_left[key]--;
-          end
+        longint key;
+        key = cost_key(r, pair_key(sweep.serial, z.col[r] / 2));
+        assert (cost_left.exists(key) && cost_left[key] > 0)
+        else
+          $error("cost of row %0d column %0d read more often than its node updates", r, z.col[r]);
+        if (cost_left.exists(key)) begin
+          cost_left[key]--;
         end
       end
     end

@@ -17,10 +17,8 @@ package dgv_np_pkg;
   // ---------------------------------------------------------------------------
   // Cost store
   // ---------------------------------------------------------------------------
-  localparam int CostEntryWidth = 10;
-  localparam int CostHighWidth = CostWidth - CostEntryWidth;
   localparam int CostColumns = 2;
-  localparam int CostHalfWidth = CostLanes * CostEntryWidth;
+  localparam int CostHalfWidth = CostLanes * CostWidth;
   localparam int CostWordWidth = CostColumns * CostHalfWidth;
   localparam int CostRingDepth = 64;
   localparam int CostRingWidth = $clog2(CostRingDepth);

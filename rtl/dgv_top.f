@@ -39,6 +39,7 @@ rtl/dgv_cost.sv
 rtl/dgv_pyramid.sv
 rtl/dgv_np_addr.sv
 rtl/dgv_np_cost.sv
+rtl/dgv_np_group_cost.sv
 rtl/dgv_np_msgmem.sv
 rtl/dgv_np_norm.sv
 rtl/dgv_np_vimp.sv

@@ -13,6 +13,7 @@ rtl/dgv_fifo.sv
 rtl/dgv_fifo_checker.sv
 rtl/dgv_np_addr.sv
 rtl/dgv_np_cost.sv
+rtl/dgv_np_group_cost.sv
 rtl/dgv_np_msgmem.sv
 rtl/dgv_np_norm.sv
 rtl/dgv_np_vimp.sv
@@ -25,6 +26,7 @@ rtl/dgv_nodeplane.sv
 rtl/dgv_np_seq_checker.sv
 rtl/dgv_np_hexp_checker.sv
 rtl/dgv_nodeplane_checker.sv
+rtl/dgv_np_group_cost_checker.sv
 rtl/dgv_nodeplane_cover.sv
 rtl/dgv_recip_rom.sv
 rtl/dgv_pe.sv

@@ -10,6 +10,7 @@ rtl/dgv_ram_1rw.sv
 rtl/dgv_np_addr.sv
 rtl/dgv_np_seq.sv
 rtl/dgv_np_cost.sv
+rtl/dgv_np_group_cost.sv
 rtl/dgv_np_msgmem.sv
 rtl/dgv_np_norm.sv
 rtl/dgv_np_vimp.sv

@@ -3,6 +3,7 @@
 rtl/dgv_np_seq_checker.sv
 rtl/dgv_np_hexp_checker.sv
 rtl/dgv_nodeplane_checker.sv
+rtl/dgv_np_group_cost_checker.sv
 rtl/dgv_nodeplane_cover.sv
 dv/unit/nodeplane/tb_nodeplane_pkg.sv
 dv/unit/nodeplane/tb_nodeplane_macro.sv
