@@ -97,7 +97,8 @@ fix, and the test or run that covers it.
      - four-level job with the 9x7 census: 8-bit coarse sums saturate at every disparity, every disparity
        ties and the finer level is seeded towards zero
      - missed target (quality)
-     - coarse sums kept at full width and saturated at 32767; wide coarse costs use the idle row banks
+     - coarse sums kept at full width and saturated at 32767; every cost is stored at full width in its own
+       row's RAM
      - model self-check of the pyramid (test_arith); cost_level4 and cost_coarse_only, passing
    * - S3
      - 116 rows, H = 64, OV = 8: a tile at every pitch gives a third tile with an empty core, rows 112 to

@@ -329,8 +329,38 @@ T = 4 the fuller bank needs two positions of 128 words. A bank of 192 words, whi
 messages suggests, would overflow there.
 
 The cost store holds T + 3 columns, because the cost channel writes the next column pair while the back still
-reads. Its entry is 10 bits wide, which holds levels 0 and 1. At level l ≥ 2 a tile has at most 32 rows, and
-the idle row banks hold the upper bits of the wider coarse costs.
+reads. Each row pair has one RAM of 128 words, a ring of 64 words for each of its two rows. A word holds eight
+disparities of both columns of a pair as full 16-bit costs (256 bits), so every bit of a row's cost stays in
+its own row's RAM at every level. A RAM maps onto four register files of 128 words of 64 bits, which is 16 per
+lane group and 128 per engine. A second RAM for the upper six bits would take five register files per row
+pair.
+
+The store's core accepts the cost beats, keeps the ring accounting and registers each beat as one store word
+with its row and ring address. Every lane group (dgv_np_group_cost, 8 rows from FirstRow) writes the words of
+its own rows and reads its lanes' costs from its own RAMs, so no cost read leaves a group. The even row of a
+pair fetches a cycle before the odd row, with the address of its own column parity. The ports of the group
+part are listed below, with stages in group time (section 4.8.1). Every input may arrive any number of cycles
+late as long as all of them arrive equally late.
+
+==============================================  ====  =======  ======  ===========================================
+port                                            dir   bits     stage   content
+==============================================  ====  =======  ======  ===========================================
+tile_rows, tile_parity                          in    7, 1     tile    rows and column parity of the tile
+write_valid, write_row, write_ring, write_word  in    266      any     one store word, written in the cycle in
+                                                                       which it arrives
+fetch_a, fetch_b                                in    2        S0, S1  reads of the even and the odd row for a
+                                                                       group of eight disparities (the first
+                                                                       group of a zigzag two cycles earlier)
+fetch_addr                                      in    7        S0, S1  word address of each read
+col_half                                        in    2        S1, S2  column half of each column parity, held
+                                                                       for the zigzag
+beat_s2, beat_s3                                in    19 each  S2, S3  entry of the even and the odd row (d)
+lane_cost                                       out   128      S5      cost of each lane, from a register
+==============================================  ====  =======  ======  ===========================================
+
+The group checker (dgv_np_group_cost_checker) asserts that every RAM write carries a beat of the group's own
+rows and compares every lane's cost with a model that reads the lane's own row from a shadow of the group's
+writes.
 
 4.3 Processing element
 ----------------------
