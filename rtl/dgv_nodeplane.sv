@@ -244,64 +244,89 @@ module dgv_nodeplane
   // ---------------------------------------------------------------------------
   // Imports
   // ---------------------------------------------------------------------------
-  logic                                            vert_ok;
-  logic                                            horiz_ok;
-  logic [Rows/2-1:0][ MsgWidth-1:0]                pair_value;
-  logic [       1:0][     Rows-1:0][NormWidth-1:0] side_norm;
-  logic [       1:0][ MsgWidth-1:0]                horiz_value;
-  logic [       1:0][NormWidth-1:0]                horiz_norm;
-  logic                                            vert_take;
-  logic                                            vert_take_next;
-  logic                                            west_dead;
-  logic [       1:0]                               vert_loaded;
-  logic                                            horiz_take;
-  logic [  XWidth:0]                               horiz_columns;
+  logic                                                        vert_ok;
+  logic                                                        horiz_ok;
+  logic                                                        record_read_next;
+  logic [RecordAddrWidth-1:0]                                  record_read_addr;
+  logic                                                        import_write;
+  logic                                                        import_norm;
+  logic [RecordLaneWidth-1:0]                                  import_lane;
+  logic                                                        export_write_west;
+  logic                                                        export_write_east;
+  logic [RecordAddrWidth-1:0]                                  record_write_addr;
+  logic                                                        capture_beat;
+  logic [                1:0]                                  capture_row_bit;
+  logic [                1:0]                                  norm_sends;
+  logic [                1:0]                                  norm_row_bit;
+  logic [         Groups-1:0][AxiDataWidth-1:0]                group_drain_word;
+  logic [         Groups-1:0][   NormWidth-1:0]                group_drain_norm;
+  logic [   AxiDataWidth-1:0]                                  record_word;
+  logic [      NormWidth-1:0]                                  record_norm;
+  logic [         Rows/2-1:0][    MsgWidth-1:0]                pair_value;
+  logic [                1:0][        Rows-1:0][NormWidth-1:0] side_norm;
+  logic [                1:0][    MsgWidth-1:0]                horiz_ring_value;
+  logic [         Groups-1:0][             1:0][ MsgWidth-1:0] horiz_value;
+  logic [                1:0][   NormWidth-1:0]                horiz_norm;
+  logic                                                        vert_take;
+  logic                                                        vert_take_next;
+  logic                                                        west_dead;
+  logic [                1:0]                                  vert_loaded;
+  logic                                                        horiz_take;
+  logic [           XWidth:0]                                  horiz_columns;
 
   dgv_np_vimp #(
       .Rows(Rows)
   ) u_vimp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .vert_valid   (bnd.vert_valid),
-      .vert_ready   (bnd.vert_ready),
-      .vert_side    (bnd.vert_side),
-      .vert_pos     (bnd.vert_pos),
-      .vert_beat    (bnd.vert_beat),
-      .vert_data    (bnd.vert_data),
-      .tile         (tile_const),
-      .writer_tile  (writer_tile),
-      .writer_next  (writer_next),
-      .start        (start),
-      .promote      (promote),
-      .tile_active  (tile_active),
-      .flushing     (flushing),
-      .plan_zig     (plan_zig),
-      .launch       (launch),
-      .plan_ok      (vert_ok),
-      .beat_s2      (beat_s2),
-      .zig_s2       (zig_s2),
-      .pair_value   (pair_value),
-      .side_norm    (side_norm),
-      .beat_write   (beat_write),
-      .zig_write    (zig_write),
-      .out_msg      (pe.out_msg),
-      .norm_valid   (pe.norm_valid),
-      .out_norm     (pe.out_norm),
-      .export_ready (vert_export_ready),
-      .export_rows  (vert_export_rows),
-      .drain_req    (vert_drain_req),
-      .drain_side   (vert_drain_side),
-      .drain_row    (vert_drain_row),
-      .drain_beat   (drain_beat),
-      .drain_done   (vert_drain_done),
-      .drain_grant  (vert_drain_grant),
-      .drain_data   (vert_drain_data),
-      .take         (vert_take),
-      .take_next    (vert_take_next),
-      .west_dead    (west_dead),
-      .loaded       (vert_loaded),
-      .capture_full (vert_capture_full),
-      .capture_write(vert_capture_write)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .vert_valid     (bnd.vert_valid),
+      .vert_ready     (bnd.vert_ready),
+      .vert_side      (bnd.vert_side),
+      .vert_pos       (bnd.vert_pos),
+      .vert_beat      (bnd.vert_beat),
+      .tile           (tile_const),
+      .writer_tile    (writer_tile),
+      .writer_next    (writer_next),
+      .start          (start),
+      .promote        (promote),
+      .tile_active    (tile_active),
+      .flushing       (flushing),
+      .plan_zig       (plan_zig),
+      .launch         (launch),
+      .plan_ok        (vert_ok),
+      .beat_s2        (beat_s2),
+      .zig_s2         (zig_s2),
+      .read_next      (record_read_next),
+      .read_addr_next (record_read_addr),
+      .beat_write     (beat_write),
+      .zig_write      (zig_write),
+      .norm_valid     (pe.norm_valid),
+      .import_write   (import_write),
+      .import_norm    (import_norm),
+      .import_lane    (import_lane),
+      .write_west     (export_write_west),
+      .write_east     (export_write_east),
+      .write_addr     (record_write_addr),
+      .capture_beat   (capture_beat),
+      .capture_row_bit(capture_row_bit),
+      .norm_sends     (norm_sends),
+      .norm_row_bit   (norm_row_bit),
+      .export_ready   (vert_export_ready),
+      .export_rows    (vert_export_rows),
+      .drain_req      (vert_drain_req),
+      .drain_side     (vert_drain_side),
+      .drain_beat     (drain_beat),
+      .drain_done     (vert_drain_done),
+      .drain_grant    (vert_drain_grant),
+      .drain_data     (vert_drain_data),
+      .record_word    (record_word),
+      .record_norm    (record_norm),
+      .take           (vert_take),
+      .take_next      (vert_take_next),
+      .west_dead      (west_dead),
+      .loaded         (vert_loaded),
+      .capture_full   (vert_capture_full),
+      .capture_write  (vert_capture_write)
   );
 
   dgv_np_himp u_himp (
@@ -326,13 +351,82 @@ module dgv_nodeplane
       .beat_s2    (beat_s2),
       .zig_s2     (zig_s2),
       .beat_s3    (beat_s3),
-      .beat_write (beat_write),
-      .out_msg    (pe.out_msg),
-      .value      (horiz_value),
+      .value      (horiz_ring_value),
       .norm       (horiz_norm),
       .take       (horiz_take),
       .columns_in (horiz_columns)
   );
+
+  // Records and border copies of each lane group
+  for (genvar k = 0; k < Groups; k++) begin : g_record_group
+    localparam int FirstRow = k * GroupRows;
+
+    logic [1:0][GroupRows-1:0][NormWidth-1:0] group_side_norm;
+
+    dgv_np_group_records #(
+        .Rows    (GroupRows),
+        .FirstRow(FirstRow)
+    ) u_records (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .import_write   (import_write),
+        .import_norm    (import_norm),
+        .import_side    (bnd.vert_side),
+        .import_row     (bnd.vert_pos),
+        .import_lane    (import_lane),
+        .import_data    (bnd.vert_data),
+        .write_west     (export_write_west),
+        .write_east     (export_write_east),
+        .write_addr     (record_write_addr),
+        .capture_beat   (capture_beat),
+        .capture_lane   (beat_write.d[RecordLaneWidth-1:0]),
+        .capture_row_bit(capture_row_bit),
+        .out_msg        (pe.out_msg[FirstRow+:GroupRows]),
+        .norm_sends     (norm_sends),
+        .norm_row_bit   (norm_row_bit),
+        .norm_valid     (pe.norm_valid),
+        .out_norm       (pe.out_norm[FirstRow+:GroupRows]),
+        .read_next      (record_read_next),
+        .read_addr_next (record_read_addr),
+        .beat_s2        (beat_s2),
+        .pair_value     (pair_value[FirstRow/2+:GroupRows/2]),
+        .side_norm      (group_side_norm),
+        .drain_grant    (vert_drain_grant),
+        .drain_side     (vert_drain_side),
+        .drain_row      (vert_drain_row),
+        .drain_beat     (drain_beat),
+        .drain_word     (group_drain_word[k]),
+        .drain_norm     (group_drain_norm[k])
+    );
+
+    dgv_np_group_border #(
+        .Rows    (GroupRows),
+        .FirstRow(FirstRow)
+    ) u_border (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .tile_rows (tile_const.rows),
+        .beat_s2   (beat_s2),
+        .beat_s3   (beat_s3),
+        .beat_write(beat_write),
+        .out_msg   (pe.out_msg[FirstRow+:GroupRows]),
+        .ring_value(horiz_ring_value),
+        .value     (horiz_value[k])
+    );
+
+    for (genvar s = 0; s < 2; s++) begin : g_side
+      assign side_norm[s][FirstRow+:GroupRows] = group_side_norm[s];
+    end
+  end
+
+  always_comb begin
+    record_word = '0;
+    record_norm = '0;
+    for (int k = 0; k < Groups; k++) begin
+      record_word |= group_drain_word[k];
+      record_norm |= group_drain_norm[k];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Export order across tiles
@@ -412,15 +506,15 @@ module dgv_nodeplane
     outer_norm = '0;
     for (int r = 0; r < Rows; r++) begin
       if (beat_s4.second) begin
-        outer_msg[r][EdgeNorth] = kept[EdgeNorth] ? horiz_value[SideNorth] : '0;
-        outer_msg[r][EdgeSouth] = kept[EdgeSouth] ? horiz_value[SideSouth] : '0;
+        outer_msg[r][EdgeNorth] = kept[EdgeNorth] ? horiz_value[r/GroupRows][SideNorth] : '0;
+        outer_msg[r][EdgeSouth] = kept[EdgeSouth] ? horiz_value[r/GroupRows][SideSouth] : '0;
       end else begin
         outer_msg[r] = init_msg[r];
         if (imported[EdgeNorth]) begin
-          outer_msg[r][EdgeNorth] = horiz_value[SideNorth];
+          outer_msg[r][EdgeNorth] = horiz_value[r/GroupRows][SideNorth];
         end
         if (imported[EdgeSouth]) begin
-          outer_msg[r][EdgeSouth] = horiz_value[SideSouth];
+          outer_msg[r][EdgeSouth] = horiz_value[r/GroupRows][SideSouth];
         end
         if (imported[EdgeWest]) begin
           outer_msg[r][EdgeWest] = pair_value[r/2];

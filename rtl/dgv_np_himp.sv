@@ -1,6 +1,6 @@
 // =============================================================================
 // dgv_np_himp.sv
-// North and south import rings and border first-pass copies
+// North and south import rings
 // =============================================================================
 
 // Records of column c sit from beat c * B of their side's ring, B beats each,
@@ -40,11 +40,7 @@ module dgv_np_himp
     input np_zig_t  zig_s2,
     input np_beat_t beat_s3,
 
-    // First-pass values on border edges, for the second pass
-    input np_beat_t                                         beat_write,
-    input logic     [NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] out_msg,
-
-    // Stage 4 values and the zigzag's norms
+    // Stage 4 first-pass values and the zigzag's norms
     output logic [1:0][ MsgWidth-1:0] value,
     output logic [1:0][NormWidth-1:0] norm,
 
@@ -58,7 +54,7 @@ module dgv_np_himp
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{tile, beat_s1, beat_s2, beat_s3, beat_write, zig_s1, zig_s2, plan_zig};
+  assign unused_inputs = ^{tile, beat_s1, beat_s2, beat_s3, zig_s1, zig_s2, plan_zig};
 
   // ---------------------------------------------------------------------------
   // Writer
@@ -208,56 +204,11 @@ module dgv_np_himp
   end
 
   // ---------------------------------------------------------------------------
-  // First-pass copies of the north and south border edges
-  // ---------------------------------------------------------------------------
-  // The edge between a border lane and the row outside has no bank slot, so
-  // its first-pass values wait here for the second pass of the same zigzag.
-  logic [             1:0][MsgWidth-1:0] copy_in;
-  logic [             1:0][MsgWidth-1:0] copy_out;
-  logic                                  copy_read;
-  logic [DispIdxWidth-1:0]               copy_addr;
-
-  assign copy_in[SideNorth] = out_msg[0][EdgeNorth];
-  assign copy_in[SideSouth] = out_msg[tile.rows[RowWidth-1:0]-RowWidth'(1)][EdgeSouth];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      copy_read <= 1'b0;
-    end else begin
-      copy_read <= beat_s2.valid && beat_s2.second;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    copy_addr <= beat_s2.d;
-  end
-
-  dgv_ram_1r1w #(
-      .Width(2 * MsgWidth),
-      .Depth(MaxDisp)
-  ) u_copy (
-      .clk       (clk),
-      .write_en  (beat_write.valid && !beat_write.second),
-      .write_addr(beat_write.d),
-      .write_data(copy_in),
-      .write_mask('1),
-      .read_en   (copy_read),
-      .read_addr (copy_addr),
-      .read_data (copy_out)
-  );
-
-  // ---------------------------------------------------------------------------
   // Stage 4 values
   // ---------------------------------------------------------------------------
-  logic second_s4;
-
-  always_ff @(posedge clk) begin
-    second_s4 <= beat_s3.second;
-  end
-
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      value[s] = second_s4 ? copy_out[s] : read_data[s][lane_s4*MsgWidth+:MsgWidth];
+      value[s] = read_data[s][lane_s4*MsgWidth+:MsgWidth];
       norm[s]  = norm_held[s];
     end
   end

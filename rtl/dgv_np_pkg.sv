@@ -42,6 +42,8 @@ package dgv_np_pkg;
   localparam int RecordValues = AxiDataWidth / MsgWidth;
   localparam int ValueBeats = MaxDisp / RecordValues;
   localparam int ValueBeatWidth = $clog2(ValueBeats);
+  localparam int RecordLaneWidth = $clog2(RecordValues);
+  localparam int RecordAddrWidth = 3 + ValueBeatWidth;
   localparam int HorizRingDepth = 256;
   localparam int HorizAddrWidth = $clog2(HorizRingDepth);
   localparam int SideWest = 0;

@@ -1,13 +1,14 @@
 // =============================================================================
 // dgv_np_vimp.sv
-// West and east import and export records
+// West and east record control of the store core
 // =============================================================================
 
 // A zigzag spans two adjacent columns, so it reads either west or east imports
 // (both only in a tile of one or two columns, which has an image edge on one
 // side), and only one row of each row pair is at a given column. Each row pair
 // therefore shares one RAM, which holds the pair's imports in one half and its
-// exports in the other.
+// exports in the other. The RAMs sit in the lane groups, and this module sends
+// them their write, read and drain controls.
 module dgv_np_vimp
   import dgv_pkg::*;
   import dgv_np_pkg::*;
@@ -23,7 +24,6 @@ module dgv_np_vimp
     input  logic                    vert_side,
     input  logic [    RowWidth-1:0] vert_pos,
     input  logic [BndBeatWidth-1:0] vert_beat,
-    input  logic [AxiDataWidth-1:0] vert_data,
 
     // Tiles
     input np_tile_t tile,
@@ -39,29 +39,40 @@ module dgv_np_vimp
     input  logic    launch,
     output logic    plan_ok,
 
-    // Import reads, stage 2 to stage 4
-    input  np_beat_t                                           beat_s2,
-    input  np_zig_t                                            zig_s2,
-    output logic     [Rows/2-1:0][MsgWidth-1:0]                pair_value,
-    output logic     [       1:0][    Rows-1:0][NormWidth-1:0] side_norm,
+    // Import reads at stage 2
+    input  np_beat_t                       beat_s2,
+    input  np_zig_t                        zig_s2,
+    output logic                           read_next,
+    output logic     [RecordAddrWidth-1:0] read_addr_next,
 
     // Write-back of the senders' last updates
-    input np_beat_t                                          beat_write,
-    input np_zig_t                                           zig_write,
-    input logic     [NumPe-1:0][NumEdges-1:0][ MsgWidth-1:0] out_msg,
-    input logic                                              norm_valid,
-    input logic     [NumPe-1:0][NumEdges-1:0][NormWidth-1:0] out_norm,
+    input np_beat_t beat_write,
+    input np_zig_t  zig_write,
+    input logic     norm_valid,
+
+    // Group RAM writes and captures
+    output logic                       import_write,
+    output logic                       import_norm,
+    output logic [RecordLaneWidth-1:0] import_lane,
+    output logic                       write_west,
+    output logic                       write_east,
+    output logic [RecordAddrWidth-1:0] write_addr,
+    output logic                       capture_beat,
+    output logic [                1:0] capture_row_bit,
+    output logic [                1:0] norm_sends,
+    output logic [                1:0] norm_row_bit,
 
     // Export records to the stream
     output logic [             1:0]             export_ready,
     output logic [             1:0][RowWidth:0] export_rows,
     input  logic                                drain_req,
     input  logic                                drain_side,
-    input  logic [    RowWidth-1:0]             drain_row,
     input  logic [BndBeatWidth-1:0]             drain_beat,
     input  logic                                drain_done,
     output logic                                drain_grant,
     output logic [AxiDataWidth-1:0]             drain_data,
+    input  logic [AxiDataWidth-1:0]             record_word,
+    input  logic [   NormWidth-1:0]             record_norm,
 
     // Checker probes
     output logic       take,
@@ -73,16 +84,13 @@ module dgv_np_vimp
 );
 
   localparam int Pairs = Rows / 2;
-  localparam int RamAddrWidth = 3 + ValueBeatWidth;
-  localparam int Depth = 2 ** RamAddrWidth;
-  localparam int LaneWidth = $clog2(RecordValues);
+  localparam int LaneWidth = RecordLaneWidth;
 
   typedef logic [RecordValues-1:0][MsgWidth-1:0] beat_t;
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{tile, plan_zig, beat_s2, zig_s2, writer_tile, beat_write, zig_write,
-                           out_msg, out_norm};
+  assign unused_inputs = ^{tile, plan_zig, beat_s2, zig_s2, writer_tile, beat_write, zig_write};
 
   // ---------------------------------------------------------------------------
   // Tile state
@@ -218,22 +226,16 @@ module dgv_np_vimp
   logic [DispCntWidth-1:0] write_range;
 
   assign write_range = current_open ? tile.disp_range : writer_tile.disp_range;
-
-  always_ff @(posedge clk) begin
-    if (take && (vert_beat == BndBeatWidth'(write_range >> 3))) begin
-      side_norm[vert_side][vert_pos] <= vert_data[write_range[LaneWidth-1:0]*MsgWidth+:MsgWidth];
-    end
-  end
+  assign import_norm = take && (vert_beat == BndBeatWidth'(write_range >> 3));
+  assign import_lane = write_range[LaneWidth-1:0];
 
   // ---------------------------------------------------------------------------
   // Import read address (stage 2 to 3)
   // ---------------------------------------------------------------------------
-  logic                 use_west;
-  logic                 use_east;
-  logic                 offset;
-  logic                 read_en;
-  logic [LaneWidth-1:0] lane_s3;
-  logic [LaneWidth-1:0] lane_s4;
+  logic use_west;
+  logic use_east;
+  logic offset;
+  logic read_en;
 
   always_comb begin
     column_t last_col;
@@ -244,47 +246,39 @@ module dgv_np_vimp
     offset = use_west ? zig_s2.left[0] : (last_col[0] ^ zig_s2.left[0]);
   end
 
+  assign read_next = beat_s2.valid && !beat_s2.second && (use_west || use_east);
+  assign read_addr_next = {
+    1'b0, use_east, offset ^ tile.parity, beat_s2.d[DispIdxWidth-1:LaneWidth]
+  };
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_en <= 1'b0;
     end else begin
-      read_en <= beat_s2.valid && !beat_s2.second && (use_west || use_east);
+      read_en <= read_next;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    lane_s3 <= beat_s2.d[LaneWidth-1:0];
-    lane_s4 <= lane_s3;
   end
 
   // ---------------------------------------------------------------------------
   // Export capture
   // ---------------------------------------------------------------------------
   // Each sender's eight values of a record beat gather in a register per row
-  // pair and side, one cycle after the write-back. The west beat is written in
-  // the cycle it completes, and the east beat, which can complete in the same
-  // cycle, one cycle later from its register. The senders of a zigzag are
-  // registered too, which is early enough because captures come from the
-  // second pass.
-  logic  [             1:0]                           write_sends;
-  logic  [             1:0]                           write_offset;
-  logic  [             1:0]                           write_row_bit;
-  logic  [             1:0]                           sends_q;
-  logic  [             1:0]                           row_bit_q;
-  logic                                               capture_beat;
-  logic                                               group_end;
-  logic                                               beat_q;
-  logic                                               end_q;
-  logic  [DispIdxWidth-1:0]                           d_q;
-  logic  [             1:0][Pairs-1:0][ MsgWidth-1:0] value_q;
-  beat_t [             1:0][Pairs-1:0]                gather;
-  beat_t [       Pairs-1:0]                           west_word;
-  logic                                               east_pending;
-  logic  [             1:0]                           norm_sends;
-  logic  [             1:0]                           norm_row_bit;
-  logic  [             1:0][ Rows-1:0]                captured;
-  logic  [             1:0][ Rows-1:0][NormWidth-1:0] export_norm;
-  logic  [             1:0][ Rows-1:0]                row_mask;
+  // pair and side in the lane groups, one cycle after the write-back. The west
+  // beat is written in the cycle it completes, and the east beat, which can
+  // complete in the same cycle, one cycle later from its register. The senders
+  // of a zigzag are registered too, which is early enough because captures
+  // come from the second pass.
+  logic [                     1:0]           write_sends;
+  logic [                     1:0]           write_offset;
+  logic [                     1:0]           write_row_bit;
+  logic [                     1:0]           sends_q;
+  logic [                     1:0]           row_bit_q;
+  logic                                      group_end;
+  logic                                      end_q;
+  logic [DispIdxWidth-1:LaneWidth]           d_q;
+  logic                                      east_pending;
+  logic [                     1:0][Rows-1:0] captured;
+  logic [                     1:0][Rows-1:0] row_mask;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -294,16 +288,15 @@ module dgv_np_vimp
   end
 
   assign capture_beat = beat_write.valid && beat_write.second;
+  assign capture_row_bit = write_row_bit;
   assign group_end = capture_beat && (beat_write.descending ? (beat_write.d[LaneWidth-1:0] == '0)
       : ((beat_write.d[LaneWidth-1:0] == '1) || (beat_write.d == DispIdxWidth'(tile.disp_range - 1))));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      beat_q       <= 1'b0;
       end_q        <= 1'b0;
       east_pending <= 1'b0;
     end else begin
-      beat_q       <= capture_beat;
       end_q        <= group_end;
       east_pending <= end_q && sends_q[SideEast];
     end
@@ -312,28 +305,7 @@ module dgv_np_vimp
   always_ff @(posedge clk) begin
     sends_q   <= write_sends;
     row_bit_q <= write_row_bit;
-    d_q       <= beat_write.d;
-    for (int m = 0; m < Pairs; m++) begin
-      value_q[SideWest][m] <= out_msg[2*m+int'(row_bit_q[SideWest])][EdgeWest];
-      value_q[SideEast][m] <= out_msg[2*m+int'(row_bit_q[SideEast])][EdgeEast];
-    end
-  end
-
-  always_comb begin
-    for (int m = 0; m < Pairs; m++) begin
-      west_word[m] = gather[SideWest][m];
-      west_word[m][d_q[LaneWidth-1:0]] = value_q[SideWest][m];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_q) begin
-      for (int s = 0; s < 2; s++) begin
-        for (int m = 0; m < Pairs; m++) begin
-          gather[s][m][d_q[LaneWidth-1:0]] <= value_q[s][m];
-        end
-      end
-    end
+    d_q       <= beat_write.d[DispIdxWidth-1:LaneWidth];
   end
 
   // The senders' norms follow the zigzag's last write-back beat
@@ -341,19 +313,6 @@ module dgv_np_vimp
     if (beat_write.valid && beat_write.last) begin
       norm_sends   <= sends_q;
       norm_row_bit <= row_bit_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (norm_valid) begin
-      for (int s = 0; s < 2; s++) begin
-        if (norm_sends[s]) begin
-          for (int m = 0; m < Pairs; m++) begin
-            export_norm[s][2*m+int'(norm_row_bit[s])] <=
-                out_norm[2*m+int'(norm_row_bit[s])][(s == SideWest) ? EdgeWest : EdgeEast];
-          end
-        end
-      end
     end
   end
 
@@ -395,153 +354,52 @@ module dgv_np_vimp
   assign export_ready = capture_full;
 
   // ---------------------------------------------------------------------------
-  // Row-pair RAMs
+  // Row-pair RAM writes
   // ---------------------------------------------------------------------------
   // Write priority: the west export beat, the east export beat, then imports.
   // Reads of the sweep come first, and the export stream takes the free cycles.
   // An import is written the cycle after it is taken, so it is refused when an
   // export beat will be written then.
-  localparam int GroupPairs = 4;
-  localparam int Groups = (Pairs + GroupPairs - 1) / GroupPairs;
-
-  logic                    west_write;
-  logic                    west_write_next;
-  logic                    east_write_next;
-  logic                    import_write;
-  logic [RamAddrWidth-1:0] write_addr_next;
-  logic [       Pairs-1:0] pair_write_en;
+  logic west_write;
 
   assign west_write = end_q && sends_q[SideWest];
   assign capture_write = {east_pending, west_write};
-  assign west_write_next = group_end && write_sends[SideWest];
-  assign east_write_next = end_q && sends_q[SideEast];
-  assign export_write_next = west_write_next || east_write_next;
+  assign write_west = group_end && write_sends[SideWest];
+  assign write_east = end_q && sends_q[SideEast];
+  assign export_write_next = write_west || write_east;
   assign import_write = take && (vert_beat < BndBeatWidth'(ValueBeats));
   assign drain_grant = drain_req && !read_en;
 
   always_comb begin
-    if (west_write_next) begin
-      write_addr_next = {
+    if (write_west) begin
+      write_addr = {
         1'b1, 1'(SideWest), write_row_bit[SideWest], beat_write.d[DispIdxWidth-1:LaneWidth]
       };
-    end else if (east_write_next) begin
-      write_addr_next = {1'b1, 1'(SideEast), row_bit_q[SideEast], d_q[DispIdxWidth-1:LaneWidth]};
+    end else if (write_east) begin
+      write_addr = {1'b1, 1'(SideEast), row_bit_q[SideEast], d_q};
     end else begin
-      write_addr_next = {1'b0, vert_side, vert_pos[0], vert_beat[ValueBeatWidth-1:0]};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pair_write_en <= '0;
-    end else begin
-      for (int m = 0; m < Pairs; m++) begin
-        pair_write_en[m] <= export_write_next
-            || (import_write && (vert_pos[RowWidth-1:1] == (RowWidth - 1)'(m)));
-      end
-    end
-  end
-
-  logic [       Pairs-1:0][AxiDataWidth-1:0] read_data;
-  logic [RamAddrWidth-1:0]                   drain_addr;
-  logic [    RowWidth-2:0]                   drain_pair;
-
-  assign drain_addr = {1'b1, drain_side, drain_row[0], drain_beat[ValueBeatWidth-1:0]};
-
-  // Each group of four row pairs (eight macros) has its own copy of the write
-  // controls, the import data and the sweep's read address, because one net
-  // to every macro misses the clock. The keep attribute stops synthesis from
-  // merging the copies.
-  for (genvar g = 0; g < Groups; g++) begin : g_group
-    logic                    group_west;
-    logic                    group_east;
-    logic [RamAddrWidth-1:0] group_write_addr;
-    logic [AxiDataWidth-1:0] group_import;
-    logic                    group_read_en;
-    logic [RamAddrWidth-1:0] group_read_addr;
-
-    (* keep *)
-    always_ff @(posedge clk) begin
-      group_west <= west_write_next;
-      group_east <= east_write_next;
-      group_write_addr <= write_addr_next;
-      group_import <= vert_data;
-      group_read_addr <= {
-        1'b0, use_east, offset ^ tile.parity, beat_s2.d[DispIdxWidth-1:LaneWidth]
-      };
-    end
-
-    (* keep *)
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        group_read_en <= 1'b0;
-      end else begin
-        group_read_en <= beat_s2.valid && !beat_s2.second && (use_west || use_east);
-      end
-    end
-
-    for (genvar k = 0; k < GroupPairs; k++) begin : g_pair
-      localparam int M = g * GroupPairs + k;
-
-      if (M < Pairs) begin : g_built
-        logic                    ram_read_en;
-        logic [RamAddrWidth-1:0] ram_read_addr;
-        logic [AxiDataWidth-1:0] write_data;
-
-        assign write_data = group_west ? west_word[M] : group_east ? gather[SideEast][M] : group_import;
-        assign ram_read_en = group_read_en
-            || (drain_grant && (drain_row[RowWidth-1:1] == (RowWidth - 1)'(M)));
-        assign ram_read_addr = group_read_en ? group_read_addr : drain_addr;
-
-        dgv_ram_1r1w #(
-            .Width(AxiDataWidth),
-            .Depth(Depth)
-        ) u_ram (
-            .clk       (clk),
-            .write_en  (pair_write_en[M]),
-            .write_addr(group_write_addr),
-            .write_data(write_data),
-            .write_mask('1),
-            .read_en   (ram_read_en),
-            .read_addr (ram_read_addr),
-            .read_data (read_data[M])
-        );
-
-        assign pair_value[M] = read_data[M][lane_s4*MsgWidth+:MsgWidth];
-      end
+      write_addr = {1'b0, vert_side, vert_pos[0], vert_beat[ValueBeatWidth-1:0]};
     end
   end
 
   // ---------------------------------------------------------------------------
   // Export beats: values, then the norm, then zeros
   // ---------------------------------------------------------------------------
-  logic [   NormWidth-1:0] drain_norm;
   logic [BndBeatWidth-1:0] drain_beat_q;
 
   always_ff @(posedge clk) begin
     if (drain_grant) begin
-      drain_pair   <= drain_row[RowWidth-1:1];
       drain_beat_q <= drain_beat;
-      for (int r = 0; r < Rows; r++) begin
-        if (drain_row == RowWidth'(r)) begin
-          drain_norm <= export_norm[drain_side][r];
-        end
-      end
     end
   end
 
   always_comb begin
     beat_t word;
-    word = '0;
-    for (int m = 0; m < Pairs; m++) begin
-      if (drain_pair == (RowWidth - 1)'(m)) begin
-        word = read_data[m];
-      end
-    end
+    word = record_word;
     for (int k = 0; k < RecordValues; k++) begin
       if (drain_beat_q == BndBeatWidth'(tile.disp_range >> LaneWidth)) begin
         if (k == int'(tile.disp_range[LaneWidth-1:0])) begin
-          word[k] = drain_norm;
+          word[k] = record_norm;
         end else if (k > int'(tile.disp_range[LaneWidth-1:0])) begin
           word[k] = '0;
         end
