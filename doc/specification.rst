@@ -513,26 +513,79 @@ alternately. A side's burst grows until it holds 16 beats, reaches a 4 KB bounda
 burst is shorter than four beats only at the end of a side or of a page. The boundary suite (make test
 SUITE=boundary) checks this rule on every export burst. These take seven macros of 128 words of 128 bits per engine.
 
-The boundary storage of the store is listed below. It adds about 624 Kbit in 88 macros per engine.
+The boundary storage of the store is listed below. It adds about 638 Kbit in 88 macros per engine.
 
 =====================  ==================================================================================
 storage                organisation
 =====================  ==================================================================================
-west and east records  one RAM of 128 words of 128 bits per row pair (64 macros), imports in one half and
-                       exports in the other; the next tile's west records are taken once the sweep has
-                       left column 0
-north and south        import rings of 256 beats per side, filled ahead of the front and freed behind the
-records                back, export slots for 8 columns per side, and a copy of the first-pass values of
-                       the border edges for the second pass
+west and east records  one RAM of 128 words of 128 bits per row pair in its lane group (8 macros per group,
+                       64 per engine), imports in one half and exports in the other; the next tile's west
+                       records are taken once the sweep has left column 0
+north and south        import rings of 256 beats per side in the core, filled ahead of the front and freed
+records                behind the back, and export slots for 8 columns per side
+border copies          the first-pass values of the border edges, 128 values of 16 bits for each edge in
+                       flops, a south copy in every lane group and a north copy in the group of row 0
 seed window            32 parent columns of up to 34 parent seeds
 =====================  ==================================================================================
 
-The 64 macros of the west and east records are fed in groups of four row pairs (eight macros). Each group
-has its own registers for the write address and the write selects, the import data and the sweep's read
-address, because one net to all 64 macros misses the clock at the slow corner. The copies carry the keep
-attribute, so synthesis does not merge them. An import beat is written in the cycle after the store takes
-it, and the store refuses an import beat in the cycle before an export beat is written. The first read of an
-import comes several cycles after its side is marked loaded, so the write lands in time.
+The west and east records of a lane group are held in dgv_np_group_records beside its rows. The core part
+(dgv_np_vimp) takes the import beats, keeps the side state and the launch gate, chooses between export and
+import writes, and sends every group the write selects and address, the import beat, the sweep's read
+address and the drain requests. Each group registers the write controls, the import data and the read
+address once at its edge, because one net to all 64 macros misses the clock at the slow corner. These
+registers carry the keep attribute, so synthesis does not merge the copies of different groups. A group
+also keeps the import norms of its rows, gathers the export values and norms of its own senders and forms
+the import value of each row pair at S4. An import beat is written in the cycle after the store takes it,
+and the store refuses an import beat in the cycle before an export beat is written. The first read of an
+import comes several cycles after its side is marked loaded, so the write lands in time. A group returns a
+drain word and norm of zero unless the drained row is one of its own, and the core ORs the groups' words and
+inserts the norm and the zero padding of the record's last value beat. The ports of the group part are listed
+below, with stages in group time (section 4.8.1). Ports of the import stream and of the export drain follow
+those streams and are marked with their names instead of a stage.
+
+================================================  ====  ===========  =======  ================================
+port                                              dir   bits         stage    content
+================================================  ====  ===========  =======  ================================
+import_write, import_norm, import_side,           in    1, 1, 1, 6,  import   import beat taken by the core,
+import_row, import_lane, import_data                    3, 128                written in the next cycle, or
+                                                                              its norm, kept per row
+write_west, write_east, write_addr                in    1, 1, 7      W, W+1   export beat written in the next
+                                                                              cycle, west before east
+capture_beat, capture_lane, capture_row_bit       in    1, 3, 2      W        second-pass write-back beat and
+                                                                              the sender row bit of each side
+out_msg                                           in    512          W        write-back of the group's lanes
+norm_sends, norm_row_bit                          in    2, 2         W        sides and sender row bits of
+                                                                              the zigzag's norms, held from
+                                                                              its last write-back beat
+norm_valid, out_norm                              in    1, 512       N        norms of the group's lanes
+read_next, read_addr_next, beat_s2                in    1, 7, 19     S2       sweep read of the import
+                                                                              records and its value (d)
+pair_value                                        out   64           S4       import value of each row pair
+side_norm                                         out   256          import   import norm of each row and
+                                                                              side, from registers
+drain_grant, drain_side, drain_row, drain_beat    in    1, 1, 6, 5   drain    read of an export record beat
+drain_word, drain_norm                            out   128, 16      drain+1  record beat and sender norm
+================================================  ====  ===========  =======  ================================
+
+The edge between a border lane and the row outside has no bank slot, so its first-pass values are copied at
+W of every first-pass beat and read back at S3 of the second-pass beat of the same disparity. The copy sits
+in the group that holds the edge row (dgv_np_group_border), because a copy in the core would come back
+2 · ChainHops + 2 cycles late and the south edge row would read the values of the previous zigzag. The
+group of row 0 keeps the north copy. The tile's last row can be in any group, so every group keeps a south
+copy and writes it while it holds that row. At S4 the group passes on the core's ring value in the first
+pass and its own copy in the second. Its ports are listed below.
+
+================================  ====  =====  =====  ====================================================
+port                              dir   bits   stage  content
+================================  ====  =====  =====  ====================================================
+tile_rows                         in    7      tile   rows of the tile, which give the south edge row
+beat_write                        in    19     W      write-back beat, whose first pass is copied
+out_msg                           in    512    W      write-back of the group's lanes
+beat_s2                           in    19     S2     second-pass read address (d)
+beat_s3                           in    19     S3     pass of the beat
+ring_value                        in    32     S4     north and south values of the core's import rings
+value                             out   32     S4     outer north and south value of the group's lanes
+================================  ====  =====  =====  ====================================================
 
 In a seeded tile the store forms the initial message min(s · abs(d − seed), K) with a norm of 0 for every
 level-1 read and every SideInit edge, from the parent seed of the sending node. The seed window spans the
