@@ -272,6 +272,77 @@ module dgv_np_core
       .columns_in (horiz_columns)
   );
 
+  // Records and border copies of each lane group
+  for (genvar k = 0; k < Groups; k++) begin : g_record_group
+    localparam int FirstRow = k * GroupRows;
+
+    logic [1:0][GroupRows-1:0][NormWidth-1:0] group_side_norm;
+
+    dgv_np_group_records #(
+        .Rows    (GroupRows),
+        .FirstRow(FirstRow)
+    ) u_records (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .import_write   (import_write),
+        .import_norm    (import_norm),
+        .import_side    (bnd.vert_side),
+        .import_row     (bnd.vert_pos),
+        .import_lane    (import_lane),
+        .import_data    (bnd.vert_data),
+        .write_west     (export_write_west),
+        .write_east     (export_write_east),
+        .write_addr     (record_write_addr),
+        .capture_beat   (capture_beat),
+        .capture_lane   (beat_write.d[RecordLaneWidth-1:0]),
+        .capture_row_bit(capture_row_bit),
+        .out_msg        (pe.out_msg[FirstRow+:GroupRows]),
+        .norm_sends     (norm_sends),
+        .norm_row_bit   (norm_row_bit),
+        .norm_valid     (pe.norm_valid),
+        .out_norm       (pe.out_norm[FirstRow+:GroupRows]),
+        .read_next      (record_read_next),
+        .read_addr_next (record_read_addr),
+        .beat_s2        (beat_s2),
+        .pair_value     (pair_value[FirstRow/2+:GroupRows/2]),
+        .side_norm      (group_side_norm),
+        .drain_grant    (vert_drain_grant),
+        .drain_side     (vert_drain_side),
+        .drain_row      (vert_drain_row),
+        .drain_beat     (drain_beat),
+        .drain_word     (group_drain_word[k]),
+        .drain_norm     (group_drain_norm[k])
+    );
+
+    dgv_np_group_border #(
+        .Rows    (GroupRows),
+        .FirstRow(FirstRow)
+    ) u_border (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .tile_rows (tile_const.rows),
+        .beat_s2   (beat_s2),
+        .beat_s3   (beat_s3),
+        .beat_write(beat_write),
+        .out_msg   (pe.out_msg[FirstRow+:GroupRows]),
+        .ring_value(horiz_ring_value),
+        .value     (horiz_value[k])
+    );
+
+    for (genvar s = 0; s < 2; s++) begin : g_side
+      assign side_norm[s][FirstRow+:GroupRows] = group_side_norm[s];
+    end
+  end
+
+  always_comb begin
+    record_word = '0;
+    record_norm = '0;
+    for (int k = 0; k < Groups; k++) begin
+      record_word |= group_drain_word[k];
+      record_norm |= group_drain_norm[k];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Export order across tiles
   // ---------------------------------------------------------------------------

@@ -17,10 +17,8 @@ package dgv_np_pkg;
   // ---------------------------------------------------------------------------
   // Cost store
   // ---------------------------------------------------------------------------
-  localparam int CostEntryWidth = 10;
-  localparam int CostHighWidth = CostWidth - CostEntryWidth;
   localparam int CostColumns = 2;
-  localparam int CostHalfWidth = CostLanes * CostEntryWidth;
+  localparam int CostHalfWidth = CostLanes * CostWidth;
   localparam int CostWordWidth = CostColumns * CostHalfWidth;
   localparam int CostRingDepth = 64;
   localparam int CostRingWidth = $clog2(CostRingDepth);
@@ -44,6 +42,8 @@ package dgv_np_pkg;
   localparam int RecordValues = AxiDataWidth / MsgWidth;
   localparam int ValueBeats = MaxDisp / RecordValues;
   localparam int ValueBeatWidth = $clog2(ValueBeats);
+  localparam int RecordLaneWidth = $clog2(RecordValues);
+  localparam int RecordAddrWidth = 3 + ValueBeatWidth;
   localparam int HorizRingDepth = 256;
   localparam int HorizAddrWidth = $clog2(HorizRingDepth);
   localparam int SideWest = 0;
@@ -93,8 +93,6 @@ package dgv_np_pkg;
     logic [RowWidth:0]        core_row1;
     logic                     parity;
     logic [GroupCntWidth-1:0] groups;
-    logic                     wide;
-    logic [RowWidth:0]        high_offset;
     logic [PairWidth-1:0]     pairs;
     logic [CostRingWidth-1:0] ring_base;
     logic [FrontWidth-1:0]    last_front;
@@ -197,7 +195,48 @@ package dgv_np_pkg;
     logic [SlopeWidth-1:0]    slope;
     logic [TruncWidth-1:0]    trunc;
     logic [RecipWidth-1:0]    recip;
+    logic [OverlapWidth-1:0]  overlap;
+    logic                     seeded;
+    logic                     y0_odd;
+    logic                     top;
   } np_group_tile_t;
+
+  typedef struct packed {
+    logic                            write;
+    logic [RowWidth:0]               row;
+    logic [CostRingWidth-1:0]        ring;
+    logic                            fetch_a;
+    logic                            fetch_b;
+    logic [$clog2(CostRamDepth)-1:0] fetch_addr;
+    logic [1:0]                      col_half;
+  } np_cost_control_t;
+
+  typedef struct packed {
+    logic                       import_write;
+    logic                       import_norm;
+    logic                       import_side;
+    logic [RowWidth-1:0]        import_row;
+    logic [RecordLaneWidth-1:0] import_lane;
+    logic                       write_west;
+    logic                       write_east;
+    logic [RecordAddrWidth-1:0] write_addr;
+    logic                       capture_beat;
+    logic [1:0]                 capture_row_bit;
+    logic [1:0]                 norm_sends;
+    logic [1:0]                 norm_row_bit;
+    logic                       read_next;
+    logic [RecordAddrWidth-1:0] read_addr_next;
+    logic                       drain_grant;
+    logic                       drain_side;
+    logic [RowWidth-1:0]        drain_row;
+    logic [BndBeatWidth-1:0]    drain_beat;
+  } np_record_control_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic [1:0] column;
+    logic       left_odd;
+  } np_term_control_t;
 
   typedef struct packed {
     np_beat_t             beat;
@@ -207,6 +246,9 @@ package dgv_np_pkg;
     logic                 plan_prefetch;
     logic [DiagWidth-1:0] plan_diag;
     logic                 launch;
+    np_cost_control_t     cost;
+    np_record_control_t   record;
+    np_term_control_t     term;
   } np_control_t;
 
   // ---------------------------------------------------------------------------

@@ -142,7 +142,6 @@ module dgv_np_seq
     tile_next.level_width = tile_port.cmd.level_width;
     tile_next.level_height = tile_port.cmd.level_height;
     tile_next.groups = GroupCntWidth'((tile_port.desc.disp_range + 8'd7) >> 3);
-    tile_next.wide = (tile_port.cmd.level >= LevelWidth'(2));
     tile_next.pairs = PairWidth'(({1'b0, tile_port.cmd.cols} + (XWidth + 1)'(1)) >> 1);
     tile_next.ring_base = ring_base;
     tile_next.last_front  = tile_port.cmd.cols[0]
@@ -150,12 +149,6 @@ module dgv_np_seq
         : FrontWidth'(tile_port.cmd.cols) - 1 + FrontWidth'(tile_port.desc.iterations);
     tile_next.period      = PeriodWidth'({tile_port.desc.disp_range, 1'b0})
         + PeriodWidth'((PeNormLatency > PeNormSkew) ? PeNormLatency - PeNormSkew : 0);
-    unique case (tile_port.cmd.level)
-      3'd2:    tile_next.high_offset = (RowWidth + 1)'(TileHeight[2]);
-      3'd3:    tile_next.high_offset = (RowWidth + 1)'(TileHeight[3]);
-      3'd4:    tile_next.high_offset = (RowWidth + 1)'(TileHeight[4]);
-      default: tile_next.high_offset = '0;
-    endcase
   end
 
   always_ff @(posedge clk) begin

@@ -13,10 +13,13 @@ rtl/dgv_fifo.sv
 rtl/dgv_fifo_checker.sv
 rtl/dgv_np_addr.sv
 rtl/dgv_np_cost.sv
+rtl/dgv_np_group_cost.sv
 rtl/dgv_np_msgmem.sv
 rtl/dgv_np_norm.sv
 rtl/dgv_np_vimp.sv
+rtl/dgv_np_group_records.sv
 rtl/dgv_np_himp.sv
+rtl/dgv_np_group_border.sv
 rtl/dgv_np_hexp.sv
 rtl/dgv_np_export.sv
 rtl/dgv_np_seed.sv
@@ -27,6 +30,7 @@ rtl/dgv_np_seq_checker.sv
 rtl/dgv_np_hexp_checker.sv
 rtl/dgv_nodeplane_checker.sv
 rtl/dgv_np_array_checker.sv
+rtl/dgv_np_group_cost_checker.sv
 rtl/dgv_nodeplane_cover.sv
 rtl/dgv_recip_rom.sv
 rtl/dgv_pe.sv
