@@ -474,35 +474,72 @@ module dgv_nodeplane
   // ---------------------------------------------------------------------------
   // Seeds
   // ---------------------------------------------------------------------------
-  logic [NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] seed_msg;
-  logic                                         unused_boundary;
+  localparam int SeedGroupRows = 8;
+  localparam int SeedGroups = Rows / SeedGroupRows;
+  localparam int SeedProductWidth = SlopeWidth + DispIdxWidth;
+
+  logic                                                                           term_valid;
+  logic [           1:0]                                                          term_column;
+  logic                                                                           term_left_odd;
+  logic [SeedGroups-1:0][SeedGroupRows/2+1:0][SeedProductWidth-1:0]               seed_terms;
+  logic [SeedGroups-1:0][  SeedGroupRows-1:0][        NumEdges-1:0][MsgWidth-1:0] group_msg;
+  logic                                                                           seed_top;
+  logic                                                                           unused_boundary;
 
   dgv_np_seed #(
-      .Rows(Rows)
+      .Rows     (Rows),
+      .GroupRows(SeedGroupRows)
   ) u_seed (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .seed_valid (bnd.seed_valid),
-      .seed_ready (bnd.seed_ready),
-      .seed_col   (bnd.seed_col),
-      .seed_data  (bnd.seed_data),
-      .tile       (tile_const),
-      .start      (start),
-      .promote    (promote),
-      .tile_active(tile_active),
-      .flushing   (flushing),
-      .plan_zig   (plan_zig),
-      .launch     (launch),
-      .plan_ok    (seed_ok),
-      .zig_cost   (zig_cost),
-      .beat_s1    (beat_s1),
-      .beat_s2    (beat_s2),
-      .beat_s3    (beat_s3),
-      .zig_s4     (zig_s4),
-      .seed_msg   (seed_msg)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seed_valid   (bnd.seed_valid),
+      .seed_ready   (bnd.seed_ready),
+      .seed_col     (bnd.seed_col),
+      .seed_data    (bnd.seed_data),
+      .tile         (tile_const),
+      .start        (start),
+      .promote      (promote),
+      .tile_active  (tile_active),
+      .flushing     (flushing),
+      .plan_valid   (plan_valid),
+      .plan_zig     (plan_zig),
+      .launch       (launch),
+      .plan_ok      (seed_ok),
+      .beat_s2      (beat_s2),
+      .term_valid   (term_valid),
+      .term_column  (term_column),
+      .term_left_odd(term_left_odd),
+      .terms        (seed_terms)
   );
 
-  assign init_msg = tile_const.seeded ? seed_msg : '0;
+  assign seed_top = (tile_const.y0 == '0);
+
+  for (genvar g = 0; g < SeedGroups; g++) begin : g_seed
+    dgv_np_group_seed #(
+        .Rows    (SeedGroupRows),
+        .FirstRow(SeedGroupRows * g)
+    ) u_group_seed (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .seeded       (tile_const.seeded),
+        .slope        (tile_const.slope),
+        .trunc        (tile_const.trunc),
+        .parity       (tile_const.parity),
+        .y0_odd       (tile_const.y0[0]),
+        .top          (seed_top),
+        .term_valid   (term_valid),
+        .term_column  (term_column),
+        .term_left_odd(term_left_odd),
+        .terms        (seed_terms[g]),
+        .beat_s2      (beat_s2),
+        .init_msg     (group_msg[g])
+    );
+  end
+
+  always_comb begin
+    init_msg = '0;
+    init_msg[Rows-1:0] = group_msg;
+  end
 
   assign unused_boundary = ^{vert_take, vert_take_next, west_dead, vert_loaded, horiz_take,
                              horiz_columns, vert_capture_full, vert_capture_write,

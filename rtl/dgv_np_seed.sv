@@ -1,16 +1,21 @@
 // =============================================================================
 // dgv_np_seed.sv
-// Seed window and seeded initial messages
+// Seed window and parent terms of the lane groups
 // =============================================================================
 
 // The initial message min(s * |d - seed|, K) is formed as min(|s * d - s * seed|, K),
-// so the window keeps s * seed for every parent and one product s * d serves
-// every lane. Seeds are taken as at most 127, the largest winner at L = 128.
+// so the window keeps s * seed for every parent. Seeds are taken as at most
+// 127, the largest winner at L = 128.
 module dgv_np_seed
   import dgv_pkg::*;
   import dgv_np_pkg::*;
 #(
-    parameter int Rows = NumPe
+    parameter int Rows      = NumPe,
+    parameter int GroupRows = 8,
+
+    localparam int ProductWidth = SlopeWidth + DispIdxWidth,
+    localparam int Groups       = Rows / GroupRows,
+    localparam int GroupParents = GroupRows / 2 + 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,22 +34,19 @@ module dgv_np_seed
     input logic     flushing,
 
     // Zigzag gate and progress
-    input  np_zig_t plan_zig,
-    input  logic    launch,
-    output logic    plan_ok,
+    input  logic     plan_valid,
+    input  np_zig_t  plan_zig,
+    input  logic     launch,
+    output logic     plan_ok,
+    input  np_beat_t beat_s2,
 
-    // Beats
-    input np_zig_t  zig_cost,
-    input np_beat_t beat_s1,
-    input np_beat_t beat_s2,
-    input np_beat_t beat_s3,
-    input np_zig_t  zig_s4,
-
-    // Initial message of each lane's four edges at stage 4
-    output logic [NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] seed_msg
+    // Parent terms of the next zigzag, one parent column a beat
+    output logic                                                  term_valid,
+    output logic [       1:0]                                     term_column,
+    output logic                                                  term_left_odd,
+    output logic [Groups-1:0][GroupParents-1:0][ProductWidth-1:0] terms
 );
 
-  localparam int ProductWidth = SlopeWidth + DispIdxWidth;
   localparam int WindowDepth = 32;
   localparam int WindowWidth = $clog2(WindowDepth);
   localparam int ParentCols = 3;
@@ -60,7 +62,11 @@ module dgv_np_seed
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{tile, plan_zig, zig_cost, beat_s1, beat_s2, beat_s3, zig_s4, seed_col};
+  assign unused_inputs = ^{tile, plan_zig, beat_s2, seed_col};
+
+  if (Groups * GroupRows != Rows) begin : g_bad_rows
+    $error("dgv_np_seed: Rows %0d is not a multiple of GroupRows %0d", Rows, GroupRows);
+  end
 
   // ---------------------------------------------------------------------------
   // Tile geometry of the window
@@ -171,15 +177,23 @@ module dgv_np_seed
   end
 
   // ---------------------------------------------------------------------------
-  // Launch gate: the parent columns of every sender of the zigzag
+  // Launch gate
   // ---------------------------------------------------------------------------
-  // The zigzag brings its east senders' parent column, and the tile's last
-  // parent is registered, because the gate is on the path to every launch
-  // register. A new tile launches no zigzag in its first cycle.
+  // The parent columns of a zigzag are read once the window holds its east
+  // senders' parent column and the zigzag launched before it has moved its own
+  // terms out of the groups' spare set. The zigzag launches once its last
+  // column is read, so the gate on every launch register is a flop.
   logic [ParentWidth-1:0] last_parent_q;
+  logic                   top;
+  logic                   window_ok;
+  logic                   swap_pending;
+  logic                   fetch;
+  logic                   loaded;
+  logic [            1:0] read_step;
 
   always_ff @(posedge clk) begin
     last_parent_q <= last_parent;
+    top           <= (tile.y0 == '0);
   end
 
   always_comb begin
@@ -188,20 +202,34 @@ module dgv_np_seed
     if (need > (ParentWidth + 1)'(last_parent_q)) begin
       need = (ParentWidth + 1)'(last_parent_q);
     end
-    plan_ok = !tile.seeded || (written > need);
+    window_ok = (written > need);
+  end
+
+  assign fetch = plan_valid && tile.seeded && window_ok && !swap_pending && !loaded
+      && (read_step == '0) && !flushing;
+  assign plan_ok = !tile.seeded || loaded;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      swap_pending <= 1'b0;
+    end else if (launch) begin
+      swap_pending <= 1'b1;
+    end else if (beat_s2.valid && beat_s2.first) begin
+      swap_pending <= 1'b0;
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Window RAM: one parent column a word
   // ---------------------------------------------------------------------------
-  logic [ParentWidth-1:0]                                     zig_parent;
-  logic [            1:0]                                     read_step;
-  logic                                                       read_en;
-  logic [WindowWidth-1:0]                                     read_addr;
-  logic [   SeedRows-1:0][ProductWidth-1:0]                   read_data;
-  logic                                                       read_valid;
-  logic [            1:0]                                     read_index;
-  logic [ ParentCols-1:0][    SeedRows-1:0][ProductWidth-1:0] parent;
+  logic [ParentWidth-1:0]                   zig_parent;
+  logic                                     left_odd;
+  logic                                     read_en;
+  logic [WindowWidth-1:0]                   read_addr;
+  logic [   SeedRows-1:0][ProductWidth-1:0] read_data;
+  logic                                     read_valid;
+  logic [            1:0]                   issue_column;
+  logic [            1:0]                   read_column;
 
   dgv_ram_1r1w #(
       .Width(SeedRows * ProductWidth),
@@ -217,132 +245,85 @@ module dgv_np_seed
       .read_data (read_data)
   );
 
-  // The three parent columns of a zigzag are read in the cycles after its
-  // launch, which the previous zigzag's first pass has left. A parent column
-  // west of the image wraps to a word that no lane uses.
-  logic [1:0] issue_index;
-
+  // A parent column west of the image wraps to a word that no lane uses
   always_comb begin
     logic signed [ColWidth+1:0] west;
-    west = wide(tile.x0) + wide_t'(zig_cost.left) - wide_t'(1);
+    west = wide(tile.x0) + wide_t'(plan_zig.left) - wide_t'(1);
     zig_parent = ParentWidth'(west >>> 1);
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n || flushing) begin
+      read_step <= '0;
+      loaded    <= 1'b0;
+    end else begin
+      if (fetch) begin
+        read_step <= 2'd1;
+      end else if (read_step != '0) begin
+        read_step <= (read_step == 2'(ParentCols)) ? '0 : read_step + 1;
+      end
+      if (launch || start || promote) begin
+        loaded <= 1'b0;
+      end else if (read_step == 2'(ParentCols)) begin
+        loaded <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_step  <= '0;
       read_en    <= 1'b0;
       read_valid <= 1'b0;
     end else begin
-      read_en    <= 1'b0;
+      read_en    <= (read_step != '0);
       read_valid <= read_en;
-      if (launch && tile.seeded) begin
-        read_step <= 2'd1;
-      end else if (read_step != '0) begin
-        read_en   <= 1'b1;
-        read_step <= (read_step == 2'(ParentCols)) ? '0 : read_step + 1;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
+    if (fetch) begin
+      left_odd <= tile.x0[0] ^ plan_zig.left[0];
+    end
     if (read_step != '0) begin
-      read_addr   <= WindowWidth'(zig_parent + ParentWidth'(read_step - 1));
-      issue_index <= read_step - 1;
+      read_addr    <= WindowWidth'(zig_parent + ParentWidth'(read_step - 1));
+      issue_column <= read_step - 1;
     end
-    read_index <= issue_index;
-    if (read_valid) begin
-      parent[read_index] <= read_data;
-    end
+    read_column <= issue_column;
   end
 
   // ---------------------------------------------------------------------------
-  // Values of every parent at each beat
+  // Parent rows of each group
   // ---------------------------------------------------------------------------
-  product_t                                              ramp_s3;
-  logic     [ParentCols-1:0][SeedRows-1:0][MsgWidth-1:0] value_s4;
-
-  always_ff @(posedge clk) begin
-    ramp_s3 <= ProductWidth'(tile.slope) * ProductWidth'(beat_s2.d);
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < ParentCols; c++) begin
-      for (int e = 0; e < SeedRows; e++) begin
-        product_t distance;
-        distance = (ramp_s3 > parent[c][e]) ? ramp_s3 - parent[c][e] : parent[c][e] - ramp_s3;
-        value_s4[c][e] <= (distance > ProductWidth'(tile.trunc)) ? MsgWidth'(tile.trunc)
-            : MsgWidth'(distance);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Lane and edge selection at stage 4
-  // ---------------------------------------------------------------------------
-  // Parent column of a sender, counted from the zigzag's first one, from the
-  // parity of the zigzag's left column, the lane's column and the step
-  function automatic int parent_column(input logic left_odd, input logic odd, input int step);
-    int place;
-    place = int'(left_odd) + int'(odd) + step + 2;
-    return place / 2 - int'(left_odd);
-  endfunction
-
-  // Parent row of a sender, counted from the window's first one
-  function automatic int parent_row(input logic top, input logic y0_odd, input int r,
-                                    input int step);
-    int place;
-    place = int'(y0_odd) + r + step + 2;
-    return place / 2 - (top ? 1 : int'(y0_odd));
-  endfunction
-
-  function automatic logic [MsgWidth-1:0] window_value(input int c, input int e);
-    logic [MsgWidth-1:0] value;
+  // Group g takes window entries from 4g, or from 4g - 1 in a tile at the top
+  // of the level, where entry 0 is parent row 0. Entry -1 goes out as zero.
+  function automatic product_t window_entry(input logic [SeedRows-1:0][ProductWidth-1:0] column,
+                                            input int index);
+    product_t value;
     value = '0;
-    for (int column = 0; column < ParentCols; column++) begin
-      for (int row = 0; row < SeedRows; row++) begin
-        if (c == column && e == row) begin
-          value = value_s4[column][row];
-        end
+    for (int e = 0; e < SeedRows; e++) begin
+      if (e == index) begin
+        value = column[e];
       end
     end
     return value;
   endfunction
 
-  always_comb begin
-    logic left_odd;
-    logic top;
-    left_odd = tile.x0[0] ^ zig_s4.left[0];
-    top      = (tile.y0 == '0);
-    seed_msg = '0;
-    for (int r = 0; r < Rows; r++) begin
-      logic odd;
-      odd = (r % 2 == 1) ^ tile.parity;
-      for (int j = 0; j < NumEdges; j++) begin
-        int c0;
-        int c1;
-        int e0;
-        int e1;
-        int step_x;
-        int step_y;
-        step_x = (j == int'(EdgeEast)) ? 1 : (j == int'(EdgeWest)) ? -1 : 0;
-        step_y = (j == int'(EdgeSouth)) ? 1 : (j == int'(EdgeNorth)) ? -1 : 0;
-        c0 = parent_column(1'b0, odd, step_x);
-        c1 = parent_column(1'b1, odd, step_x);
-        e0 = parent_row(top, 1'b0, r, step_y);
-        e1 = parent_row(top, 1'b1, r, step_y);
-        if (left_odd) begin
-          if (tile.y0[0]) begin
-            seed_msg[r][j] = window_value(c1, e1);
-          end else begin
-            seed_msg[r][j] = window_value(c1, e0);
-          end
-        end else begin
-          if (tile.y0[0]) begin
-            seed_msg[r][j] = window_value(c0, e1);
-          end else begin
-            seed_msg[r][j] = window_value(c0, e0);
-          end
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      term_valid <= 1'b0;
+    end else begin
+      term_valid <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      term_column   <= read_column;
+      term_left_odd <= left_odd;
+      for (int g = 0; g < Groups; g++) begin
+        for (int p = 0; p < GroupParents; p++) begin
+          terms[g][p] <= top ? window_entry(read_data, g * GroupRows / 2 + p - 1) :
+              window_entry(read_data, g * GroupRows / 2 + p);
         end
       end
     end

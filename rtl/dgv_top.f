@@ -46,6 +46,7 @@ rtl/dgv_np_himp.sv
 rtl/dgv_np_hexp.sv
 rtl/dgv_np_export.sv
 rtl/dgv_np_seed.sv
+rtl/dgv_np_group_seed.sv
 rtl/dgv_np_seq.sv
 rtl/dgv_nodeplane.sv
 rtl/dgv_recip_rom.sv

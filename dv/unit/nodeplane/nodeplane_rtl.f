@@ -17,4 +17,5 @@ rtl/dgv_np_himp.sv
 rtl/dgv_np_hexp.sv
 rtl/dgv_np_export.sv
 rtl/dgv_np_seed.sv
+rtl/dgv_np_group_seed.sv
 rtl/dgv_nodeplane.sv
