@@ -5,6 +5,7 @@ rtl/dgv_wdma_checker.sv
 rtl/dgv_pe_checker.sv
 rtl/dgv_np_seq_checker.sv
 rtl/dgv_np_hexp_checker.sv
+rtl/dgv_np_group_seed_checker.sv
 rtl/dgv_nodeplane_checker.sv
 rtl/dgv_post_fifo_checker.sv
 rtl/dgv_post_rob_checker.sv

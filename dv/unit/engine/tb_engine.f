@@ -25,6 +25,7 @@ rtl/dgv_np_seq.sv
 rtl/dgv_nodeplane.sv
 rtl/dgv_np_seq_checker.sv
 rtl/dgv_np_hexp_checker.sv
+rtl/dgv_np_group_seed_checker.sv
 rtl/dgv_nodeplane_checker.sv
 rtl/dgv_nodeplane_cover.sv
 rtl/dgv_recip_rom.sv

@@ -2,6 +2,7 @@
 -f dv/unit/nodeplane/nodeplane_rtl.f
 rtl/dgv_np_seq_checker.sv
 rtl/dgv_np_hexp_checker.sv
+rtl/dgv_np_group_seed_checker.sv
 rtl/dgv_nodeplane_checker.sv
 rtl/dgv_nodeplane_cover.sv
 dv/unit/nodeplane/tb_nodeplane_pkg.sv
