@@ -494,7 +494,8 @@ west and east records  one RAM of 128 words of 128 bits per row pair (64 macros)
 north and south        import rings of 256 beats per side, filled ahead of the front and freed behind the
 records                back, export slots for 8 columns per side, and a copy of the first-pass values of
                        the border edges for the second pass
-seed window            32 parent columns of up to 34 parent seeds
+seed window            32 parent columns of up to 34 parent seeds in the core, and a spare and an active set
+                       of 18 parent terms in each lane group
 =====================  ==================================================================================
 
 The 64 macros of the west and east records are fed in groups of four row pairs (eight macros). Each group
@@ -506,7 +507,49 @@ import comes several cycles after its side is marked loaded, so the write lands 
 
 In a seeded tile the store forms the initial message min(s · abs(d − seed), K) with a norm of 0 for every
 level-1 read and every SideInit edge, from the parent seed of the sending node. The seed window spans the
-parent columns and rows of the tile and of its outside neighbours, at most NumPe / 2 + 2 parent rows.
+parent columns and rows of the tile and of its outside neighbours, at most NumPe / 2 + 2 parent rows. It
+holds s · seed for every parent, so the message is min(abs(s · d − s · seed), K).
+
+The window stays in the core, and each lane group forms the initial messages of its own rows from parent
+terms that the core sends one zigzag ahead. The core reads the three parent columns of the planned zigzag,
+the parents of columns F − t − 1 to F − t + 2, one a cycle. It starts once the window holds the parent column
+of the zigzag's east senders and the zigzag before has passed stage 2 of the beat pipeline (S2). With each
+column every group receives the six parent terms that the senders of its rows need. The group of rows 8k to
+8k + 7 takes window entries 4k to 4k + 5, or 4k − 1 to 4k + 4 in a tile at the top of the level. Entry −1 is
+sent as zero, and the row above the level gets a zero message. The zigzag launches once its last column is
+read, so a zigzag that waits for the window, such as the first of a seeded tile, launches four cycles after
+the window is ready.
+
+A group keeps the terms in a spare set and moves them into its active set when the zigzag's first beat is at
+S2, and they stay there until the next zigzag's first beat. The group forms s · d at S3, registers
+min(abs(s · d − s · seed), K) for each of its 18 terms at S4 and selects the four messages of every lane from
+them. The ramp s · d is formed in the group from slope and d, which its PEs take anyway, because sending it
+would cost 15 more pins. In group time the last term of a zigzag arrives at least three cycles before its
+first beat reaches S2, and the first term at least five cycles after the first beat of the zigzag before.
+Both margins hold for any hop count, because the terms and the beats pass the same chain. The checker
+dgv_np_group_seed_checker asserts that a seeded zigzag's first beat finds all three columns in the spare set
+(a_terms_arrived) and that the active terms do not change while the first-pass beats of a seeded zigzag are
+at S3 or S4 (a_terms_stable).
+
+The ports of dgv_np_group_seed (parameters Rows and FirstRow) are listed below for Rows = 8. Every input may
+arrive ChainHops + 1 cycles late, as long as all of them do.
+
+====================================  ===  =====  ======  ====================================================
+port                                  dir  bits   stage   content
+====================================  ===  =====  ======  ====================================================
+slope, trunc, parity                  in   24     tile    tile constants shared with the PEs and lanes
+seeded, y0_odd, top                   in   3      tile    seeded tile, y0 odd, y0 at row 0 of the level
+term_valid, term_column               in   3      stream  a parent column of the next zigzag, 0 to 2
+term_left_odd                         in   1      stream  x0 + F − t odd for the next zigzag
+terms                                 in   90     stream  six 15-bit terms s · seed, from the group's first
+                                                          parent row
+beat_s2                               in   17     S2      the beat, of which valid, first and d are used
+init_msg                              out  512    S4      initial message of each lane's four edges
+====================================  ===  =====  ======  ====================================================
+
+Seeds take 97 signal pins of each group for themselves (the terms and their four control bits, seeded, y0_odd
+and top) and use 33 that the group takes for its PEs and lanes (slope, trunc, parity and the beat's valid,
+first and d).
 
 4.7 Engine control
 ------------------
