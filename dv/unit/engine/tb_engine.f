@@ -23,11 +23,13 @@ rtl/dgv_np_group_border.sv
 rtl/dgv_np_hexp.sv
 rtl/dgv_np_export.sv
 rtl/dgv_np_seed.sv
+rtl/dgv_np_group_seed.sv
 rtl/dgv_np_seq.sv
 rtl/dgv_np_prefetch.sv
 rtl/dgv_np_chain.sv
 rtl/dgv_np_seq_checker.sv
 rtl/dgv_np_hexp_checker.sv
+rtl/dgv_np_group_seed_checker.sv
 rtl/dgv_nodeplane_checker.sv
 rtl/dgv_np_array_checker.sv
 rtl/dgv_np_group_cost_checker.sv
