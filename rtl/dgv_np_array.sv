@@ -31,18 +31,22 @@ module dgv_np_array
   // ---------------------------------------------------------------------------
   // Core
   // ---------------------------------------------------------------------------
-  np_control_t                                              control;
-  logic        [  Rows-1:0][CostWidth-1:0]                  lane_cost;
-  logic        [       1:0][ MsgWidth-1:0]                  horiz_value;
-  logic        [       1:0][NormWidth-1:0]                  horiz_norm;
-  logic        [Rows/2-1:0][ MsgWidth-1:0]                  pair_value;
-  logic        [       1:0][     Rows-1:0][NormWidth-1:0]   side_norm;
-  logic        [  Rows-1:0][ NumEdges-1:0][ MsgWidth-1:0]   init_msg;
-  logic                                                     result_norm_valid;
-  logic        [  Rows-1:0][ NumEdges-1:0][ MsgWidth-1:0]   result_msg;
-  logic        [  Rows-1:0][ NumEdges-1:0][NormWidth-1:0]   result_norm;
-  logic        [Groups-1:0]                                 group_idle;
-  node_info_t                                               belief_info;
+  localparam int Parents = Pairs + 2;
+  localparam int ProductWidth = SlopeWidth + DispIdxWidth;
+
+  np_control_t                                                control;
+  logic        [CostWordWidth-1:0]                            cost_word;
+  logic        [ AxiDataWidth-1:0]                            import_data;
+  logic        [       Groups-1:0][Parents-1:0][ProductWidth-1:0] terms;
+  logic        [              1:0][ MsgWidth-1:0]             horiz_value;
+  logic        [              1:0][NormWidth-1:0]             horiz_norm;
+  logic                                                       result_norm_valid;
+  logic        [              1:0][ MsgWidth-1:0]             sender_msg;
+  logic        [              1:0][NormWidth-1:0]             sender_norm;
+  logic        [ AxiDataWidth-1:0]                            drain_word;
+  logic        [    NormWidth-1:0]                            drain_norm;
+  logic        [       Groups-1:0]                            group_idle;
+  node_info_t                                                 belief_info;
 
   dgv_np_core #(
       .Rows     (Rows),
@@ -56,15 +60,16 @@ module dgv_np_array
       .bnd              (bnd),
       .credit_return    (belief.credit),
       .control          (control),
-      .lane_cost        (lane_cost),
+      .cost_word        (cost_word),
+      .import_data      (import_data),
+      .terms            (terms),
       .horiz_value      (horiz_value),
       .horiz_norm       (horiz_norm),
-      .pair_value       (pair_value),
-      .side_norm        (side_norm),
-      .init_msg         (init_msg),
       .result_norm_valid(result_norm_valid),
-      .result_msg       (result_msg),
-      .result_norm      (result_norm),
+      .sender_msg       (sender_msg),
+      .sender_norm      (sender_norm),
+      .drain_word       (drain_word),
+      .drain_norm       (drain_norm),
       .group_idle       (group_idle),
       .belief_info      (belief_info)
   );
@@ -73,12 +78,11 @@ module dgv_np_array
   // Groups, each with its own chains
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [GroupRows-1:0][CostWidth-1:0]                 cost;
-    logic [1:0][MsgWidth-1:0]                            horiz_value;
-    logic [1:0][NormWidth-1:0]                           horiz_norm;
-    logic [Pairs-1:0][MsgWidth-1:0]                      pair_value;
-    logic [1:0][GroupRows-1:0][NormWidth-1:0]            side_norm;
-    logic [GroupRows-1:0][NumEdges-1:0][MsgWidth-1:0]    init_msg;
+    logic [CostWordWidth-1:0]                cost_word;
+    logic [AxiDataWidth-1:0]                 import_data;
+    logic [Parents-1:0][ProductWidth-1:0]    terms;
+    logic [1:0][MsgWidth-1:0]                horiz_value;
+    logic [1:0][NormWidth-1:0]               horiz_norm;
   } inbound_t;
 
   typedef struct packed {
@@ -90,8 +94,10 @@ module dgv_np_array
   } outbound_flags_t;
 
   typedef struct packed {
-    logic [GroupRows-1:0][NumEdges-1:0][MsgWidth-1:0]  result_msg;
-    logic [GroupRows-1:0][NumEdges-1:0][NormWidth-1:0] result_norm;
+    logic [1:0][MsgWidth-1:0]                          sender_msg;
+    logic [1:0][NormWidth-1:0]                         sender_norm;
+    logic [AxiDataWidth-1:0]                           drain_word;
+    logic [NormWidth-1:0]                              drain_norm;
     logic                                              belief_descending;
     logic [DispIdxWidth-1:0]                           belief_d;
     logic [GroupRows-1:0][MsgWidth-1:0]                belief;
@@ -116,14 +122,11 @@ module dgv_np_array
     np_edge_t        south_in;
 
     always_comb begin
-      inbound.cost        = lane_cost[FirstRow+:GroupRows];
+      inbound.cost_word   = cost_word;
+      inbound.import_data = import_data;
+      inbound.terms       = terms[g];
       inbound.horiz_value = horiz_value;
       inbound.horiz_norm  = horiz_norm;
-      inbound.pair_value  = pair_value[FirstRow/2+:Pairs];
-      inbound.init_msg    = init_msg[FirstRow+:GroupRows];
-      for (int s = 0; s < 2; s++) begin
-        inbound.side_norm[s] = side_norm[s][FirstRow+:GroupRows];
-      end
     end
 
     dgv_np_chain #(
@@ -166,15 +169,16 @@ module dgv_np_array
         .clk              (clk),
         .rst_n            (rst_n),
         .control          (control_edge),
-        .cost             (inbound_edge.cost),
+        .cost_word        (inbound_edge.cost_word),
+        .import_data      (inbound_edge.import_data),
+        .terms            (inbound_edge.terms),
         .horiz_value      (inbound_edge.horiz_value),
         .horiz_norm       (inbound_edge.horiz_norm),
-        .pair_value       (inbound_edge.pair_value),
-        .side_norm        (inbound_edge.side_norm),
-        .init_msg         (inbound_edge.init_msg),
         .result_norm_valid(flags_exit.result_norm_valid),
-        .result_msg       (data_exit.result_msg),
-        .result_norm      (data_exit.result_norm),
+        .sender_msg       (data_exit.sender_msg),
+        .sender_norm      (data_exit.sender_norm),
+        .drain_word       (data_exit.drain_word),
+        .drain_norm       (data_exit.drain_norm),
         .belief_valid     (flags_exit.belief_valid),
         .belief_first     (flags_exit.belief_first),
         .belief_last      (flags_exit.belief_last),
@@ -209,8 +213,6 @@ module dgv_np_array
         .out  (data_back[g])
     );
 
-    assign result_msg[FirstRow+:GroupRows]  = data_back[g].result_msg;
-    assign result_norm[FirstRow+:GroupRows] = data_back[g].result_norm;
     assign group_idle[g]                    = flags_back[g].idle;
     assign flags_result_norm_valid[g]       = flags_back[g].result_norm_valid;
     assign flags_belief_valid[g]            = flags_back[g].belief_valid;
@@ -235,6 +237,20 @@ module dgv_np_array
                data_back[g].belief_descending, data_back[g].belief_d};
     end
     unused_flags = any;
+  end
+
+  // A group returns zeros unless it holds the sender row or the drained row
+  always_comb begin
+    sender_msg  = '0;
+    sender_norm = '0;
+    drain_word  = '0;
+    drain_norm  = '0;
+    for (int g = 0; g < Groups; g++) begin
+      sender_msg  |= data_back[g].sender_msg;
+      sender_norm |= data_back[g].sender_norm;
+      drain_word  |= data_back[g].drain_word;
+      drain_norm  |= data_back[g].drain_norm;
+    end
   end
 
   assign result_norm_valid = flags_back[0].result_norm_valid;

@@ -79,8 +79,6 @@ module dgv_np_array_checker
     logic [DispIdxWidth-1:0]                           cost_d_base;
     logic [1:0][CostLanes-1:0][CostWidth-1:0]          cost_data;
     node_info_t                                        info;
-    logic [Rows/2-1:0]                                 cost_write_en;
-    logic [Rows/2-1:0][$clog2(CostRamDepth)-1:0]       cost_write_addr;
     logic                                              vert_valid;
     logic                                              vert_ready;
     logic                                              vert_side;
@@ -131,8 +129,6 @@ module dgv_np_array_checker
     now.cost_d_base         = cost_d_base;
     now.cost_data           = cost_data;
     now.info                = u_core.info;
-    now.cost_write_en       = u_core.cost_write_en;
-    now.cost_write_addr     = u_core.cost_write_addr;
     now.vert_valid          = vert_valid;
     now.vert_ready          = vert_ready;
     now.vert_side           = vert_side;
@@ -191,6 +187,8 @@ module dgv_np_array_checker
   logic [2*Rows-1:0][    NumEdges-1:0] bank_write_mask;
   logic [2*Rows-1:0]                   bank_read_en;
   logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_read_addr;
+  logic [Rows/2-1:0]                   cost_write_en;
+  logic [Rows/2-1:0][$clog2(CostRamDepth)-1:0] cost_write_addr;
   np_beat_t [Groups-1:0]               group_beat_s4;
   np_beat_t [Groups-1:0]               group_beat_write;
   logic [Groups-1:0][PositionCount-1:0] group_parity_s4;
@@ -206,6 +204,8 @@ module dgv_np_array_checker
     assign bank_write_mask[2*First+:2*GroupRows] = g_group[g].u_group.u_msgmem.bank_write_mask;
     assign bank_read_en[2*First+:2*GroupRows]    = g_group[g].u_group.u_msgmem.bank_read_en;
     assign bank_read_addr[2*First+:2*GroupRows]  = g_group[g].u_group.u_msgmem.bank_read_addr;
+    assign cost_write_en[First/2+:GroupRows/2]   = g_group[g].u_group.u_cost.ram_write_en;
+    assign cost_write_addr[First/2+:GroupRows/2] = g_group[g].u_group.u_cost.ram_write_addr;
     assign group_beat_s4[g]                      = g_group[g].u_group.beat_s4;
     assign group_beat_write[g]                   = g_group[g].u_group.beat_write;
     assign group_parity_s4[g]                    = g_group[g].u_group.zig_s4.pos_parity;
@@ -247,8 +247,8 @@ module dgv_np_array_checker
       .bank_write_mask    (bank_write_mask),
       .bank_read_en       (bank_read_en),
       .bank_read_addr     (bank_read_addr),
-      .cost_write_en      (lagged.cost_write_en),
-      .cost_write_addr    (lagged.cost_write_addr),
+      .cost_write_en      (cost_write_en),
+      .cost_write_addr    (cost_write_addr),
       .vert_valid         (lagged.vert_valid),
       .vert_ready         (lagged.vert_ready),
       .vert_side          (lagged.vert_side),

@@ -10,7 +10,9 @@ module dgv_np_core
     parameter int Rows      = NumPe,
     parameter int ChainHops = DefaultChainHops,
     parameter int Credits   = 4,
-    localparam int Groups   = Rows / GroupRows
+    localparam int Groups       = Rows / GroupRows,
+    localparam int Parents      = GroupRows / 2 + 2,
+    localparam int ProductWidth = SlopeWidth + DispIdxWidth
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -20,19 +22,20 @@ module dgv_np_core
     input logic            credit_return,
 
     // Streams to the groups, before their chains
-    output np_control_t                                          control,
-    output logic        [  Rows-1:0][CostWidth-1:0]              lane_cost,
-    output logic        [       1:0][ MsgWidth-1:0]              horiz_value,
-    output logic        [       1:0][NormWidth-1:0]              horiz_norm,
-    output logic        [Rows/2-1:0][ MsgWidth-1:0]              pair_value,
-    output logic        [       1:0][     Rows-1:0][NormWidth-1:0] side_norm,
-    output logic        [  Rows-1:0][ NumEdges-1:0][ MsgWidth-1:0] init_msg,
+    output np_control_t                                           control,
+    output logic        [CostWordWidth-1:0]                       cost_word,
+    output logic        [ AxiDataWidth-1:0]                       import_data,
+    output logic        [       Groups-1:0][Parents-1:0][ProductWidth-1:0] terms,
+    output logic        [              1:0][ MsgWidth-1:0]        horiz_value,
+    output logic        [              1:0][NormWidth-1:0]        horiz_norm,
 
     // Results of the groups, after their return chains
-    input logic                                          result_norm_valid,
-    input logic [Rows-1:0][NumEdges-1:0][ MsgWidth-1:0]  result_msg,
-    input logic [Rows-1:0][NumEdges-1:0][NormWidth-1:0]  result_norm,
-    input logic [Groups-1:0]                             group_idle,
+    input logic                                 result_norm_valid,
+    input logic [         1:0][ MsgWidth-1:0]   sender_msg,
+    input logic [         1:0][NormWidth-1:0]   sender_norm,
+    input logic [AxiDataWidth-1:0]              drain_word,
+    input logic [   NormWidth-1:0]              drain_norm,
+    input logic [      Groups-1:0]              group_idle,
 
     // Zigzag fields of the returning beliefs
     output node_info_t belief_info
@@ -43,13 +46,11 @@ module dgv_np_core
   localparam int RoundTrip = 2 * ChainHops + 2;
 
   // Returning results and the beat and zigzag that formed them
-  np_beat_t                                      late_line  [1:RoundTrip];
-  np_beat_t                                      beat_late;
-  np_zig_t                                       zig_late;
-  logic     [NumPe-1:0][NumEdges-1:0][ MsgWidth-1:0] late_msg;
-  logic     [NumPe-1:0][NumEdges-1:0][NormWidth-1:0] late_norm;
-  node_info_t                                    info;
-  logic                                          groups_idle;
+  np_beat_t   late_line[1:RoundTrip];
+  np_beat_t   beat_late;
+  np_zig_t    zig_late;
+  node_info_t info;
+  logic       groups_idle;
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -151,98 +152,128 @@ module dgv_np_core
   // ---------------------------------------------------------------------------
   // Cost store
   // ---------------------------------------------------------------------------
-  logic [ NumPe-1:0][CostWidth-1:0]            all_cost;
-  logic [Rows/2-1:0]                           cost_write_en;
-  logic [Rows/2-1:0][$clog2(CostRamDepth)-1:0] cost_write_addr;
+  logic                     cost_write;
+  logic [       RowWidth:0] cost_row;
+  logic [CostRingWidth-1:0] cost_ring;
 
-  dgv_np_cost #(
-      .Rows(Rows)
-  ) u_cost (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cost_in       (cost_in),
-      .tile          (tile_const),
-      .writer_tile   (writer_tile),
-      .start         (start),
-      .writer_reset  (writer_reset),
-      .writer_next   (writer_next),
-      .promote       (promote),
-      .tile_active   (tile_active),
-      .flushing      (flushing),
-      .writer_free   (writer_free),
-      .pairs_in      (pairs_in),
-      .pairs_freed   (pairs_freed),
-      .zig_cost      (zig_cost),
-      .fetch_a       (fetch_a),
-      .fetch_b       (fetch_b),
-      .fetch_addr    (fetch_addr),
-      .beat_s2       (beat_s2),
-      .beat_s3       (beat_s3),
-      .lane_cost     (all_cost),
-      .ram_write_en  (cost_write_en),
-      .ram_write_addr(cost_write_addr)
+  dgv_np_cost u_cost (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cost_in     (cost_in),
+      .tile        (tile_const),
+      .writer_tile (writer_tile),
+      .start       (start),
+      .writer_reset(writer_reset),
+      .writer_next (writer_next),
+      .promote     (promote),
+      .tile_active (tile_active),
+      .flushing    (flushing),
+      .writer_free (writer_free),
+      .pairs_in    (pairs_in),
+      .pairs_freed (pairs_freed),
+      .write_valid (cost_write),
+      .write_row   (cost_row),
+      .write_ring  (cost_ring),
+      .write_word  (cost_word)
   );
-
-  assign lane_cost = all_cost[Rows-1:0];
 
   // ---------------------------------------------------------------------------
   // Imports
   // ---------------------------------------------------------------------------
-  logic                                            vert_ok;
-  logic                                            horiz_ok;
-  logic                                            vert_take;
-  logic                                            vert_take_next;
-  logic                                            west_dead;
-  logic [       1:0]                               vert_loaded;
-  logic                                            horiz_take;
-  logic [  XWidth:0]                               horiz_columns;
+  logic                       vert_ok;
+  logic                       horiz_ok;
+  logic                       vert_take;
+  logic                       vert_take_next;
+  logic                       west_dead;
+  logic [                1:0] vert_loaded;
+  logic                       horiz_take;
+  logic [           XWidth:0] horiz_columns;
+  logic                       record_read_next;
+  logic [RecordAddrWidth-1:0] record_read_addr;
+  logic                       import_write;
+  logic                       import_norm;
+  logic [RecordLaneWidth-1:0] import_lane;
+  logic                       export_write_west;
+  logic                       export_write_east;
+  logic [RecordAddrWidth-1:0] record_write_addr;
+  logic                       capture_beat;
+  logic [                1:0] capture_row_bit;
+  logic [                1:0] norm_sends;
+  logic [                1:0] norm_row_bit;
+  logic                       core_norm_valid;
+
+  // The groups' norms come PeNormLatency cycles after the beat leaves stage 4.
+  // The record control runs in core time, so it takes the same point from
+  // its own copy of the beat.
+  logic [PeNormLatency:1] norm_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      norm_line <= '0;
+    end else begin
+      norm_line <= PeNormLatency'({norm_line, beat_out.valid && beat_out.last});
+    end
+  end
+
+  assign core_norm_valid = norm_line[PeNormLatency];
 
   dgv_np_vimp #(
-      .Rows(Rows)
+      .Rows        (Rows),
+      .DrainLatency(RoundTrip + 1)
   ) u_vimp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .vert_valid   (bnd.vert_valid),
-      .vert_ready   (bnd.vert_ready),
-      .vert_side    (bnd.vert_side),
-      .vert_pos     (bnd.vert_pos),
-      .vert_beat    (bnd.vert_beat),
-      .vert_data    (bnd.vert_data),
-      .tile         (tile_const),
-      .writer_tile  (writer_tile),
-      .writer_next  (writer_next),
-      .start        (start),
-      .promote      (promote),
-      .tile_active  (tile_active),
-      .flushing     (flushing),
-      .plan_zig     (plan_zig),
-      .launch       (launch),
-      .plan_ok      (vert_ok),
-      .beat_s2      (beat_s2),
-      .zig_s2       (zig_s2),
-      .pair_value   (pair_value),
-      .side_norm    (side_norm),
-      .beat_write   (beat_late),
-      .zig_write    (zig_late),
-      .out_msg      (late_msg),
-      .norm_valid   (result_norm_valid),
-      .out_norm     (late_norm),
-      .export_ready (vert_export_ready),
-      .export_rows  (vert_export_rows),
-      .drain_req    (vert_drain_req),
-      .drain_side   (vert_drain_side),
-      .drain_row    (vert_drain_row),
-      .drain_beat   (drain_beat),
-      .drain_done   (vert_drain_done),
-      .drain_grant  (vert_drain_grant),
-      .drain_data   (vert_drain_data),
-      .take         (vert_take),
-      .take_next    (vert_take_next),
-      .west_dead    (west_dead),
-      .loaded       (vert_loaded),
-      .capture_full (vert_capture_full),
-      .capture_write(vert_capture_write)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .vert_valid     (bnd.vert_valid),
+      .vert_ready     (bnd.vert_ready),
+      .vert_side      (bnd.vert_side),
+      .vert_pos       (bnd.vert_pos),
+      .vert_beat      (bnd.vert_beat),
+      .tile           (tile_const),
+      .writer_tile    (writer_tile),
+      .writer_next    (writer_next),
+      .start          (start),
+      .promote        (promote),
+      .tile_active    (tile_active),
+      .flushing       (flushing),
+      .plan_zig       (plan_zig),
+      .launch         (launch),
+      .plan_ok        (vert_ok),
+      .beat_s2        (beat_s2),
+      .zig_s2         (zig_s2),
+      .read_next      (record_read_next),
+      .read_addr_next (record_read_addr),
+      .beat_write     (beat_write),
+      .zig_write      (zig_write),
+      .norm_valid     (core_norm_valid),
+      .import_write   (import_write),
+      .import_norm    (import_norm),
+      .import_lane    (import_lane),
+      .write_west     (export_write_west),
+      .write_east     (export_write_east),
+      .write_addr     (record_write_addr),
+      .capture_beat   (capture_beat),
+      .capture_row_bit(capture_row_bit),
+      .norm_sends     (norm_sends),
+      .norm_row_bit   (norm_row_bit),
+      .export_ready   (vert_export_ready),
+      .export_rows    (vert_export_rows),
+      .drain_req      (vert_drain_req),
+      .drain_side     (vert_drain_side),
+      .drain_beat     (drain_beat),
+      .drain_done     (vert_drain_done),
+      .drain_grant    (vert_drain_grant),
+      .drain_data     (vert_drain_data),
+      .record_word    (drain_word),
+      .record_norm    (drain_norm),
+      .take           (vert_take),
+      .take_next      (vert_take_next),
+      .west_dead      (west_dead),
+      .loaded         (vert_loaded),
+      .capture_full   (vert_capture_full),
+      .capture_write  (vert_capture_write)
   );
+
+  assign import_data = bnd.vert_data;
 
   dgv_np_himp u_himp (
       .clk        (clk),
@@ -271,77 +302,6 @@ module dgv_np_core
       .take       (horiz_take),
       .columns_in (horiz_columns)
   );
-
-  // Records and border copies of each lane group
-  for (genvar k = 0; k < Groups; k++) begin : g_record_group
-    localparam int FirstRow = k * GroupRows;
-
-    logic [1:0][GroupRows-1:0][NormWidth-1:0] group_side_norm;
-
-    dgv_np_group_records #(
-        .Rows    (GroupRows),
-        .FirstRow(FirstRow)
-    ) u_records (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .import_write   (import_write),
-        .import_norm    (import_norm),
-        .import_side    (bnd.vert_side),
-        .import_row     (bnd.vert_pos),
-        .import_lane    (import_lane),
-        .import_data    (bnd.vert_data),
-        .write_west     (export_write_west),
-        .write_east     (export_write_east),
-        .write_addr     (record_write_addr),
-        .capture_beat   (capture_beat),
-        .capture_lane   (beat_write.d[RecordLaneWidth-1:0]),
-        .capture_row_bit(capture_row_bit),
-        .out_msg        (pe.out_msg[FirstRow+:GroupRows]),
-        .norm_sends     (norm_sends),
-        .norm_row_bit   (norm_row_bit),
-        .norm_valid     (pe.norm_valid),
-        .out_norm       (pe.out_norm[FirstRow+:GroupRows]),
-        .read_next      (record_read_next),
-        .read_addr_next (record_read_addr),
-        .beat_s2        (beat_s2),
-        .pair_value     (pair_value[FirstRow/2+:GroupRows/2]),
-        .side_norm      (group_side_norm),
-        .drain_grant    (vert_drain_grant),
-        .drain_side     (vert_drain_side),
-        .drain_row      (vert_drain_row),
-        .drain_beat     (drain_beat),
-        .drain_word     (group_drain_word[k]),
-        .drain_norm     (group_drain_norm[k])
-    );
-
-    dgv_np_group_border #(
-        .Rows    (GroupRows),
-        .FirstRow(FirstRow)
-    ) u_border (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .tile_rows (tile_const.rows),
-        .beat_s2   (beat_s2),
-        .beat_s3   (beat_s3),
-        .beat_write(beat_write),
-        .out_msg   (pe.out_msg[FirstRow+:GroupRows]),
-        .ring_value(horiz_ring_value),
-        .value     (horiz_value[k])
-    );
-
-    for (genvar s = 0; s < 2; s++) begin : g_side
-      assign side_norm[s][FirstRow+:GroupRows] = group_side_norm[s];
-    end
-  end
-
-  always_comb begin
-    record_word = '0;
-    record_norm = '0;
-    for (int k = 0; k < Groups; k++) begin
-      record_word |= group_drain_word[k];
-      record_norm |= group_drain_norm[k];
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Export order across tiles
@@ -427,9 +387,9 @@ module dgv_np_core
       .plan_ok      (horiz_export_ok),
       .beat_write   (beat_late),
       .zig_write    (zig_late),
-      .out_msg      (late_msg),
+      .sender_msg   (sender_msg),
       .norm_valid   (result_norm_valid),
-      .out_norm     (late_norm),
+      .sender_norm  (sender_norm),
       .record_ready (horiz_record_ready),
       .next_position(horiz_next_position),
       .positions    (horiz_positions),
@@ -442,7 +402,9 @@ module dgv_np_core
       .capture_busy (horiz_capture_busy)
   );
 
-  dgv_np_export u_export (
+  dgv_np_export #(
+      .ReadLatency(RoundTrip + 1)
+  ) u_export (
       .clk              (clk),
       .rst_n            (rst_n),
       .tile             (tile_const),
@@ -475,21 +437,13 @@ module dgv_np_core
   // ---------------------------------------------------------------------------
   // Seeds
   // ---------------------------------------------------------------------------
-  localparam int SeedGroupRows = 8;
-  localparam int SeedGroups = Rows / SeedGroupRows;
-  localparam int SeedProductWidth = SlopeWidth + DispIdxWidth;
-
-  logic                                                                           term_valid;
-  logic [           1:0]                                                          term_column;
-  logic                                                                           term_left_odd;
-  logic [SeedGroups-1:0][SeedGroupRows/2+1:0][SeedProductWidth-1:0]               seed_terms;
-  logic [SeedGroups-1:0][  SeedGroupRows-1:0][        NumEdges-1:0][MsgWidth-1:0] group_msg;
-  logic                                                                           seed_top;
-  logic                                                                           unused_boundary;
+  logic       term_valid;
+  logic [1:0] term_column;
+  logic       term_left_odd;
+  logic       unused_boundary;
 
   dgv_np_seed #(
-      .Rows     (Rows),
-      .GroupRows(SeedGroupRows)
+      .Rows(Rows)
   ) u_seed (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -510,10 +464,8 @@ module dgv_np_core
       .term_valid   (term_valid),
       .term_column  (term_column),
       .term_left_odd(term_left_odd),
-      .terms        (seed_terms)
+      .terms        (terms)
   );
-
-  assign init_msg = tile_const.seeded ? seed_msg[Rows-1:0] : '0;
 
   assign unused_boundary = ^{vert_take, vert_take_next, west_dead, vert_loaded, horiz_take,
                              horiz_columns, vert_capture_full, vert_capture_write,
@@ -571,6 +523,41 @@ module dgv_np_core
     control.plan_prefetch   = plan_zig.prefetch;
     control.plan_diag       = plan_zig.diag;
     control.launch          = launch;
+    control.tile.overlap    = tile_const.overlap;
+    control.tile.seeded     = tile_const.seeded;
+    control.tile.y0_odd     = tile_const.y0[0];
+    control.tile.top        = (tile_const.y0 == '0);
+
+    control.cost.write      = cost_write;
+    control.cost.row        = cost_row;
+    control.cost.ring       = cost_ring;
+    control.cost.fetch_a    = fetch_a;
+    control.cost.fetch_b    = fetch_b;
+    control.cost.fetch_addr = fetch_addr;
+    control.cost.col_half   = zig_cost.col_half;
+
+    control.record.import_write    = import_write;
+    control.record.import_norm     = import_norm;
+    control.record.import_side     = bnd.vert_side;
+    control.record.import_row      = bnd.vert_pos;
+    control.record.import_lane     = import_lane;
+    control.record.write_west      = export_write_west;
+    control.record.write_east      = export_write_east;
+    control.record.write_addr      = record_write_addr;
+    control.record.capture_beat    = capture_beat;
+    control.record.capture_row_bit = capture_row_bit;
+    control.record.norm_sends      = norm_sends;
+    control.record.norm_row_bit    = norm_row_bit;
+    control.record.read_next       = record_read_next;
+    control.record.read_addr_next  = record_read_addr;
+    control.record.drain_grant     = vert_drain_grant;
+    control.record.drain_side      = vert_drain_side;
+    control.record.drain_row       = vert_drain_row;
+    control.record.drain_beat      = drain_beat;
+
+    control.term.valid    = term_valid;
+    control.term.column   = term_column;
+    control.term.left_odd = term_left_odd;
   end
 
   // ---------------------------------------------------------------------------
@@ -605,13 +592,6 @@ module dgv_np_core
   assign beat_late = late_line[RoundTrip];
 
 
-  always_comb begin
-    late_msg            = '0;
-    late_norm           = '0;
-    late_msg[Rows-1:0]  = result_msg;
-    late_norm[Rows-1:0] = result_norm;
-  end
-
   // The beliefs of a zigzag return a round trip after its first beat
   logic [RoundTrip:1]   first_line;
 
@@ -642,11 +622,8 @@ module dgv_np_core
   end
 
   logic unused_ports;
-  logic unused_probes;
 
   assign unused_ports = ^{tile.cmd, tile.desc, cost_in.level, cost_in.col, cost_in.col_count,
-                          cost_in.last, beat_out, beat_s4, zig_s4, zig_out, capture_diag, all_cost,
-                          seed_msg};
-  assign unused_probes = ^{cost_write_en, cost_write_addr};
+                          cost_in.last, beat_s4, zig_s4, beat_out, zig_out, zig_cost, capture_diag};
 
 endmodule

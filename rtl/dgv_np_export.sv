@@ -3,12 +3,16 @@
 // Export stream: record choice, reads and output buffer
 // =============================================================================
 
-// A record is sent whole once chosen. Reads have one cycle of latency, so a
-// read is issued only while the two-entry output buffer has room for it.
+// A record is sent whole once chosen. A read is issued only while the output
+// buffer has room for it and for every read still in flight. West and east
+// words return ReadLatency cycles after their grant, and north and south words
+// are delayed to the same latency, so both kinds land in issue order.
 module dgv_np_export
   import dgv_pkg::*;
   import dgv_np_pkg::*;
-(
+#(
+    parameter int ReadLatency = 1
+) (
     input logic     clk,
     input logic     rst_n,
     input np_tile_t tile,
@@ -46,7 +50,7 @@ module dgv_np_export
     output logic                     exp_last
 );
 
-  localparam int BufferDepth = 2;
+  localparam int BufferDepth = ReadLatency + 1;
   localparam int HeldWidth = $clog2(BufferDepth + 1);
 
   logic unused_tile;
@@ -130,10 +134,11 @@ module dgv_np_export
   // Reads
   // ---------------------------------------------------------------------------
   logic [HeldWidth-1:0] held;
+  logic [HeldWidth-1:0] flight_count;
   logic                 in_flight;
   logic                 room;
 
-  assign room              = (held + HeldWidth'(in_flight)) < HeldWidth'(BufferDepth);
+  assign room              = (held + flight_count) < HeldWidth'(BufferDepth);
   assign vert_req          = active && vertical && room;
   assign vert_side         = side;
   assign vert_row          = RowWidth'(pos);
@@ -154,19 +159,54 @@ module dgv_np_export
     tag_issue.last = side_last && (beat == tile.record_beats - 1);
   end
 
+  // Reads in flight
+  logic [ReadLatency:1] flight_line;
+  tag_t                 tag_line     [1:ReadLatency];
+  logic [ReadLatency:1] vertical_line;
+
   always_ff @(posedge clk) begin
     if (!rst_n || flushing) begin
-      in_flight <= 1'b0;
+      flight_line <= '0;
     end else begin
-      in_flight <= issue;
+      flight_line <= ReadLatency'({flight_line, issue});
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue) begin
-      tag_flight    <= tag_issue;
-      data_vertical <= vertical;
+    tag_line[1]   <= tag_issue;
+    vertical_line <= ReadLatency'({vertical_line, vertical});
+    for (int k = 2; k <= ReadLatency; k++) begin
+      tag_line[k] <= tag_line[k-1];
     end
+  end
+
+  always_comb begin
+    flight_count = '0;
+    for (int k = 1; k <= ReadLatency; k++) begin
+      flight_count += HeldWidth'(flight_line[k]);
+    end
+  end
+
+  assign in_flight     = flight_line[ReadLatency];
+  assign tag_flight    = tag_line[ReadLatency];
+  assign data_vertical = vertical_line[ReadLatency];
+
+  // North and south words
+  logic [AxiDataWidth-1:0] horiz_word;
+
+  if (ReadLatency > 1) begin : g_horiz_delay
+    logic [AxiDataWidth-1:0] horiz_line[1:ReadLatency-1];
+
+    always_ff @(posedge clk) begin
+      horiz_line[1] <= horiz_data;
+      for (int k = 2; k < ReadLatency; k++) begin
+        horiz_line[k] <= horiz_line[k-1];
+      end
+    end
+
+    assign horiz_word = horiz_line[ReadLatency-1];
+  end else begin : g_horiz_direct
+    assign horiz_word = horiz_data;
   end
 
   // ---------------------------------------------------------------------------
@@ -188,11 +228,13 @@ module dgv_np_export
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      buffer_data[0] <= buffer_data[1];
-      buffer_tag[0]  <= buffer_tag[1];
+      for (int k = 0; k < BufferDepth - 1; k++) begin
+        buffer_data[k] <= buffer_data[k+1];
+        buffer_tag[k]  <= buffer_tag[k+1];
+      end
     end
     if (in_flight) begin
-      buffer_data[held-HeldWidth'(pop)] <= data_vertical ? vert_data : horiz_data;
+      buffer_data[held-HeldWidth'(pop)] <= data_vertical ? vert_data : horiz_word;
       buffer_tag[held-HeldWidth'(pop)]  <= tag_flight;
     end
   end

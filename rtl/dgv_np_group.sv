@@ -7,32 +7,35 @@ module dgv_np_group
   import dgv_pkg::*;
   import dgv_np_pkg::*;
 #(
-    parameter int Rows     = GroupRows,
-    parameter int FirstRow = 0
+    parameter  int Rows         = GroupRows,
+    parameter  int FirstRow     = 0,
+    localparam int Parents      = Rows / 2 + 2,
+    localparam int ProductWidth = SlopeWidth + DispIdxWidth
 ) (
     input logic clk,
     input logic rst_n,
 
     // Streams of the chain
-    input np_control_t                                        control,
-    input logic        [    Rows-1:0][CostWidth-1:0]          cost,
-    input logic        [         1:0][ MsgWidth-1:0]          horiz_value,
-    input logic        [         1:0][NormWidth-1:0]          horiz_norm,
-    input logic        [  Rows/2-1:0][ MsgWidth-1:0]          pair_value,
-    input logic        [         1:0][     Rows-1:0][NormWidth-1:0] side_norm,
-    input logic        [    Rows-1:0][ NumEdges-1:0][ MsgWidth-1:0] init_msg,
+    input np_control_t                                     control,
+    input logic        [CostWordWidth-1:0]                 cost_word,
+    input logic        [ AxiDataWidth-1:0]                 import_data,
+    input logic        [      Parents-1:0][ProductWidth-1:0] terms,
+    input logic        [              1:0][    MsgWidth-1:0] horiz_value,
+    input logic        [              1:0][   NormWidth-1:0] horiz_norm,
 
     // Results, from the exit registers
-    output logic                                              result_norm_valid,
-    output logic [Rows-1:0][NumEdges-1:0][ MsgWidth-1:0]      result_msg,
-    output logic [Rows-1:0][NumEdges-1:0][NormWidth-1:0]      result_norm,
-    output logic                                              belief_valid,
-    output logic                                              belief_first,
-    output logic                                              belief_last,
-    output logic                                              belief_descending,
-    output logic [DispIdxWidth-1:0]                           belief_d,
-    output logic [    Rows-1:0][MsgWidth-1:0]                 belief,
-    output logic                                              idle,
+    output logic                                  result_norm_valid,
+    output logic [         1:0][ MsgWidth-1:0]    sender_msg,
+    output logic [         1:0][NormWidth-1:0]    sender_norm,
+    output logic [AxiDataWidth-1:0]               drain_word,
+    output logic [   NormWidth-1:0]               drain_norm,
+    output logic                                  belief_valid,
+    output logic                                  belief_first,
+    output logic                                  belief_last,
+    output logic                                  belief_descending,
+    output logic [DispIdxWidth-1:0]               belief_d,
+    output logic [    Rows-1:0][MsgWidth-1:0]     belief,
+    output logic                                  idle,
 
     // Groups above and below
     input  np_edge_t north_in,
@@ -46,31 +49,39 @@ module dgv_np_group
   // ---------------------------------------------------------------------------
   // Edge registers
   // ---------------------------------------------------------------------------
-  np_control_t                                          control_q;
-  logic        [Rows-1:0][ CostWidth-1:0]               cost_q;
-  logic        [     1:0][  MsgWidth-1:0]               horiz_value_q;
-  logic        [     1:0][ NormWidth-1:0]               horiz_norm_q;
-  logic        [Rows/2-1:0][MsgWidth-1:0]               pair_value_q;
-  logic        [     1:0][      Rows-1:0][NormWidth-1:0] side_norm_q;
-  logic        [Rows-1:0][  NumEdges-1:0][ MsgWidth-1:0] init_msg_q;
+  np_control_t                                      control_q;
+  logic        [CostWordWidth-1:0]                  cost_word_q;
+  logic        [ AxiDataWidth-1:0]                  import_data_q;
+  logic        [      Parents-1:0][ProductWidth-1:0] terms_q;
+  logic        [              1:0][    MsgWidth-1:0] horiz_value_q;
+  logic        [              1:0][   NormWidth-1:0] horiz_norm_q;
 
   // Only the valid bits of the control word are reset
   always_ff @(posedge clk) begin
     control_q <= control;
     if (!rst_n) begin
-      control_q.beat.valid <= 1'b0;
-      control_q.plan_valid <= 1'b0;
-      control_q.launch     <= 1'b0;
+      control_q.beat.valid          <= 1'b0;
+      control_q.plan_valid          <= 1'b0;
+      control_q.launch              <= 1'b0;
+      control_q.cost.write          <= 1'b0;
+      control_q.cost.fetch_a        <= 1'b0;
+      control_q.cost.fetch_b        <= 1'b0;
+      control_q.record.import_write <= 1'b0;
+      control_q.record.write_west   <= 1'b0;
+      control_q.record.write_east   <= 1'b0;
+      control_q.record.capture_beat <= 1'b0;
+      control_q.record.read_next    <= 1'b0;
+      control_q.record.drain_grant  <= 1'b0;
+      control_q.term.valid          <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    cost_q        <= cost;
+    cost_word_q   <= cost_word;
+    import_data_q <= import_data;
+    terms_q       <= terms;
     horiz_value_q <= horiz_value;
     horiz_norm_q  <= horiz_norm;
-    pair_value_q  <= pair_value;
-    side_norm_q   <= side_norm;
-    init_msg_q    <= init_msg;
   end
 
   np_group_tile_t tile;
@@ -271,8 +282,65 @@ module dgv_np_group
   end
 
   // ---------------------------------------------------------------------------
+  // Cost RAMs
+  // ---------------------------------------------------------------------------
+  logic [  Rows-1:0][CostWidth-1:0]            lane_cost;
+  logic [Rows/2-1:0]                           cost_write_en;
+  logic [Rows/2-1:0][$clog2(CostRamDepth)-1:0] cost_write_addr;
+
+  dgv_np_group_cost #(
+      .Rows    (Rows),
+      .FirstRow(FirstRow)
+  ) u_cost (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tile_rows     (tile.rows),
+      .tile_parity   (tile.parity),
+      .write_valid   (control_q.cost.write),
+      .write_row     (control_q.cost.row),
+      .write_ring    (control_q.cost.ring),
+      .write_word    (cost_word_q),
+      .fetch_a       (control_q.cost.fetch_a),
+      .fetch_b       (control_q.cost.fetch_b),
+      .fetch_addr    (control_q.cost.fetch_addr),
+      .col_half      (control_q.cost.col_half),
+      .beat_s2       (beat_s2),
+      .beat_s3       (beat_s3),
+      .lane_cost     (lane_cost),
+      .ram_write_en  (cost_write_en),
+      .ram_write_addr(cost_write_addr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Seed expansion
+  // ---------------------------------------------------------------------------
+  logic [Rows-1:0][NumEdges-1:0][MsgWidth-1:0] init_msg;
+
+  dgv_np_group_seed #(
+      .Rows    (Rows),
+      .FirstRow(FirstRow)
+  ) u_seed (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seeded       (tile.seeded),
+      .slope        (tile.slope),
+      .trunc        (tile.trunc),
+      .parity       (tile.parity),
+      .y0_odd       (tile.y0_odd),
+      .top          (tile.top),
+      .term_valid   (control_q.term.valid),
+      .term_column  (control_q.term.column),
+      .term_left_odd(control_q.term.left_odd),
+      .terms        (terms_q),
+      .beat_s2      (beat_s2),
+      .init_msg     (init_msg)
+  );
+
+  // ---------------------------------------------------------------------------
   // Outer values and norms (stage 4)
   // ---------------------------------------------------------------------------
+  logic [Rows/2-1:0][MsgWidth-1:0]              pair_value;
+  logic [     1:0][    Rows-1:0][NormWidth-1:0] side_norm;
   // Outer values by side source: an import, or the initial message, which is
   // zero in an unseeded tile. The north and south second pass reads back the
   // border copies. Outer norms go ungated, because the lane norm selects
@@ -296,7 +364,7 @@ module dgv_np_group
         outer_msg[r][EdgeNorth] = kept[EdgeNorth] ? copy_out[SideNorth] : '0;
         outer_msg[r][EdgeSouth] = kept[EdgeSouth] ? copy_out[SideSouth] : '0;
       end else begin
-        outer_msg[r] = init_msg_q[r];
+        outer_msg[r] = init_msg[r];
         if (imported[EdgeNorth]) begin
           outer_msg[r][EdgeNorth] = horiz_value_q[SideNorth];
         end
@@ -304,16 +372,16 @@ module dgv_np_group
           outer_msg[r][EdgeSouth] = horiz_value_q[SideSouth];
         end
         if (imported[EdgeWest]) begin
-          outer_msg[r][EdgeWest] = pair_value_q[r/2];
+          outer_msg[r][EdgeWest] = pair_value[r/2];
         end
         if (imported[EdgeEast]) begin
-          outer_msg[r][EdgeEast] = pair_value_q[r/2];
+          outer_msg[r][EdgeEast] = pair_value[r/2];
         end
       end
       outer_norm[r][EdgeNorth] = horiz_norm_q[SideNorth];
       outer_norm[r][EdgeSouth] = horiz_norm_q[SideSouth];
-      outer_norm[r][EdgeWest]  = side_norm_q[SideWest][r];
-      outer_norm[r][EdgeEast]  = side_norm_q[SideEast][r];
+      outer_norm[r][EdgeWest]  = side_norm[SideWest][r];
+      outer_norm[r][EdgeEast]  = side_norm[SideEast][r];
     end
   end
 
@@ -341,7 +409,7 @@ module dgv_np_group
       .lane_msg       (lane_msg),
       .outer_msg      (outer_msg),
       .border_bank    (border_bank),
-      .init_msg       (init_msg_q),
+      .init_msg       (init_msg),
       .beat_out       (beat_out),
       .zig_out        (zig_out),
       .beat_write     (beat_write),
@@ -431,7 +499,7 @@ module dgv_np_group
       .recip            (tile.recip),
       .lane_valid       (lane_valid),
       .edge_zero        (edge_zero),
-      .cost             (cost_q),
+      .cost             (lane_cost),
       .msg              (lane_msg),
       .norm             (lane_norm),
       .out_valid        (out_valid),
@@ -452,7 +520,77 @@ module dgv_np_group
   logic unused_probes;
 
   assign unused_probes = ^{out_valid, out_second, out_d, out_lane_valid, bank_write_en,
-                           bank_write_addr, bank_write_mask, bank_read_en, bank_read_addr};
+                           bank_write_addr, bank_write_mask, bank_read_en, bank_read_addr,
+                           cost_write_en, cost_write_addr};
+
+  // ---------------------------------------------------------------------------
+  // West and east records
+  // ---------------------------------------------------------------------------
+  np_record_control_t                    record;
+  logic               [AxiDataWidth-1:0] record_word;
+  logic               [   NormWidth-1:0] record_norm;
+
+  assign record = control_q.record;
+
+  dgv_np_group_records #(
+      .Rows    (Rows),
+      .FirstRow(FirstRow)
+  ) u_records (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .import_write   (record.import_write),
+      .import_norm    (record.import_norm),
+      .import_side    (record.import_side),
+      .import_row     (record.import_row),
+      .import_lane    (record.import_lane),
+      .import_data    (import_data_q),
+      .write_west     (record.write_west),
+      .write_east     (record.write_east),
+      .write_addr     (record.write_addr),
+      .capture_beat   (record.capture_beat),
+      .capture_lane   (beat_write.d[RecordLaneWidth-1:0]),
+      .capture_row_bit(record.capture_row_bit),
+      .out_msg        (out_msg),
+      .norm_sends     (record.norm_sends),
+      .norm_row_bit   (record.norm_row_bit),
+      .norm_valid     (norm_valid),
+      .out_norm       (out_norm),
+      .read_next      (record.read_next),
+      .read_addr_next (record.read_addr_next),
+      .beat_s2        (beat_s2),
+      .pair_value     (pair_value),
+      .side_norm      (side_norm),
+      .drain_grant    (record.drain_grant),
+      .drain_side     (record.drain_side),
+      .drain_row      (record.drain_row),
+      .drain_beat     (record.drain_beat),
+      .drain_word     (record_word),
+      .drain_norm     (record_norm)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Values and norms of the north and south senders
+  // ---------------------------------------------------------------------------
+  logic [1:0][ MsgWidth-1:0] sender_msg_next;
+  logic [1:0][NormWidth-1:0] sender_norm_next;
+
+  always_comb begin
+    logic [1:0][RowWidth-1:0] sender_row;
+    sender_row[SideNorth] = RowWidth'(tile.overlap);
+    sender_row[SideSouth] = RowWidth'(tile.rows - (RowWidth + 1)'(tile.overlap) - (RowWidth + 1)'(1));
+    sender_msg_next  = '0;
+    sender_norm_next = '0;
+    for (int r = 0; r < Rows; r++) begin
+      if (sender_row[SideNorth] == RowWidth'(FirstRow + r)) begin
+        sender_msg_next[SideNorth]  = out_msg[r][EdgeNorth];
+        sender_norm_next[SideNorth] = out_norm[r][EdgeNorth];
+      end
+      if (sender_row[SideSouth] == RowWidth'(FirstRow + r)) begin
+        sender_msg_next[SideSouth]  = out_msg[r][EdgeSouth];
+        sender_norm_next[SideSouth] = out_norm[r][EdgeSouth];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Idle: no beat from stage 2 to the last ring write
@@ -495,8 +633,10 @@ module dgv_np_group
   end
 
   always_ff @(posedge clk) begin
-    result_msg        <= out_msg;
-    result_norm       <= out_norm;
+    sender_msg        <= sender_msg_next;
+    sender_norm       <= sender_norm_next;
+    drain_word        <= record_word;
+    drain_norm        <= record_norm;
     belief_descending <= lanes_belief_descending;
     belief_d          <= lanes_belief_d;
     belief            <= lanes_belief;

@@ -24,11 +24,11 @@ module dgv_np_hexp
     output logic    plan_ok,
 
     // Write-back of the senders' last updates
-    input np_beat_t                                          beat_write,
-    input np_zig_t                                           zig_write,
-    input logic     [NumPe-1:0][NumEdges-1:0][ MsgWidth-1:0] out_msg,
-    input logic                                              norm_valid,
-    input logic     [NumPe-1:0][NumEdges-1:0][NormWidth-1:0] out_norm,
+    input np_beat_t                      beat_write,
+    input np_zig_t                       zig_write,
+    input logic     [1:0][ MsgWidth-1:0] sender_msg,
+    input logic                          norm_valid,
+    input logic     [1:0][NormWidth-1:0] sender_norm,
 
     // Export records to the stream
     output logic [             1:0]           record_ready,
@@ -52,7 +52,7 @@ module dgv_np_hexp
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{tile, plan_zig, beat_write, zig_write, out_msg, out_norm};
+  assign unused_inputs = ^{tile, plan_zig, beat_write, zig_write, sender_msg, sender_norm};
 
   // ---------------------------------------------------------------------------
   // Senders
@@ -151,18 +151,16 @@ module dgv_np_hexp
   // ---------------------------------------------------------------------------
   // Capture
   // ---------------------------------------------------------------------------
-  logic    [1:0]               write_sends;
-  column_t [1:0]               write_column;
-  logic    [1:0][RowWidth-1:0] write_row;
-  logic                        capture_beat;
-  logic                        group_end;
-  beat_t   [1:0]               gather;
-  beat_t   [1:0]               word;
+  logic    [1:0] write_sends;
+  column_t [1:0] write_column;
+  logic          capture_beat;
+  logic          group_end;
+  beat_t   [1:0] gather;
+  beat_t   [1:0] word;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
       write_sends[s] = sends(tile, zig_write, s, write_column[s]);
-      write_row[s]   = sender_row(tile, s);
     end
   end
 
@@ -178,8 +176,7 @@ module dgv_np_hexp
   always_comb begin
     for (int s = 0; s < 2; s++) begin
       word[s] = gather[s];
-      word[s][beat_write.d[LaneWidth-1:0]] =
-          out_msg[write_row[s]][(s == SideNorth) ? EdgeNorth : EdgeSouth];
+      word[s][beat_write.d[LaneWidth-1:0]] = sender_msg[s];
     end
   end
 
@@ -196,8 +193,7 @@ module dgv_np_hexp
     if (norm_valid) begin
       for (int s = 0; s < 2; s++) begin
         if (norm_sends[s]) begin
-          slot_norm[s][norm_slot[s]] <=
-              out_norm[sender_row(tile, s)][(s==SideNorth)?EdgeNorth : EdgeSouth];
+          slot_norm[s][norm_slot[s]] <= sender_norm[s];
         end
       end
     end

@@ -10,8 +10,7 @@ module dgv_np_seed
   import dgv_pkg::*;
   import dgv_np_pkg::*;
 #(
-    parameter int Rows      = NumPe,
-    parameter int GroupRows = 8,
+    parameter int Rows = NumPe,
 
     localparam int ProductWidth = SlopeWidth + DispIdxWidth,
     localparam int Groups       = Rows / GroupRows,

@@ -13,7 +13,8 @@ module dgv_np_vimp
   import dgv_pkg::*;
   import dgv_np_pkg::*;
 #(
-    parameter int Rows = NumPe
+    parameter int Rows         = NumPe,
+    parameter int DrainLatency = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -385,13 +386,19 @@ module dgv_np_vimp
   // ---------------------------------------------------------------------------
   // Export beats: values, then the norm, then zeros
   // ---------------------------------------------------------------------------
+  // The record word returns DrainLatency cycles after its grant, so the beat
+  // index travels a line of the same length beside it
+  logic [BndBeatWidth-1:0] drain_beat_line[1:DrainLatency];
   logic [BndBeatWidth-1:0] drain_beat_q;
 
   always_ff @(posedge clk) begin
-    if (drain_grant) begin
-      drain_beat_q <= drain_beat;
+    drain_beat_line[1] <= drain_beat;
+    for (int k = 2; k <= DrainLatency; k++) begin
+      drain_beat_line[k] <= drain_beat_line[k-1];
     end
   end
+
+  assign drain_beat_q = drain_beat_line[DrainLatency];
 
   always_comb begin
     beat_t word;

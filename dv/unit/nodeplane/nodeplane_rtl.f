@@ -16,10 +16,10 @@ rtl/dgv_np_norm.sv
 rtl/dgv_np_vimp.sv
 rtl/dgv_np_group_records.sv
 rtl/dgv_np_himp.sv
-rtl/dgv_np_group_border.sv
 rtl/dgv_np_hexp.sv
 rtl/dgv_np_export.sv
 rtl/dgv_np_seed.sv
+rtl/dgv_np_group_seed.sv
 rtl/dgv_np_prefetch.sv
 rtl/dgv_np_chain.sv
 rtl/dgv_recip_rom.sv

@@ -6,4 +6,7 @@ rtl/dgv_np_lanes.sv
 rtl/dgv_np_prefetch.sv
 rtl/dgv_np_msgmem.sv
 rtl/dgv_np_norm.sv
+rtl/dgv_np_group_cost.sv
+rtl/dgv_np_group_records.sv
+rtl/dgv_np_group_seed.sv
 rtl/dgv_np_group.sv
