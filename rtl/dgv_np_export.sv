@@ -161,7 +161,7 @@ module dgv_np_export
 
   // Reads in flight
   logic [ReadLatency:1] flight_line;
-  tag_t                 tag_line     [1:ReadLatency];
+  tag_t                 tag_line      [1:ReadLatency];
   logic [ReadLatency:1] vertical_line;
 
   always_ff @(posedge clk) begin

@@ -67,6 +67,7 @@ module dgv_np_group
       control_q.cost.fetch_a        <= 1'b0;
       control_q.cost.fetch_b        <= 1'b0;
       control_q.record.import_write <= 1'b0;
+      control_q.record.import_norm  <= 1'b0;
       control_q.record.write_west   <= 1'b0;
       control_q.record.write_east   <= 1'b0;
       control_q.record.capture_beat <= 1'b0;
