@@ -34,13 +34,16 @@ there at present.
        is in no routed unit. The store and array are now rebuilt as eight lane groups beside a core
        (design specification, section 4.8). The units named above were organized by function and have
        been retired, and neither the lane group nor the unit in its new form has been laid out yet.
-   * - A lane group has 2,662 signal pins, above the specification's budget of about 1,000 to 1,400.
-     - The cost RAMs, the west and east records and the seed expansion are still held in the core, so the
-       group takes the cost, the imported values and norms and the initial message of every lane, and
-       returns every lane's write-back and norms to the records (2,048 pins together). These ports shrink
-       once those functions move into the groups. Synthesis of the group alone (make synth TOP=dgv_np_group
-       FILELIST=dv/unit/nodeplane/np_group.f) gives 87,470 cells, 16,695 of them registers, 34 register
-       files and +122 ps.
+   * - A lane group has 1,446 signal pins, above the specification's budget of about 1,000 to 1,400.
+     - Every group takes the cost store word (256 bits) and the west and east import beat (128 bits), and
+       returns a drain word (128 bits), although only one group uses each of them at a time. Sending the
+       cost word in halves would halve the rate at which the cost store is filled. The pins were counted
+       from the ports. The group has not been synthesized since its cost RAMs, record RAMs and seed
+       expansion moved into it, so its cell count and timing are not known.
+   * - The export stream holds 1,792 data flops at ChainHops = 2, 1,536 more than with a one-cycle read.
+     - A drain word comes back 2 · ChainHops + 3 cycles after its grant, so the output buffer of the export
+       stream holds 2 · ChainHops + 4 beats of 128 bits, and the north and south words, which are read in
+       the core, are delayed by 2 · ChainHops + 2 cycles to keep the beats in order.
    * - The first-pass copy of the north and south border edges takes 18,432 flops per engine.
      - The south border row can be any row of an edge tile, so every group keeps a copy of 128 values for
        it, and group 0 one more for the north border, where the store organized by function kept one copy

@@ -568,25 +568,17 @@ drain_grant, drain_side, drain_row, drain_beat    in    1, 1, 6, 5   drain    re
 drain_word, drain_norm                            out   128, 16      drain+1  record beat and sender norm
 ================================================  ====  ===========  =======  ================================
 
-The edge between a border lane and the row outside has no bank slot, so its first-pass values are copied at
-W of every first-pass beat and read back at S3 of the second-pass beat of the same disparity. The copy sits
-in the group that holds the edge row (dgv_np_group_border), because a copy in the core would come back
-2 · ChainHops + 2 cycles late and the south edge row would read the values of the previous zigzag. The
-group of row 0 keeps the north copy. The tile's last row can be in any group, so every group keeps a south
-copy and writes it while it holds that row. At S4 the group passes on the core's ring value in the first
-pass and its own copy in the second. Its ports are listed below.
+A group returns its drain word through its exit register and its return chain, so the word reaches the core
+2 · ChainHops + 3 cycles after the grant. The export stream (dgv_np_export) issues a read only while its
+output buffer of 2 · ChainHops + 4 beats has room for it and for every read in flight, and it delays the north
+and south words by the same number of cycles, so the beats of both kinds leave in the order of their reads.
 
-================================  ====  =====  =====  ====================================================
-port                              dir   bits   stage  content
-================================  ====  =====  =====  ====================================================
-tile_rows                         in    7      tile   rows of the tile, which give the south edge row
-beat_write                        in    19     W      write-back beat, whose first pass is copied
-out_msg                           in    512    W      write-back of the group's lanes
-beat_s2                           in    19     S2     second-pass read address (d)
-beat_s3                           in    19     S3     pass of the beat
-ring_value                        in    32     S4     north and south values of the core's import rings
-value                             out   32     S4     outer north and south value of the group's lanes
-================================  ====  =====  =====  ====================================================
+The edge between a border lane and the row outside has no bank slot, so its first-pass values are copied at
+W of every first-pass beat and read back at S3 of the second-pass beat of the same disparity. The copy is kept
+in the group that holds the edge row, because a copy in the core would come back 2 · ChainHops + 2 cycles late
+and the south edge row would read the values of the previous zigzag. The group of row 0 keeps the north copy.
+The tile's last row can be in any group, so every group keeps a south copy and writes it while it holds that
+row. At S4 the group takes the core's ring value in the first pass and its own copy in the second.
 
 In a seeded tile the store forms the initial message min(s · abs(d − seed), K) with a norm of 0 for every
 level-1 read and every SideInit edge, from the parent seed of the sending node. The seed window spans the
@@ -681,16 +673,18 @@ dgv_bnd_if, and dgv_belief_if through its array modport). The split is listed be
 =====================  ==================================================================================
 part                   contents
 =====================  ==================================================================================
-core                   sequencer and zigzag planner, cost row-to-word buffer, north and south import and
-                       export rings by column, west and east records, seed window, export drain, reciprocal
-                       table, one chain per group, the merge of the groups' outputs
-lane group             PEs (dgv_pe) and their beat decode, message banks, norm capture register and norm
-                       ring, first-pass copy of the north and south border edges, lane read and write
-                       multiplexers, lane message registers, outer value and norm selects
+core                   sequencer and zigzag planner, cost row-to-word buffer and ring accounting, north and
+                       south import and export rings by column, west and east record control, seed window,
+                       export drain, reciprocal table, one chain per group, the merge of the groups' outputs
+lane group             PEs (dgv_pe) and their beat decode, message banks, cost RAMs, west and east record
+                       RAMs, seed expansion, norm capture register and norm ring, first-pass copy of the
+                       north and south border edges, lane read and write multiplexers, lane message
+                       registers, outer value and norm selects
 =====================  ==================================================================================
 
-The cost RAMs, the west and east record RAMs and the seed expansion move into the groups as group-side
-modules (dgv_np_group_<function>, parameters Rows and FirstRow) that follow the stage rules below.
+The cost RAMs (dgv_np_group_cost), the west and east record RAMs (dgv_np_group_records) and the seed
+expansion (dgv_np_group_seed) are group-side modules with the parameters Rows and FirstRow, and every group
+holds one of each. Their ports and stages are given in sections 4.4 and 4.6.
 
 4.8.1 Chain and group time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -705,9 +699,11 @@ below the shortest zigzag (section 4.8.4).
 
 Outputs of a group leave through a register at its exit, pass ChainHops registers of the return chain and
 reach the core ChainHops + 1 cycles after the group formed them. The core merges them in a registered stage
-where they need logic (the idle bits), and concatenates them where they do not (beliefs). Core consumers of
-group outputs use copies of their own beat and zigzag fields delayed by the round trip, 2 · ChainHops + 2
-cycles.
+where they need logic (the idle bits), and concatenates or ORs them where they do not (beliefs, the sender
+values and the drain word, which only one group returns as non-zero). The north and south export capture uses
+copies of the core's beat and zigzag fields delayed by the round trip, 2 · ChainHops + 2 cycles. The west and
+east record control runs in core time and takes the norm point N from its own copy of the beat, because its
+commands reach the group's record RAMs through the chain like every other stream.
 
 The stages of a beat are numbered from the beat generator, as in the sequencer. They are listed below, each
 in the time of the part that uses it.
@@ -729,58 +725,62 @@ N              10     norms of the last beat (S5 + PeNormLatency), registered in
 ~~~~~~~~~~~~~~~~~
 
 The ports of dgv_np_group are given below with the stage at which each one is valid in group time. Widths are
-for Rows = 8, and the group has 2,662 signal pins besides clk and rst_n (make synth TOP=dgv_np_group
-FILELIST=dv/unit/nodeplane/np_group.f). Ports named in the lower part of the table connect a group with the
-groups above and below it.
+for Rows = 8. The group has 1,446 signal pins besides clk and rst_n, 937 inputs and 509 outputs, counted from
+its ports. Ports named in the lower part of the table connect a group with the groups above and below it.
 
-=====================  ====  =====  =====  ======================================================================
-port                   dir   bits   stage  content
-=====================  ====  =====  =====  ======================================================================
-control                in    153    S2     beat (np_beat_t), the zigzag's bank, edge and norm fields, tile
-                                           constants with the reciprocal of L, norm prefetch plan and launch
-cost                   in    128    S5     the cost of each lane
-horiz_value            in    32     S4     north and south import value
-horiz_norm             in    32     S4     north and south import norm
-pair_value             in    64     S4     west or east import value of each row pair
-side_norm              in    256    any    west and east import norm of each row
-init_msg               in    512    S4     initial message of each lane and edge
-result_msg             out   512    W      message write-back of every lane
-result_norm            out   512    N      norms of every lane
-result_norm_valid      out   1      N      the norms are valid
-belief                 out   128    S5+2   belief of every lane
-belief_valid, first,   out   11     S5+2   beat fields of the beliefs
+=====================  ====  =====  ======  =====================================================================
+port                   dir   bits   stage   content
+=====================  ====  =====  ======  =====================================================================
+control                in    239    S2      beat (np_beat_t), the zigzag's bank, edge and norm fields, tile
+                                            constants with the reciprocal of L, norm prefetch plan and launch,
+                                            and the controls of the cost, record and seed parts at the stages
+                                            of sections 4.4 and 4.6
+cost_word              in    256    any     store word of the cost write stream
+import_data            in    128    import  beat of a west or east import record
+terms                  in    90     stream  six parent terms of the group's rows
+horiz_value            in    32     S4      north and south import value
+horiz_norm             in    32     S4      north and south import norm
+sender_msg             out   32     W       write-back of the north and south sender rows
+sender_norm            out   32     N       norms of the north and south sender rows
+result_norm_valid      out   1      N       the sender norms are valid
+drain_word             out   128    drain   export record beat of a west or east row
+drain_norm             out   16     drain   norm of the drained row
+belief                 out   128    S5+2    belief of every lane
+belief_valid, first,   out   11     S5+2    beat fields of the beliefs
 last, descending, d
-idle                   out   1      any    no beat, write-back, norm or ring write in flight
-north_in, south_in     in    80     S4, W  bank output (south or north slot of both banks), PE output and
-                                           norm capture of the row across the group edge, and the norm ring
-                                           entry of its row pair
-north_out, south_out   out   80     S4, W  the same fields of this group's edge rows
-=====================  ====  =====  =====  ======================================================================
+idle                   out   1      any     no beat, write-back, norm or ring write in flight
+north_in, south_in     in    80     S4, W   bank output (south or north slot of both banks), PE output and
+                                            norm capture of the row across the group edge, and the norm ring
+                                            entry of its row pair
+north_out, south_out   out   80     S4, W   the same fields of this group's edge rows
+=====================  ====  =====  ======  =====================================================================
 
-The ports between groups are one-cycle paths from the bank outputs, the PE output registers, the norm
-capture register and the prefetched ring entry, with no register of their own. The edge rows of a group
-therefore see the same latency as its inner rows, and the zigzag period stays 2L + 5. The cost, import,
-initial message and result ports carry every lane's values while the records, the cost RAMs and the seeds
-are held in the core. They account for 2,048 of the pins, against the specification's budget of about 1,000
-to 1,400 signal pins per group, and they shrink to the sender rows' values, the parent terms and the cost
-words once those functions sit in the groups.
+Every output leaves through the group's exit register, so sender_msg leaves the group one cycle after W, and
+drain_word two cycles after the drain grant in group time. The ports between groups are one-cycle paths from
+the bank outputs, the PE output registers, the norm capture register and the prefetched ring entry, with no
+register of their own. The edge rows of a group therefore see the same latency as its inner rows, and the
+zigzag period stays 2L + 5. The cost store word, the import beat and the drain word take 512 of the pins,
+which leaves the group 46 pins above the specification's budget of about 1,000 to 1,400 signal pins.
 
 4.8.3 Macros
 ~~~~~~~~~~~~
 
 Each row has two message banks of 256 words of 64 bits, each of two 128-word register files, and the norm
-ring of a group holds its four row pairs in two words of 128 bits for each of the MaxIter + 1 diagonals. The
-first-pass copy of the border edges stays in flops. The counts below were taken from the group's synthesis
-run and from the macro count of the nodeplane testbench (make test SUITE=nodeplane).
+ring of a group holds its four row pairs in two words of 128 bits for each of the MaxIter + 1 diagonals. Each
+row pair has a cost RAM of 128 words of 256 bits (four register files) and a record RAM of 128 words of 128
+bits (two register files). The first-pass copy of the border edges and the parent terms stay in flops. The
+counts below are those of the RAM instances of the RTL and have not been taken from a synthesis run since the
+cost and record RAMs moved into the groups.
 
-=====================  ==========  ==========  ==================================================
-macro use              per group   per engine  macro
-=====================  ==========  ==========  ==================================================
-message banks          32          256         fakeregfile_128x64
-norm ring              2           16          fakeregfile_128x64
-cost store             0           96          in the core
-records and rings      0           88          in the core
-=====================  ==========  ==========  ==================================================
+=======================  ==========  ==========  ==================================================
+macro use                per group   per engine  macro
+=======================  ==========  ==========  ==================================================
+message banks            32          256         fakeregfile_128x64
+norm ring                2           16          fakeregfile_128x64
+cost RAMs                16          128         fakeregfile_128x64
+west and east records    8           64          fakeregfile_128x64
+north and south records  0           24          in the core
+=======================  ==========  ==========  ==================================================
 
 4.8.4 Idle and flush
 ~~~~~~~~~~~~~~~~~~~~
