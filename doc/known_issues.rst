@@ -37,9 +37,9 @@ there at present.
    * - A lane group has 1,446 signal pins, above the specification's budget of about 1,000 to 1,400.
      - Every group takes the cost store word (256 bits) and the west and east import beat (128 bits), and
        returns a drain word (128 bits), although only one group uses each of them at a time. Sending the
-       cost word in halves would halve the rate at which the cost store is filled. The pins were counted
-       from the ports. The group has not been synthesized since its cost RAMs, record RAMs and seed
-       expansion moved into it, so its cell count and timing are not known.
+       cost word in halves would halve the rate at which the cost store is filled. Synthesis of the group
+       alone (make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f) gives 102,279 cells,
+       19,452 of them registers, 58 register files and +90 ps.
    * - The export stream holds 1,792 data flops at ChainHops = 2, 1,536 more than with a one-cycle read.
      - A drain word comes back 2 · ChainHops + 3 cycles after its grant, so the output buffer of the export
        stream holds 2 · ChainHops + 4 beats of 128 bits, and the north and south words, which are read in

@@ -725,8 +725,8 @@ N              10     norms of the last beat (S5 + PeNormLatency), registered in
 ~~~~~~~~~~~~~~~~~
 
 The ports of dgv_np_group are given below with the stage at which each one is valid in group time. Widths are
-for Rows = 8. The group has 1,446 signal pins besides clk and rst_n, 937 inputs and 509 outputs, counted from
-its ports. Ports named in the lower part of the table connect a group with the groups above and below it.
+for Rows = 8. The group has 1,446 signal pins besides clk and rst_n, 937 inputs and 509 outputs (make synth
+TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f). Ports named in the lower part of the table connect a group with the groups above and below it.
 
 =====================  ====  =====  ======  =====================================================================
 port                   dir   bits   stage   content
@@ -769,8 +769,7 @@ Each row has two message banks of 256 words of 64 bits, each of two 128-word reg
 ring of a group holds its four row pairs in two words of 128 bits for each of the MaxIter + 1 diagonals. Each
 row pair has a cost RAM of 128 words of 256 bits (four register files) and a record RAM of 128 words of 128
 bits (two register files). The first-pass copy of the border edges and the parent terms stay in flops. The
-counts below are those of the RAM instances of the RTL and have not been taken from a synthesis run since the
-cost and record RAMs moved into the groups.
+counts per group below were taken from the group's synthesis run, 58 register files in all.
 
 =======================  ==========  ==========  ==================================================
 macro use                per group   per engine  macro
