@@ -48,6 +48,14 @@ there at present.
    * - The norm ring takes 16 register files per engine, two in each group.
      - Each group keeps the ring of its own four row pairs, two words of 128 bits for each of the 33
        diagonals, which fills two register files of 128 words but holds only 66 of them.
+   * - Ten of the 16 mutant rows of the lane group and the store's core are not seen killed.
+     - Rows 66 to 81 of dv/mutants/mutants.tsv were drawn and committed before they ran, and each ran alone
+       against nodeplane_export_t8_l64 (dv/mutants/run.sh with a table of those rows). Rows 67 to 71 of the
+       group and row 81 of the core are killed. Rows 66, 72 and 75 survive, because they change values that
+       no lane reads or the zigzag fields of the beliefs, which the nodeplane testbench does not check.
+       Rows 76 to 78 and 80 stall the export order and ended at the 300 s wall-clock limit, which is no
+       kill. Rows 73, 74 and 79 have not been run. The nodeplane unit runs in CI, so make mutants-ci fails on
+       these rows until each is killed by a named test or proved equivalent.
    * - The cost channel does not route clean with this release's port timing.
      - make pnr UNIT=dgv_cost_flat met timing through global routing (worst setup slack +887 ps at WC, no
        hold miss), but detailed routing stayed between 10,000 and 13,000 violations from its seventh round

@@ -94,7 +94,7 @@ before that rebuild and have not been measured since.
 | read DMA, 16-beat bursts at 200 cycles latency | 1 beat per cycle | | `make test SUITE=dma` |
 | line / branch coverage of every file of rtl/dgv_top.f, after written exclusions | 99.8 % / 99.6 % overall, every unit at 99.4 % / 98.1 % or more, 130 of 131 cover points hit and 1 waived | 90 % overall and per unit | `make coverage` |
 | formal proofs (doc/verification.rst, section 7) | 19 runs pass in the second CI run (two had timed out in the first, under load): the FIFO, arbiter, register, read DMA and hazard proofs unbounded, the write DMA and scheduler proofs bounded at 12 to 64 cycles | every run decided | `make formal` |
-| mutants (dv/mutants/mutants.tsv) | 63 rows over nine units: 46 killed, 5 proved equivalent, 2 waived, 10 that do not build; 46 run in CI and are killed | 30 rows, at most two waived | `make mutants`, `make mutants-ci` |
+| mutants (dv/mutants/mutants.tsv) | 79 rows over nine units: 52 killed, 5 proved equivalent, 2 waived, 10 that do not build, 3 survived, 4 ended at the wall-clock limit, 3 not run; the 46 killed rows of the units before the lane groups run in CI and are killed, and the 16 rows of the lane group and the store's core have not been through make mutants-ci | 30 rows, at most two waived | `make mutants`, `make mutants-ci` |
 
 Synthesis runs at the slow corner with a 2.5 ns clock. Each unit figure is the worst setup slack of the timing
 report before buffering, with the layout estimate of synthesis where the two differ. The figures of the
