@@ -76,11 +76,14 @@ release was made. Finished builds delete their objects, so build/ stays under 4 
 ## Measured results
 
 Every figure below names the make target that measured it. Utilization and accuracy figures are from the
-Verilator runs of the CI run recorded in doc/verification.rst unless a simulator is named.
+Verilator runs of the CI run recorded in doc/verification.rst unless a simulator is named. The hierarchical
+utilization and the zigzag period were measured again on the store and array built as lane groups, at
+the default of two chain hops. The other figures of the store, the engine and the whole design were measured
+before that rebuild and have not been measured since.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| PE utilization, 256x128 hierarchical job, L = 64, T = 8, three levels, 200 cycles read latency | 88.03 % | at least 85 % | `make test SUITE=top TEST=top_util_hier` |
+| PE utilization, 256x128 hierarchical job, L = 64, T = 8, three levels, 200 cycles read latency | 88.11 % (402,695 cycles) | at least 85 % | `make test SUITE=top TEST=top_util_hier` |
 | PE utilization, same frame as a block-based job | 94.82 % | | `make test SUITE=top TEST=top_util_block` |
 | 1280x800 hierarchical job, L = 64, T = 8, three levels of eight full-plane iterations, 200 cycles read latency, maps checked | 12,458,447 cycles, 32.11 frames/s at 400 MHz (89.00 % utilization), in the second simulator | 30 frames/s | `make framerate-team-sim` |
 | non-occluded valid pixels within one disparity, 256x128, L = 64 (model) | 99.67 to 99.91 % block, 99.66 to 99.91 % tile, 99.72 to 99.86 % hierarchical | at least 95 % | `make -C dv/model accuracy` |
@@ -91,7 +94,7 @@ Verilator runs of the CI run recorded in doc/verification.rst unless a simulator
 | read DMA, 16-beat bursts at 200 cycles latency | 1 beat per cycle | | `make test SUITE=dma` |
 | line / branch coverage of every file of rtl/dgv_top.f, after written exclusions | 99.8 % / 99.6 % overall, every unit at 99.4 % / 98.1 % or more, 130 of 131 cover points hit and 1 waived | 90 % overall and per unit | `make coverage` |
 | formal proofs (doc/verification.rst, section 7) | 19 runs pass in the second CI run (two had timed out in the first, under load): the FIFO, arbiter, register, read DMA and hazard proofs unbounded, the write DMA and scheduler proofs bounded at 12 to 64 cycles | every run decided | `make formal` |
-| mutants (dv/mutants/mutants.tsv) | 63 rows over nine units: 46 killed, 5 proved equivalent, 2 waived, 10 that do not build; 46 run in CI and are killed | 30 rows, at most two waived | `make mutants`, `make mutants-ci` |
+| mutants (dv/mutants/mutants.tsv) | 79 rows over nine units: 52 killed, 5 proved equivalent, 2 waived, 10 that do not build, 3 survived, 4 ended at the wall-clock limit, 3 not run; the 46 killed rows of the units before the lane groups run in CI and are killed, and the 16 rows of the lane group and the store's core have not been through make mutants-ci | 30 rows, at most two waived | `make mutants`, `make mutants-ci` |
 
 Synthesis runs at the slow corner with a 2.5 ns clock. Each unit figure is the worst setup slack of the timing
 report before buffering, with the layout estimate of synthesis where the two differ. The figures of the
