@@ -83,7 +83,7 @@ before that rebuild and have not been measured since.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| PE utilization, 256x128 hierarchical job, L = 64, T = 8, three levels, 200 cycles read latency | 88.11 % (402,695 cycles) | at least 85 % | `make test SUITE=top TEST=top_util_hier` |
+| PE utilization, 256x128 hierarchical job, L = 64, T = 8, three levels, 200 cycles read latency | 87.96 % (403,365 cycles) | at least 85 % | `make test SUITE=top TEST=top_util_hier` |
 | PE utilization, same frame as a block-based job | 94.82 % | | `make test SUITE=top TEST=top_util_block` |
 | 1280x800 hierarchical job, L = 64, T = 8, three levels of eight full-plane iterations, 200 cycles read latency, maps checked | 12,458,447 cycles, 32.11 frames/s at 400 MHz (89.00 % utilization), in the second simulator | 30 frames/s | `make framerate-team-sim` |
 | non-occluded valid pixels within one disparity, 256x128, L = 64 (model) | 99.67 to 99.91 % block, 99.66 to 99.91 % tile, 99.72 to 99.86 % hierarchical | at least 95 % | `make -C dv/model accuracy` |
