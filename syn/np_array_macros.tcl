@@ -45,9 +45,9 @@ foreach inst [$block getInsts] {
     dict set pes $lane $inst
   } elseif {[regexp {u_msgmem\.g_bank\\?\[([0-9]+)\\?\]} $name -> bank]} {
     dict lappend banks [expr {$bank / 4}] $inst
-  } elseif {[regexp {g_cost_group\\?\[([0-9]+)\\?\]\.u_cost\.g_ram\\?\[([0-9]+)\\?\]} $name -> group pair]} {
+  } elseif {[regexp {g_group\\?\[([0-9]+)\\?\]\.u_group\.u_cost\.g_ram\\?\[([0-9]+)\\?\]} $name -> group pair]} {
     dict lappend banks [expr {4 * $group + $pair}] $inst
-  } elseif {[regexp {g_record_group\\?\[([0-9]+)\\?\]\.u_records\.g_pair\\?\[([0-9]+)\\?\]} $name -> group pair]} {
+  } elseif {[regexp {g_group\\?\[([0-9]+)\\?\]\.u_group\.u_records\.g_pair\\?\[([0-9]+)\\?\]} $name -> group pair]} {
     dict lappend banks [expr {4 * $group + $pair}] $inst
   } else {
     lappend shared $inst
