@@ -31,7 +31,34 @@ there at present.
        global routing left 1,333 tracks and detailed routing ended with 8,527 violations, 7,818 of them
        minimum-step faults on M8, and unrouted nets, which is the best figure. No routed netlist exists
        for make equiv, so the store's and array's own logic (banks, sequencer, beat decode, dgv_recip_rom)
-       is in no routed unit. A two-dimensional arrangement around a central store is the next step.
+       is in no routed unit. The store and array are now rebuilt as eight lane groups beside a core
+       (design specification, section 4.8). The units named above were organized by function and have
+       been retired, and neither the lane group nor the unit in its new form has been laid out yet.
+   * - A lane group has 1,446 signal pins, above the specification's budget of about 1,000 to 1,400.
+     - Every group takes the cost store word (256 bits) and the west and east import beat (128 bits), and
+       returns a drain word (128 bits), although only one group uses each of them at a time. Sending the
+       cost word in halves would halve the rate at which the cost store is filled. Synthesis of the group
+       alone (make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f) gives 102,279 cells,
+       19,452 of them registers, 58 register files and +90 ps.
+   * - The export stream holds 1,792 data flops at ChainHops = 2, 1,536 more than with a one-cycle read.
+     - A drain word comes back 2 · ChainHops + 3 cycles after its grant, so the output buffer of the export
+       stream holds 2 · ChainHops + 4 beats of 128 bits, and the north and south words, which are read in
+       the core, are delayed by 2 · ChainHops + 2 cycles to keep the beats in order.
+   * - The first-pass copy of the north and south border edges takes 18,432 flops per engine.
+     - The south border row can be any row of an edge tile, so every group keeps a copy of 128 values for
+       it, and group 0 one more for the north border, where the store organized by function kept one copy
+       of 4,096 bits.
+   * - The norm ring takes 16 register files per engine, two in each group.
+     - Each group keeps the ring of its own four row pairs, two words of 128 bits for each of the 33
+       diagonals, which fills two register files of 128 words but holds only 66 of them.
+   * - Ten of the 16 mutant rows of the lane group and the store's core are not seen killed.
+     - Rows 66 to 81 of dv/mutants/mutants.tsv were drawn and committed before they ran, and each ran alone
+       against nodeplane_export_t8_l64 (dv/mutants/run.sh with a table of those rows). Rows 67 to 71 of the
+       group and row 81 of the core are killed. Rows 66, 72 and 75 survive, because they change values that
+       no lane reads or the zigzag fields of the beliefs, which the nodeplane testbench does not check.
+       Rows 76 to 78 and 80 stall the export order and ended at the 300 s wall-clock limit, which is no
+       kill. Rows 73, 74 and 79 have not been run. The nodeplane unit runs in CI, so make mutants-ci fails on
+       these rows until each is killed by a named test or proved equivalent.
    * - The port timing takes one clock latency at both corners.
      - syn/dgv_top.sdc times every port against a virtual clock whose source latency stands for the tree of
        the neighbouring unit, and gives the unit's own clock the same ideal latency before clock tree

@@ -25,7 +25,7 @@ The block diagram below shows the data path of one job.
     AXI4 <==> dgv_rdma --> cost channel --> pyramid --> node-plane store <--> 64 PEs --> selection
          <==> dgv_wdma <-------------------------------------------------------------------'
 
-    engine = dgv_cost + dgv_pyramid + dgv_nodeplane + dgv_msg_array + dgv_select
+    engine = dgv_cost + dgv_pyramid + dgv_np_array (store and PEs) + dgv_select
 
 There is one clock, 400 MHz on ASAP7 at the slow corner, and one synchronous active-low reset. The interface
 (ports, registers, descriptor, memory formats and the outcome of concurrent accesses) is specified in
@@ -253,16 +253,16 @@ read DMA               dgv_rdma                   AXI4 AR and R, 16 bursts in fl
 write DMA              dgv_wdma                   AXI4 AW, W and B, writes issued with buffered data
 cost channel           dgv_cost                   pixel buffers, census, Hamming and AD blend
 pyramid unit           dgv_pyramid                coarse-level 2x2 sums
-node-plane store       dgv_nodeplane              message, norm and cost storage, spinning-message
-                                                  addressing, zigzag sequencing
-message array          dgv_msg_array, dgv_pe      64 buffer-free PEs per engine
+node-plane store and   dgv_np_array, dgv_np_core, message, norm and cost storage, spinning-message
+message array          dgv_np_group, dgv_pe       addressing, zigzag sequencing, 64 buffer-free PEs
+                                                  per engine in eight lane groups (section 4.8)
 selection              dgv_select                 argmin, subpixel fit, confidence, map writes
 boundary unit          dgv_boundary               per engine: boundary record reads and writes,
                                                   seed reads, scratch addresses
 engine control         dgv_engine_ctrl            per engine: unit command queues, read and write
                                                   request multiplexers, write-order FIFO,
                                                   completion counters, descriptor register
-engine                 dgv_engine                 one cost channel, pyramid unit, store, message
+engine                 dgv_engine                 one cost channel, pyramid unit, store and message
                                                   array, selection, boundary unit and engine control
 post-filter            dgv_postfilter             uniqueness threshold and 3x3 median over the raw
                                                   maps, 4 pixels per cycle
@@ -329,8 +329,38 @@ T = 4 the fuller bank needs two positions of 128 words. A bank of 192 words, whi
 messages suggests, would overflow there.
 
 The cost store holds T + 3 columns, because the cost channel writes the next column pair while the back still
-reads. Its entry is 10 bits wide, which holds levels 0 and 1. At level l ≥ 2 a tile has at most 32 rows, and
-the idle row banks hold the upper bits of the wider coarse costs.
+reads. Each row pair has one RAM of 128 words, a ring of 64 words for each of its two rows. A word holds eight
+disparities of both columns of a pair as full 16-bit costs (256 bits), so every bit of a row's cost stays in
+its own row's RAM at every level. A RAM maps onto four register files of 128 words of 64 bits, which is 16 per
+lane group and 128 per engine. A second RAM for the upper six bits would take five register files per row
+pair.
+
+The store's core accepts the cost beats, keeps the ring accounting and registers each beat as one store word
+with its row and ring address. Every lane group (dgv_np_group_cost, 8 rows from FirstRow) writes the words of
+its own rows and reads its lanes' costs from its own RAMs, so no cost read leaves a group. The even row of a
+pair fetches a cycle before the odd row, with the address of its own column parity. The ports of the group
+part are listed below, with stages in group time (section 4.8.1). Every input may arrive any number of cycles
+late as long as all of them arrive equally late.
+
+==============================================  ====  =======  ======  ===========================================
+port                                            dir   bits     stage   content
+==============================================  ====  =======  ======  ===========================================
+tile_rows, tile_parity                          in    7, 1     tile    rows and column parity of the tile
+write_valid, write_row, write_ring, write_word  in    266      any     one store word, written in the cycle in
+                                                                       which it arrives
+fetch_a, fetch_b                                in    2        S0, S1  reads of the even and the odd row for a
+                                                                       group of eight disparities (the first
+                                                                       group of a zigzag two cycles earlier)
+fetch_addr                                      in    7        S0, S1  word address of each read
+col_half                                        in    2        S1, S2  column half of each column parity, held
+                                                                       for the zigzag
+beat_s2, beat_s3                                in    19 each  S2, S3  entry of the even and the odd row (d)
+lane_cost                                       out   128      S5      cost of each lane, from a register
+==============================================  ====  =======  ======  ===========================================
+
+The group checker (dgv_np_group_cost_checker) asserts that every RAM write carries a beat of the group's own
+rows and compares every lane's cost with a model that reads the lane's own row from a shadow of the group's
+writes.
 
 4.3 Processing element
 ----------------------
@@ -483,30 +513,118 @@ alternately. A side's burst grows until it holds 16 beats, reaches a 4 KB bounda
 burst is shorter than four beats only at the end of a side or of a page. The boundary suite (make test
 SUITE=boundary) checks this rule on every export burst. These take seven macros of 128 words of 128 bits per engine.
 
-The boundary storage of the store is listed below. It adds about 624 Kbit in 88 macros per engine.
+The boundary storage of the store is listed below. It adds about 638 Kbit in 88 macros per engine.
 
 =====================  ==================================================================================
 storage                organisation
 =====================  ==================================================================================
-west and east records  one RAM of 128 words of 128 bits per row pair (64 macros), imports in one half and
-                       exports in the other; the next tile's west records are taken once the sweep has
-                       left column 0
-north and south        import rings of 256 beats per side, filled ahead of the front and freed behind the
-records                back, export slots for 8 columns per side, and a copy of the first-pass values of
-                       the border edges for the second pass
-seed window            32 parent columns of up to 34 parent seeds
+west and east records  one RAM of 128 words of 128 bits per row pair in its lane group (8 macros per group,
+                       64 per engine), imports in one half and exports in the other; the next tile's west
+                       records are taken once the sweep has left column 0
+north and south        import rings of 256 beats per side in the core, filled ahead of the front and freed
+records                behind the back, and export slots for 8 columns per side
+border copies          the first-pass values of the border edges, 128 values of 16 bits for each edge in
+                       flops, a south copy in every lane group and a north copy in the group of row 0
+seed window            32 parent columns of up to 34 parent seeds in the core, and a spare and an active set
+                       of 18 parent terms in each lane group
 =====================  ==================================================================================
 
-The 64 macros of the west and east records are fed in groups of four row pairs (eight macros). Each group
-has its own registers for the write address and the write selects, the import data and the sweep's read
-address, because one net to all 64 macros misses the clock at the slow corner. The copies carry the keep
-attribute, so synthesis does not merge them. An import beat is written in the cycle after the store takes
-it, and the store refuses an import beat in the cycle before an export beat is written. The first read of an
-import comes several cycles after its side is marked loaded, so the write lands in time.
+The west and east records of a lane group are held in dgv_np_group_records beside its rows. The core part
+(dgv_np_vimp) takes the import beats, keeps the side state and the launch gate, chooses between export and
+import writes, and sends every group the write selects and address, the import beat, the sweep's read
+address and the drain requests. Each group registers the write controls, the import data and the read
+address once at its edge, because one net to all 64 macros misses the clock at the slow corner. These
+registers carry the keep attribute, so synthesis does not merge the copies of different groups. A group
+also keeps the import norms of its rows, gathers the export values and norms of its own senders and forms
+the import value of each row pair at S4. An import beat is written in the cycle after the store takes it,
+and the store refuses an import beat in the cycle before an export beat is written. The first read of an
+import comes several cycles after its side is marked loaded, so the write lands in time. A group returns a
+drain word and norm of zero unless the drained row is one of its own, and the core ORs the groups' words and
+inserts the norm and the zero padding of the record's last value beat. The ports of the group part are listed
+below, with stages in group time (section 4.8.1). Ports of the import stream and of the export drain follow
+those streams and are marked with their names instead of a stage.
+
+================================================  ====  ===========  =======  ================================
+port                                              dir   bits         stage    content
+================================================  ====  ===========  =======  ================================
+import_write, import_norm, import_side,           in    1, 1, 1, 6,  import   import beat taken by the core,
+import_row, import_lane, import_data                    3, 128                written in the next cycle, or
+                                                                              its norm, kept per row
+write_west, write_east, write_addr                in    1, 1, 7      W, W+1   export beat written in the next
+                                                                              cycle, west before east
+capture_beat, capture_lane, capture_row_bit       in    1, 3, 2      W        second-pass write-back beat and
+                                                                              the sender row bit of each side
+out_msg                                           in    512          W        write-back of the group's lanes
+norm_sends, norm_row_bit                          in    2, 2         W        sides and sender row bits of
+                                                                              the zigzag's norms, held from
+                                                                              its last write-back beat
+norm_valid, out_norm                              in    1, 512       N        norms of the group's lanes
+read_next, read_addr_next, beat_s2                in    1, 7, 19     S2       sweep read of the import
+                                                                              records and its value (d)
+pair_value                                        out   64           S4       import value of each row pair
+side_norm                                         out   256          import   import norm of each row and
+                                                                              side, from registers
+drain_grant, drain_side, drain_row, drain_beat    in    1, 1, 6, 5   drain    read of an export record beat
+drain_word, drain_norm                            out   128, 16      drain+1  record beat and sender norm
+================================================  ====  ===========  =======  ================================
+
+A group returns its drain word through its exit register and its return chain, so the word reaches the core
+2 · ChainHops + 3 cycles after the grant. The export stream (dgv_np_export) issues a read only while its
+output buffer of 2 · ChainHops + 4 beats has room for it and for every read in flight, and it delays the north
+and south words by the same number of cycles, so the beats of both kinds leave in the order of their reads.
+
+The edge between a border lane and the row outside has no bank slot, so its first-pass values are copied at
+W of every first-pass beat and read back at S3 of the second-pass beat of the same disparity. The copy is kept
+in the group that holds the edge row, because a copy in the core would come back 2 · ChainHops + 2 cycles late
+and the south edge row would read the values of the previous zigzag. The group of row 0 keeps the north copy.
+The tile's last row can be in any group, so every group keeps a south copy and writes it while it holds that
+row. At S4 the group takes the core's ring value in the first pass and its own copy in the second.
 
 In a seeded tile the store forms the initial message min(s · abs(d − seed), K) with a norm of 0 for every
 level-1 read and every SideInit edge, from the parent seed of the sending node. The seed window spans the
-parent columns and rows of the tile and of its outside neighbours, at most NumPe / 2 + 2 parent rows.
+parent columns and rows of the tile and of its outside neighbours, at most NumPe / 2 + 2 parent rows. It
+holds s · seed for every parent, so the message is min(abs(s · d − s · seed), K).
+
+The window stays in the core, and each lane group forms the initial messages of its own rows from parent
+terms that the core sends one zigzag ahead. The core reads the three parent columns of the planned zigzag,
+the parents of columns F − t − 1 to F − t + 2, one a cycle. It starts once the window holds the parent column
+of the zigzag's east senders and the zigzag before has passed stage 2 of the beat pipeline (S2). With each
+column every group receives the six parent terms that the senders of its rows need. The group of rows 8k to
+8k + 7 takes window entries 4k to 4k + 5, or 4k − 1 to 4k + 4 in a tile at the top of the level. Entry −1 is
+sent as zero, and the row above the level gets a zero message. The zigzag launches once its last column is
+read, so a zigzag that waits for the window, such as the first of a seeded tile, launches four cycles after
+the window is ready.
+
+A group keeps the terms in a spare set and moves them into its active set when the zigzag's first beat is at
+S2, and they stay there until the next zigzag's first beat. The group forms s · d at S3, registers
+min(abs(s · d − s · seed), K) for each of its 18 terms at S4 and selects the four messages of every lane from
+them. The ramp s · d is formed in the group from slope and d, which its PEs take anyway, because sending it
+would cost 15 more pins. In group time the last term of a zigzag arrives at least three cycles before its
+first beat reaches S2, and the first term at least five cycles after the first beat of the zigzag before.
+Both margins hold for any hop count, because the terms and the beats pass the same chain. The checker
+dgv_np_group_seed_checker asserts that a seeded zigzag's first beat finds all three columns in the spare set
+(a_terms_arrived) and that the active terms do not change while the first-pass beats of a seeded zigzag are
+at S3 or S4 (a_terms_stable).
+
+The ports of dgv_np_group_seed (parameters Rows and FirstRow) are listed below for Rows = 8. Every input may
+arrive ChainHops + 1 cycles late, as long as all of them do.
+
+====================================  ===  =====  ======  ====================================================
+port                                  dir  bits   stage   content
+====================================  ===  =====  ======  ====================================================
+slope, trunc, parity                  in   24     tile    tile constants shared with the PEs and lanes
+seeded, y0_odd, top                   in   3      tile    seeded tile, y0 odd, y0 at row 0 of the level
+term_valid, term_column               in   3      stream  a parent column of the next zigzag, 0 to 2
+term_left_odd                         in   1      stream  x0 + F − t odd for the next zigzag
+terms                                 in   90     stream  six 15-bit terms s · seed, from the group's first
+                                                          parent row
+beat_s2                               in   17     S2      the beat, of which valid, first and d are used
+init_msg                              out  512    S4      initial message of each lane's four edges
+====================================  ===  =====  ======  ====================================================
+
+Seeds take 97 signal pins of each group for themselves (the terms and their four control bits, seeded, y0_odd
+and top) and use 33 that the group takes for its PEs and lanes (slope, trunc, parity and the beat's valid,
+first and d).
 
 4.7 Engine control
 ------------------
@@ -562,6 +680,137 @@ a_flush_empties    In the cycle after a flush every read pointer equals the writ
 a_flush_quiet      No command is offered to a unit or taken from the scheduler during a flush.
 a_flush_done       No tile completion is pending in the cycle after a flush.
 =================  =========================================================================================
+
+4.8 Lane groups
+---------------
+
+The store and the message array of an engine form one unit, dgv_np_array. It holds a core (dgv_np_core) and
+a column of NumGroups lane groups (dgv_np_group) of GroupRows = 8 consecutive rows each, NumPe / GroupRows = 8
+per engine. A group contains the PEs of its rows and the storage and logic that serve those rows alone. The
+core contains what serves the tile as a whole and the unit's interfaces (dgv_tile_if, dgv_cost_if,
+dgv_bnd_if, and dgv_belief_if through its array modport). The split is listed below.
+
+=====================  ==================================================================================
+part                   contents
+=====================  ==================================================================================
+core                   sequencer and zigzag planner, cost row-to-word buffer and ring accounting, north and
+                       south import and export rings by column, west and east record control, seed window,
+                       export drain, reciprocal table, one chain per group, the merge of the groups' outputs
+lane group             PEs (dgv_pe) and their beat decode, message banks, cost RAMs, west and east record
+                       RAMs, seed expansion, norm capture register and norm ring, first-pass copy of the
+                       north and south border edges, lane read and write multiplexers, lane message
+                       registers, outer value and norm selects
+=====================  ==================================================================================
+
+The cost RAMs (dgv_np_group_cost), the west and east record RAMs (dgv_np_group_records) and the seed
+expansion (dgv_np_group_seed) are group-side modules with the parameters Rows and FirstRow, and every group
+holds one of each. Their ports and stages are given in sections 4.4 and 4.6.
+
+4.8.1 Chain and group time
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every stream from the core to a group passes ChainHops registers of that group's own chain (dgv_np_chain)
+and is registered once more at the group's edge. A group therefore sees every stream
+exactly ChainHops + 1 cycles after the core issued it, and all groups see it in the same cycle. Inside a group
+every stream keeps the stage at which the core sent it, so the group runs the core's pipeline ChainHops + 1
+cycles late and no bookkeeping of the core changes. ChainHops is a parameter of dgv_np_array, dgv_engine and
+dgv_top, from 1 to 16 (2 by default, DefaultChainHops in dgv_np_pkg). The upper limit keeps the round trip
+below the shortest zigzag (section 4.8.4).
+
+Outputs of a group leave through a register at its exit, pass ChainHops registers of the return chain and
+reach the core ChainHops + 1 cycles after the group formed them. The core merges them in a registered stage
+where they need logic (the idle bits), and concatenates or ORs them where they do not (beliefs, the sender
+values and the drain word, which only one group returns as non-zero). The north and south export capture uses
+copies of the core's beat and zigzag fields delayed by the round trip, 2 · ChainHops + 2 cycles. The west and
+east record control runs in core time and takes the norm point N from its own copy of the beat, because its
+commands reach the group's record RAMs through the chain like every other stream.
+
+The stages of a beat are numbered from the beat generator, as in the sequencer. They are listed below, each
+in the time of the part that uses it.
+
+=============  =====  ==============================================================================
+stage          cycle  use
+=============  =====  ==============================================================================
+S0             0      beat generator in the core
+S1             1      north and south norm read, seed gather
+S2             2      bank read addresses and import read addresses
+S3             3      bank reads
+S4             4      lane messages, outer values and norms, norm selects, edge_zero and lane_valid
+S5             5      beat presented to the PEs, cost of the beat
+W              8      message write-back (S5 + PeMsgLatency)
+N              10     norms of the last beat (S5 + PeNormLatency), registered in the capture register
+=============  =====  ==============================================================================
+
+4.8.2 Group ports
+~~~~~~~~~~~~~~~~~
+
+The ports of dgv_np_group are given below with the stage at which each one is valid in group time. Widths are
+for Rows = 8. The group has 1,446 signal pins besides clk and rst_n, 937 inputs and 509 outputs (make synth
+TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f). Ports named in the lower part of the table connect a group with the groups above and below it.
+
+=====================  ====  =====  ======  =====================================================================
+port                   dir   bits   stage   content
+=====================  ====  =====  ======  =====================================================================
+control                in    239    S2      beat (np_beat_t), the zigzag's bank, edge and norm fields, tile
+                                            constants with the reciprocal of L, norm prefetch plan and launch,
+                                            and the controls of the cost, record and seed parts at the stages
+                                            of sections 4.4 and 4.6
+cost_word              in    256    any     store word of the cost write stream
+import_data            in    128    import  beat of a west or east import record
+terms                  in    90     stream  six parent terms of the group's rows
+horiz_value            in    32     S4      north and south import value
+horiz_norm             in    32     S4      north and south import norm
+sender_msg             out   32     W       write-back of the north and south sender rows
+sender_norm            out   32     N       norms of the north and south sender rows
+result_norm_valid      out   1      N       the sender norms are valid
+drain_word             out   128    drain   export record beat of a west or east row
+drain_norm             out   16     drain   norm of the drained row
+belief                 out   128    S5+2    belief of every lane
+belief_valid, first,   out   11     S5+2    beat fields of the beliefs
+last, descending, d
+idle                   out   1      any     no beat, write-back, norm or ring write in flight
+north_in, south_in     in    80     S4, W   bank output (south or north slot of both banks), PE output and
+                                            norm capture of the row across the group edge, and the norm ring
+                                            entry of its row pair
+north_out, south_out   out   80     S4, W   the same fields of this group's edge rows
+=====================  ====  =====  ======  =====================================================================
+
+Every output leaves through the group's exit register, so sender_msg leaves the group one cycle after W, and
+drain_word two cycles after the drain grant in group time. The ports between groups are one-cycle paths from
+the bank outputs, the PE output registers, the norm capture register and the prefetched ring entry, with no
+register of their own. The edge rows of a group therefore see the same latency as its inner rows, and the
+zigzag period stays 2L + 5. The cost store word, the import beat and the drain word take 512 of the pins,
+which leaves the group 46 pins above the specification's budget of about 1,000 to 1,400 signal pins.
+
+4.8.3 Macros
+~~~~~~~~~~~~
+
+Each row has two message banks of 256 words of 64 bits, each of two 128-word register files, and the norm
+ring of a group holds its four row pairs in two words of 128 bits for each of the MaxIter + 1 diagonals. Each
+row pair has a cost RAM of 128 words of 256 bits (four register files) and a record RAM of 128 words of 128
+bits (two register files). The first-pass copy of the border edges and the parent terms stay in flops. The
+counts per group below were taken from the group's synthesis run, 58 register files in all.
+
+=======================  ==========  ==========  ==================================================
+macro use                per group   per engine  macro
+=======================  ==========  ==========  ==================================================
+message banks            32          256         fakeregfile_128x64
+norm ring                2           16          fakeregfile_128x64
+cost RAMs                16          128         fakeregfile_128x64
+west and east records    8           64          fakeregfile_128x64
+north and south records  0           24          in the core
+=======================  ==========  ==========  ==================================================
+
+4.8.4 Idle and flush
+~~~~~~~~~~~~~~~~~~~~
+
+A group is idle when no beat is in its pipeline from S2 to N and no norm ring write is pending. Its idle bit
+returns through the exit register and the return chain, and the core ANDs the bits of all groups in one
+register. The sequencer ends a tile, and a flush ends, only when its drain count has run out and that
+register is set. The drain count runs 2L + 13 cycles from the last launch, which is longer than the round trip
+of 2 · ChainHops + 3 cycles for every L of at least MinDisp at the specification's limit of 16 hops. The bit
+seen when the count runs out therefore shows the last zigzag in flight, and the tile ends once every group
+has drained it. No group output reaches the core while the store reports idle, and a checker asserts it.
 
 5 Scheduling and ordering
 =========================

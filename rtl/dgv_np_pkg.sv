@@ -17,10 +17,8 @@ package dgv_np_pkg;
   // ---------------------------------------------------------------------------
   // Cost store
   // ---------------------------------------------------------------------------
-  localparam int CostEntryWidth = 10;
-  localparam int CostHighWidth = CostWidth - CostEntryWidth;
   localparam int CostColumns = 2;
-  localparam int CostHalfWidth = CostLanes * CostEntryWidth;
+  localparam int CostHalfWidth = CostLanes * CostWidth;
   localparam int CostWordWidth = CostColumns * CostHalfWidth;
   localparam int CostRingDepth = 64;
   localparam int CostRingWidth = $clog2(CostRingDepth);
@@ -44,6 +42,8 @@ package dgv_np_pkg;
   localparam int RecordValues = AxiDataWidth / MsgWidth;
   localparam int ValueBeats = MaxDisp / RecordValues;
   localparam int ValueBeatWidth = $clog2(ValueBeats);
+  localparam int RecordLaneWidth = $clog2(RecordValues);
+  localparam int RecordAddrWidth = 3 + ValueBeatWidth;
   localparam int HorizRingDepth = 256;
   localparam int HorizAddrWidth = $clog2(HorizRingDepth);
   localparam int SideWest = 0;
@@ -52,6 +52,14 @@ package dgv_np_pkg;
   localparam int SideSouth = 1;
   localparam int ExportSlots = 8;
   localparam int ExportSlotWidth = $clog2(ExportSlots);
+
+  // ---------------------------------------------------------------------------
+  // Lane groups
+  // ---------------------------------------------------------------------------
+  localparam int GroupRows        = 8;
+  localparam int NumGroups        = NumPe / GroupRows;
+  localparam int DefaultChainHops = 2;
+  localparam int MaxChainHops     = 16;
 
   // ---------------------------------------------------------------------------
   // Sweep geometry
@@ -85,8 +93,6 @@ package dgv_np_pkg;
     logic [RowWidth:0]        core_row1;
     logic                     parity;
     logic [GroupCntWidth-1:0] groups;
-    logic                     wide;
-    logic [RowWidth:0]        high_offset;
     logic [PairWidth-1:0]     pairs;
     logic [CostRingWidth-1:0] ring_base;
     logic [FrontWidth-1:0]    last_front;
@@ -163,5 +169,115 @@ package dgv_np_pkg;
     logic [DispIdxWidth-1:0] d;
     logic [DispIdxWidth-1:0] index;
   } np_beat_t;
+
+  // ---------------------------------------------------------------------------
+  // Control word of the group chains
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [PositionCount-1:0][MsgAddrWidth-1:0] pos_base;
+    logic [PositionCount-1:0]                   pos_parity;
+    logic [1:0][1:0][1:0]                       bank_index;
+    logic [1:0][1:0]                            bank_active;
+    logic                                       centralized;
+    logic                                       first_level;
+    logic [1:0]                                 col_ok;
+    logic [1:0]                                 east_in;
+    logic [1:0]                                 west_in;
+    logic                                       norm_bypass;
+    logic [DiagWidth-1:0]                       diag;
+  } np_group_zig_t;
+
+  typedef struct packed {
+    logic                     parity;
+    logic [RowWidth:0]        rows;
+    logic [NumEdges-1:0][1:0] side;
+    logic [DispCntWidth-1:0]  disp_range;
+    logic [SlopeWidth-1:0]    slope;
+    logic [TruncWidth-1:0]    trunc;
+    logic [RecipWidth-1:0]    recip;
+    logic [OverlapWidth-1:0]  overlap;
+    logic                     seeded;
+    logic                     y0_odd;
+    logic                     top;
+  } np_group_tile_t;
+
+  typedef struct packed {
+    logic                            write;
+    logic [RowWidth:0]               row;
+    logic [CostRingWidth-1:0]        ring;
+    logic                            fetch_a;
+    logic                            fetch_b;
+    logic [$clog2(CostRamDepth)-1:0] fetch_addr;
+    logic [1:0]                      col_half;
+  } np_cost_control_t;
+
+  typedef struct packed {
+    logic                       import_write;
+    logic                       import_norm;
+    logic                       import_side;
+    logic [RowWidth-1:0]        import_row;
+    logic [RecordLaneWidth-1:0] import_lane;
+    logic                       write_west;
+    logic                       write_east;
+    logic [RecordAddrWidth-1:0] write_addr;
+    logic                       capture_beat;
+    logic [1:0]                 capture_row_bit;
+    logic [1:0]                 norm_sends;
+    logic [1:0]                 norm_row_bit;
+    logic                       read_next;
+    logic [RecordAddrWidth-1:0] read_addr_next;
+    logic                       drain_grant;
+    logic                       drain_side;
+    logic [RowWidth-1:0]        drain_row;
+    logic [BndBeatWidth-1:0]    drain_beat;
+  } np_record_control_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic [1:0] column;
+    logic       left_odd;
+  } np_term_control_t;
+
+  typedef struct packed {
+    np_beat_t             beat;
+    np_group_zig_t        zig;
+    np_group_tile_t       tile;
+    logic                 plan_valid;
+    logic                 plan_prefetch;
+    logic [DiagWidth-1:0] plan_diag;
+    logic                 launch;
+    np_cost_control_t     cost;
+    np_record_control_t   record;
+    np_term_control_t     term;
+  } np_control_t;
+
+  // ---------------------------------------------------------------------------
+  // Port between adjacent groups
+  // ---------------------------------------------------------------------------
+  // Fields of the edge row that faces the neighbour: the slot of both banks
+  // that points at it, the PE's message to it, the captured norm and the ring
+  // entry of the row's pair
+  typedef struct packed {
+    logic [1:0][MsgWidth-1:0] bank;
+    logic [MsgWidth-1:0]      msg;
+    logic [NormWidth-1:0]     captured;
+    logic [NormWidth-1:0]     ring;
+  } np_edge_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic np_group_zig_t group_zig(input np_zig_t z);
+    group_zig.pos_base    = z.pos_base;
+    group_zig.pos_parity  = z.pos_parity;
+    group_zig.bank_index  = z.bank_index;
+    group_zig.bank_active = z.bank_active;
+    group_zig.centralized = z.centralized;
+    group_zig.first_level = z.first_level;
+    group_zig.col_ok      = z.col_ok;
+    group_zig.east_in     = z.east_in;
+    group_zig.west_in     = z.west_in;
+    group_zig.norm_bypass = z.norm_bypass;
+    group_zig.diag        = z.diag;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

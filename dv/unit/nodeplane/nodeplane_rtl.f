@@ -10,11 +10,19 @@ rtl/dgv_ram_1rw.sv
 rtl/dgv_np_addr.sv
 rtl/dgv_np_seq.sv
 rtl/dgv_np_cost.sv
+rtl/dgv_np_group_cost.sv
 rtl/dgv_np_msgmem.sv
 rtl/dgv_np_norm.sv
 rtl/dgv_np_vimp.sv
+rtl/dgv_np_group_records.sv
 rtl/dgv_np_himp.sv
 rtl/dgv_np_hexp.sv
 rtl/dgv_np_export.sv
 rtl/dgv_np_seed.sv
-rtl/dgv_nodeplane.sv
+rtl/dgv_np_group_seed.sv
+rtl/dgv_np_prefetch.sv
+rtl/dgv_np_chain.sv
+rtl/dgv_recip_rom.sv
+rtl/dgv_np_group.sv
+rtl/dgv_np_core.sv
+rtl/dgv_np_array.sv

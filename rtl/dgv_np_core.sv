@@ -1,22 +1,56 @@
 // =============================================================================
-// dgv_nodeplane.sv
-// Node-plane store of one engine
+// dgv_np_core.sv
+// Core of the node-plane store: control, costs, boundary
 // =============================================================================
 
-module dgv_nodeplane
+module dgv_np_core
   import dgv_pkg::*;
   import dgv_np_pkg::*;
 #(
-    parameter int Rows = NumPe
+    parameter int Rows      = NumPe,
+    parameter int ChainHops = DefaultChainHops,
+    parameter int Credits   = 4,
+    localparam int Groups       = Rows / GroupRows,
+    localparam int Parents      = GroupRows / 2 + 2,
+    localparam int ProductWidth = SlopeWidth + DispIdxWidth
 ) (
-    input logic               clk,
-    input logic               rst_n,
-          dgv_tile_if.engine  tile,
-          dgv_cost_if.sink    cost_in,
-          dgv_pe_if.store     pe,
-          dgv_bnd_if.store    bnd,
-          dgv_belief_if.store belief
+    input logic            clk,
+    input logic            rst_n,
+          dgv_tile_if.engine tile,
+          dgv_cost_if.sink   cost_in,
+          dgv_bnd_if.store   bnd,
+    input logic            credit_return,
+
+    // Streams to the groups, before their chains
+    output np_control_t                                           control,
+    output logic        [CostWordWidth-1:0]                       cost_word,
+    output logic        [ AxiDataWidth-1:0]                       import_data,
+    output logic        [       Groups-1:0][Parents-1:0][ProductWidth-1:0] terms,
+    output logic        [              1:0][ MsgWidth-1:0]        horiz_value,
+    output logic        [              1:0][NormWidth-1:0]        horiz_norm,
+
+    // Results of the groups, after their return chains
+    input logic                                 result_norm_valid,
+    input logic [         1:0][ MsgWidth-1:0]   sender_msg,
+    input logic [         1:0][NormWidth-1:0]   sender_norm,
+    input logic [AxiDataWidth-1:0]              drain_word,
+    input logic [   NormWidth-1:0]              drain_norm,
+    input logic [      Groups-1:0]              group_idle,
+
+    // Zigzag fields of the returning beliefs
+    output node_info_t belief_info
 );
+
+  // A result of the groups reaches the core this many cycles after the core
+  // issued the beat that formed it
+  localparam int RoundTrip = 2 * ChainHops + 2;
+
+  // Returning results and the beat and zigzag that formed them
+  np_beat_t   late_line[1:RoundTrip];
+  np_beat_t   beat_late;
+  np_zig_t    zig_late;
+  node_info_t info;
+  logic       groups_idle;
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -39,9 +73,6 @@ module dgv_nodeplane
   logic                                                             boundary_ready;
   np_beat_t                                                         beat_s1;
   np_zig_t                                                          zig_s1;
-  logic     [               NumPe-1:0][NumEdges-1:0][ MsgWidth-1:0] outer_msg;
-  logic     [               NumPe-1:0][NumEdges-1:0][NormWidth-1:0] outer_norm;
-  logic     [            NumEdges-1:0]                              border_bank;
   logic                                                             horiz_export_ok;
   logic     [                     1:0]                              vert_export_ready;
   logic     [                     1:0][  RowWidth:0]                vert_export_rows;
@@ -54,7 +85,6 @@ module dgv_nodeplane
   logic     [        BndBeatWidth-1:0]                              drain_beat;
   logic     [                     1:0]                              vert_capture_full;
   logic                                                             seed_ok;
-  logic     [               NumPe-1:0][NumEdges-1:0][ MsgWidth-1:0] init_msg;
   logic     [                     1:0]                              vert_capture_write;
   logic     [                     1:0]                              horiz_capture_write;
   logic     [                     1:0]                              horiz_capture_busy;
@@ -76,12 +106,13 @@ module dgv_nodeplane
 
   dgv_np_seq #(
       .Rows   (Rows),
-      .Credits(belief.Credits)
+      .Credits(Credits)
   ) u_seq (
       .clk           (clk),
       .rst_n         (rst_n),
       .tile_port     (tile),
-      .credit_return (belief.credit),
+      .credit_return (credit_return),
+      .groups_idle   (groups_idle),
       .tile          (tile_const),
       .writer_tile   (writer_tile),
       .start         (start),
@@ -115,162 +146,134 @@ module dgv_nodeplane
       .zig_write     (zig_write),
       .capture_diag  (capture_diag),
       .sample        (sample),
-      .lane_valid    (pe.lane_valid),
-      .edge_zero     (pe.edge_zero),
-      .info          (pe.info)
+      .info          (info)
   );
-
-  assign pe.valid      = beat_out.valid;
-  assign pe.first      = beat_out.first;
-  assign pe.last       = beat_out.last;
-  assign pe.second     = beat_out.second;
-  assign pe.descending = beat_out.descending;
-  assign pe.d          = beat_out.d;
-  assign pe.disp_range = tile_const.disp_range;
-  assign pe.slope      = tile_const.slope;
-  assign pe.trunc      = tile_const.trunc;
 
   // ---------------------------------------------------------------------------
   // Cost store
   // ---------------------------------------------------------------------------
-  logic [Rows/2-1:0]                           cost_write_en;
-  logic [Rows/2-1:0][$clog2(CostRamDepth)-1:0] cost_write_addr;
+  logic                     cost_write;
+  logic [       RowWidth:0] cost_row;
+  logic [CostRingWidth-1:0] cost_ring;
 
-  dgv_np_cost #(
-      .Rows(Rows)
-  ) u_cost (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cost_in       (cost_in),
-      .tile          (tile_const),
-      .writer_tile   (writer_tile),
-      .start         (start),
-      .writer_reset  (writer_reset),
-      .writer_next   (writer_next),
-      .promote       (promote),
-      .tile_active   (tile_active),
-      .flushing      (flushing),
-      .writer_free   (writer_free),
-      .pairs_in      (pairs_in),
-      .pairs_freed   (pairs_freed),
-      .zig_cost      (zig_cost),
-      .fetch_a       (fetch_a),
-      .fetch_b       (fetch_b),
-      .fetch_addr    (fetch_addr),
-      .beat_s2       (beat_s2),
-      .beat_s3       (beat_s3),
-      .lane_cost     (pe.cost),
-      .ram_write_en  (cost_write_en),
-      .ram_write_addr(cost_write_addr)
+  dgv_np_cost u_cost (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cost_in     (cost_in),
+      .tile        (tile_const),
+      .writer_tile (writer_tile),
+      .start       (start),
+      .writer_reset(writer_reset),
+      .writer_next (writer_next),
+      .promote     (promote),
+      .tile_active (tile_active),
+      .flushing    (flushing),
+      .writer_free (writer_free),
+      .pairs_in    (pairs_in),
+      .pairs_freed (pairs_freed),
+      .write_valid (cost_write),
+      .write_row   (cost_row),
+      .write_ring  (cost_ring),
+      .write_word  (cost_word)
   );
-
-  // ---------------------------------------------------------------------------
-  // Message banks
-  // ---------------------------------------------------------------------------
-  logic [2*Rows-1:0]                   bank_write_en;
-  logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_write_addr;
-  logic [2*Rows-1:0][    NumEdges-1:0] bank_write_mask;
-  logic [2*Rows-1:0]                   bank_read_en;
-  logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_read_addr;
-
-  dgv_np_msgmem #(
-      .Rows(Rows)
-  ) u_msgmem (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tile           (tile_const),
-      .beat_s2        (beat_s2),
-      .beat_s4        (beat_s4),
-      .zig_s2         (zig_s2),
-      .zig_s4         (zig_s4),
-      .lane_msg       (pe.msg),
-      .outer_msg      (outer_msg),
-      .border_bank    (border_bank),
-      .init_msg       (init_msg),
-      .beat_out       (beat_out),
-      .zig_out        (zig_out),
-      .beat_write     (beat_write),
-      .zig_write      (zig_write),
-      .out_msg        (pe.out_msg),
-      .bank_write_en  (bank_write_en),
-      .bank_write_addr(bank_write_addr),
-      .bank_write_mask(bank_write_mask),
-      .bank_read_en   (bank_read_en),
-      .bank_read_addr (bank_read_addr)
-  );
-
-  // Bank ports are observed by the bound checker only. The write-back follows
-  // the store's own copy of each beat, which the checker compares with the PE's.
-  logic unused_probes;
-  logic unused_ports;
-
-  assign unused_probes = ^{beat_out, cost_write_en, cost_write_addr, bank_write_en, bank_write_addr,
-                           bank_write_mask, bank_read_en, bank_read_addr};
-  assign unused_ports = ^{tile.cmd, tile.desc, cost_in.level, cost_in.col, cost_in.col_count,
-                          cost_in.last, pe.out_valid, pe.out_second, pe.out_d, pe.out_lane_valid};
 
   // ---------------------------------------------------------------------------
   // Imports
   // ---------------------------------------------------------------------------
-  logic                                            vert_ok;
-  logic                                            horiz_ok;
-  logic [Rows/2-1:0][ MsgWidth-1:0]                pair_value;
-  logic [       1:0][     Rows-1:0][NormWidth-1:0] side_norm;
-  logic [       1:0][ MsgWidth-1:0]                horiz_value;
-  logic [       1:0][NormWidth-1:0]                horiz_norm;
-  logic                                            vert_take;
-  logic                                            vert_take_next;
-  logic                                            west_dead;
-  logic [       1:0]                               vert_loaded;
-  logic                                            horiz_take;
-  logic [  XWidth:0]                               horiz_columns;
+  logic                       vert_ok;
+  logic                       horiz_ok;
+  logic                       vert_take;
+  logic                       vert_take_next;
+  logic                       west_dead;
+  logic [                1:0] vert_loaded;
+  logic                       horiz_take;
+  logic [           XWidth:0] horiz_columns;
+  logic                       record_read_next;
+  logic [RecordAddrWidth-1:0] record_read_addr;
+  logic                       import_write;
+  logic                       import_norm;
+  logic [RecordLaneWidth-1:0] import_lane;
+  logic                       export_write_west;
+  logic                       export_write_east;
+  logic [RecordAddrWidth-1:0] record_write_addr;
+  logic                       capture_beat;
+  logic [                1:0] capture_row_bit;
+  logic [                1:0] norm_sends;
+  logic [                1:0] norm_row_bit;
+  logic                       core_norm_valid;
+
+  // The groups' norms come PeNormLatency cycles after the beat leaves stage 4.
+  // The record control runs in core time, so it takes the same point from
+  // its own copy of the beat.
+  logic [PeNormLatency:1] norm_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      norm_line <= '0;
+    end else begin
+      norm_line <= PeNormLatency'({norm_line, beat_out.valid && beat_out.last});
+    end
+  end
+
+  assign core_norm_valid = norm_line[PeNormLatency];
 
   dgv_np_vimp #(
-      .Rows(Rows)
+      .Rows        (Rows),
+      .DrainLatency(RoundTrip + 1)
   ) u_vimp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .vert_valid   (bnd.vert_valid),
-      .vert_ready   (bnd.vert_ready),
-      .vert_side    (bnd.vert_side),
-      .vert_pos     (bnd.vert_pos),
-      .vert_beat    (bnd.vert_beat),
-      .vert_data    (bnd.vert_data),
-      .tile         (tile_const),
-      .writer_tile  (writer_tile),
-      .writer_next  (writer_next),
-      .start        (start),
-      .promote      (promote),
-      .tile_active  (tile_active),
-      .flushing     (flushing),
-      .plan_zig     (plan_zig),
-      .launch       (launch),
-      .plan_ok      (vert_ok),
-      .beat_s2      (beat_s2),
-      .zig_s2       (zig_s2),
-      .pair_value   (pair_value),
-      .side_norm    (side_norm),
-      .beat_write   (beat_write),
-      .zig_write    (zig_write),
-      .out_msg      (pe.out_msg),
-      .norm_valid   (pe.norm_valid),
-      .out_norm     (pe.out_norm),
-      .export_ready (vert_export_ready),
-      .export_rows  (vert_export_rows),
-      .drain_req    (vert_drain_req),
-      .drain_side   (vert_drain_side),
-      .drain_row    (vert_drain_row),
-      .drain_beat   (drain_beat),
-      .drain_done   (vert_drain_done),
-      .drain_grant  (vert_drain_grant),
-      .drain_data   (vert_drain_data),
-      .take         (vert_take),
-      .take_next    (vert_take_next),
-      .west_dead    (west_dead),
-      .loaded       (vert_loaded),
-      .capture_full (vert_capture_full),
-      .capture_write(vert_capture_write)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .vert_valid     (bnd.vert_valid),
+      .vert_ready     (bnd.vert_ready),
+      .vert_side      (bnd.vert_side),
+      .vert_pos       (bnd.vert_pos),
+      .vert_beat      (bnd.vert_beat),
+      .tile           (tile_const),
+      .writer_tile    (writer_tile),
+      .writer_next    (writer_next),
+      .start          (start),
+      .promote        (promote),
+      .tile_active    (tile_active),
+      .flushing       (flushing),
+      .plan_zig       (plan_zig),
+      .launch         (launch),
+      .plan_ok        (vert_ok),
+      .beat_s2        (beat_s2),
+      .zig_s2         (zig_s2),
+      .read_next      (record_read_next),
+      .read_addr_next (record_read_addr),
+      .beat_write     (beat_write),
+      .zig_write      (zig_write),
+      .norm_valid     (core_norm_valid),
+      .import_write   (import_write),
+      .import_norm    (import_norm),
+      .import_lane    (import_lane),
+      .write_west     (export_write_west),
+      .write_east     (export_write_east),
+      .write_addr     (record_write_addr),
+      .capture_beat   (capture_beat),
+      .capture_row_bit(capture_row_bit),
+      .norm_sends     (norm_sends),
+      .norm_row_bit   (norm_row_bit),
+      .export_ready   (vert_export_ready),
+      .export_rows    (vert_export_rows),
+      .drain_req      (vert_drain_req),
+      .drain_side     (vert_drain_side),
+      .drain_beat     (drain_beat),
+      .drain_done     (vert_drain_done),
+      .drain_grant    (vert_drain_grant),
+      .drain_data     (vert_drain_data),
+      .record_word    (drain_word),
+      .record_norm    (drain_norm),
+      .take           (vert_take),
+      .take_next      (vert_take_next),
+      .west_dead      (west_dead),
+      .loaded         (vert_loaded),
+      .capture_full   (vert_capture_full),
+      .capture_write  (vert_capture_write)
   );
+
+  assign import_data = bnd.vert_data;
 
   dgv_np_himp u_himp (
       .clk        (clk),
@@ -294,8 +297,6 @@ module dgv_nodeplane
       .beat_s2    (beat_s2),
       .zig_s2     (zig_s2),
       .beat_s3    (beat_s3),
-      .beat_write (beat_write),
-      .out_msg    (pe.out_msg),
       .value      (horiz_value),
       .norm       (horiz_norm),
       .take       (horiz_take),
@@ -364,46 +365,6 @@ module dgv_nodeplane
 
   assign boundary_ready = vert_ok && horiz_ok && horiz_export_ok && seed_ok && export_order_ok;
 
-  // Outer values by side source: an import, or the initial message, which is
-  // zero in an unseeded tile. The north and south second pass reads back the
-  // border copies. Outer norms go ungated, because the norm store's lane
-  // selects already hold which sides are imported.
-  always_comb begin
-    logic [NumEdges-1:0] imported;
-    logic [NumEdges-1:0] kept;
-    for (int j = 0; j < NumEdges; j++) begin
-      imported[j]    = (tile_const.side[j] == SideImport);
-      kept[j]        = (tile_const.side[j] != SideZero);
-      border_bank[j] = kept[j] && ((j == int'(EdgeEast)) || (j == int'(EdgeWest)));
-    end
-    outer_msg  = '0;
-    outer_norm = '0;
-    for (int r = 0; r < Rows; r++) begin
-      if (beat_s4.second) begin
-        outer_msg[r][EdgeNorth] = kept[EdgeNorth] ? horiz_value[SideNorth] : '0;
-        outer_msg[r][EdgeSouth] = kept[EdgeSouth] ? horiz_value[SideSouth] : '0;
-      end else begin
-        outer_msg[r] = init_msg[r];
-        if (imported[EdgeNorth]) begin
-          outer_msg[r][EdgeNorth] = horiz_value[SideNorth];
-        end
-        if (imported[EdgeSouth]) begin
-          outer_msg[r][EdgeSouth] = horiz_value[SideSouth];
-        end
-        if (imported[EdgeWest]) begin
-          outer_msg[r][EdgeWest] = pair_value[r/2];
-        end
-        if (imported[EdgeEast]) begin
-          outer_msg[r][EdgeEast] = pair_value[r/2];
-        end
-      end
-      outer_norm[r][EdgeNorth] = horiz_norm[SideNorth];
-      outer_norm[r][EdgeSouth] = horiz_norm[SideSouth];
-      outer_norm[r][EdgeWest]  = side_norm[SideWest][r];
-      outer_norm[r][EdgeEast]  = side_norm[SideEast][r];
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Exports
   // ---------------------------------------------------------------------------
@@ -424,11 +385,11 @@ module dgv_nodeplane
       .flushing     (flushing),
       .plan_zig     (plan_zig),
       .plan_ok      (horiz_export_ok),
-      .beat_write   (beat_write),
-      .zig_write    (zig_write),
-      .out_msg      (pe.out_msg),
-      .norm_valid   (pe.norm_valid),
-      .out_norm     (pe.out_norm),
+      .beat_write   (beat_late),
+      .zig_write    (zig_late),
+      .sender_msg   (sender_msg),
+      .norm_valid   (result_norm_valid),
+      .sender_norm  (sender_norm),
       .record_ready (horiz_record_ready),
       .next_position(horiz_next_position),
       .positions    (horiz_positions),
@@ -441,7 +402,9 @@ module dgv_nodeplane
       .capture_busy (horiz_capture_busy)
   );
 
-  dgv_np_export u_export (
+  dgv_np_export #(
+      .ReadLatency(RoundTrip + 1)
+  ) u_export (
       .clk              (clk),
       .rst_n            (rst_n),
       .tile             (tile_const),
@@ -474,65 +437,193 @@ module dgv_nodeplane
   // ---------------------------------------------------------------------------
   // Seeds
   // ---------------------------------------------------------------------------
-  logic [NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] seed_msg;
-  logic                                         unused_boundary;
+  logic       term_valid;
+  logic [1:0] term_column;
+  logic       term_left_odd;
+  logic       unused_boundary;
 
   dgv_np_seed #(
       .Rows(Rows)
   ) u_seed (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .seed_valid (bnd.seed_valid),
-      .seed_ready (bnd.seed_ready),
-      .seed_col   (bnd.seed_col),
-      .seed_data  (bnd.seed_data),
-      .tile       (tile_const),
-      .start      (start),
-      .promote    (promote),
-      .tile_active(tile_active),
-      .flushing   (flushing),
-      .plan_zig   (plan_zig),
-      .launch     (launch),
-      .plan_ok    (seed_ok),
-      .zig_cost   (zig_cost),
-      .beat_s1    (beat_s1),
-      .beat_s2    (beat_s2),
-      .beat_s3    (beat_s3),
-      .zig_s4     (zig_s4),
-      .seed_msg   (seed_msg)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seed_valid   (bnd.seed_valid),
+      .seed_ready   (bnd.seed_ready),
+      .seed_col     (bnd.seed_col),
+      .seed_data    (bnd.seed_data),
+      .tile         (tile_const),
+      .start        (start),
+      .promote      (promote),
+      .tile_active  (tile_active),
+      .flushing     (flushing),
+      .plan_valid   (plan_valid),
+      .plan_zig     (plan_zig),
+      .launch       (launch),
+      .plan_ok      (seed_ok),
+      .beat_s2      (beat_s2),
+      .term_valid   (term_valid),
+      .term_column  (term_column),
+      .term_left_odd(term_left_odd),
+      .terms        (terms)
   );
-
-  assign init_msg = tile_const.seeded ? seed_msg : '0;
 
   assign unused_boundary = ^{vert_take, vert_take_next, west_dead, vert_loaded, horiz_take,
                              horiz_columns, vert_capture_full, vert_capture_write,
                              horiz_capture_write, horiz_capture_busy};
 
   // ---------------------------------------------------------------------------
-  // Norms
+  // Norm prefetch timing
   // ---------------------------------------------------------------------------
-  logic start_s4;
+  localparam int Chunks = (GroupRows / 2) / (NormChunkWidth / NormPairWidth);
+  localparam int ChunkWidth = (Chunks > 1) ? $clog2(Chunks) : 1;
 
-  assign start_s4 = beat_s4.valid && beat_s4.first;
+  logic                  unused_reading;
+  logic [ChunkWidth-1:0] unused_read_chunk;
+  logic                  unused_arrived;
+  logic [ChunkWidth-1:0] unused_arrived_chunk;
 
-  dgv_np_norm #(
-      .Rows(Rows)
-  ) u_norm (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .tile          (tile_const),
-      .norm_valid    (pe.norm_valid),
-      .out_norm      (pe.out_norm),
-      .capture_diag  (capture_diag),
-      .plan_valid    (plan_valid),
-      .plan_zig      (plan_zig),
-      .launch        (launch),
-      .sample        (sample),
-      .prefetch_ready(prefetch_ready),
-      .load_select   (start_s4),
-      .zig_s4        (zig_s4),
-      .outer_norm    (outer_norm),
-      .lane_norm     (pe.norm)
+  dgv_np_prefetch #(
+      .Chunks(Chunks)
+  ) u_prefetch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .plan_valid   (plan_valid),
+      .plan_prefetch(plan_zig.prefetch),
+      .launch       (launch),
+      .sample       (sample),
+      .reading      (unused_reading),
+      .read_chunk   (unused_read_chunk),
+      .arrived      (unused_arrived),
+      .arrived_chunk(unused_arrived_chunk),
+      .ready        (prefetch_ready)
   );
+
+  // ---------------------------------------------------------------------------
+  // Control word of the chains (stage 2)
+  // ---------------------------------------------------------------------------
+  logic [RecipWidth-1:0] recip;
+
+  dgv_recip_rom u_recip_rom (
+      .disp_range(tile_const.disp_range),
+      .recip     (recip)
+  );
+
+  always_comb begin
+    control                 = '0;
+    control.beat            = beat_s2;
+    control.zig             = group_zig(zig_s2);
+    control.tile.parity     = tile_const.parity;
+    control.tile.rows       = tile_const.rows;
+    control.tile.side       = tile_const.side;
+    control.tile.disp_range = tile_const.disp_range;
+    control.tile.slope      = tile_const.slope;
+    control.tile.trunc      = tile_const.trunc;
+    control.tile.recip      = recip;
+    control.plan_valid      = plan_valid;
+    control.plan_prefetch   = plan_zig.prefetch;
+    control.plan_diag       = plan_zig.diag;
+    control.launch          = launch;
+    control.tile.overlap    = tile_const.overlap;
+    control.tile.seeded     = tile_const.seeded;
+    control.tile.y0_odd     = tile_const.y0[0];
+    control.tile.top        = (tile_const.y0 == '0);
+
+    control.cost.write      = cost_write;
+    control.cost.row        = cost_row;
+    control.cost.ring       = cost_ring;
+    control.cost.fetch_a    = fetch_a;
+    control.cost.fetch_b    = fetch_b;
+    control.cost.fetch_addr = fetch_addr;
+    control.cost.col_half   = zig_cost.col_half;
+
+    control.record.import_write    = import_write;
+    control.record.import_norm     = import_norm;
+    control.record.import_side     = bnd.vert_side;
+    control.record.import_row      = bnd.vert_pos;
+    control.record.import_lane     = import_lane;
+    control.record.write_west      = export_write_west;
+    control.record.write_east      = export_write_east;
+    control.record.write_addr      = record_write_addr;
+    control.record.capture_beat    = capture_beat;
+    control.record.capture_row_bit = capture_row_bit;
+    control.record.norm_sends      = norm_sends;
+    control.record.norm_row_bit    = norm_row_bit;
+    control.record.read_next       = record_read_next;
+    control.record.read_addr_next  = record_read_addr;
+    control.record.drain_grant     = vert_drain_grant;
+    control.record.drain_side      = vert_drain_side;
+    control.record.drain_row       = vert_drain_row;
+    control.record.drain_beat      = drain_beat;
+
+    control.term.valid    = term_valid;
+    control.term.column   = term_column;
+    control.term.left_odd = term_left_odd;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat and zigzag of the returning results
+  // ---------------------------------------------------------------------------
+  // The records take the groups' write-back and norms with copies of the
+  // write-back beat and zigzag delayed by the round trip
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 1; k <= RoundTrip; k++) begin
+        late_line[k].valid <= 1'b0;
+      end
+    end else begin
+      late_line[1].valid <= beat_write.valid;
+      for (int k = 2; k <= RoundTrip; k++) begin
+        late_line[k].valid <= late_line[k-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    late_line[1][$bits(np_beat_t)-2:0] <= beat_write[$bits(np_beat_t)-2:0];
+    for (int k = 2; k <= RoundTrip; k++) begin
+      late_line[k][$bits(np_beat_t)-2:0] <= late_line[k-1][$bits(np_beat_t)-2:0];
+    end
+    if (late_line[RoundTrip-1].valid && late_line[RoundTrip-1].first) begin
+      zig_late <= zig_write;
+    end
+  end
+
+  assign beat_late = late_line[RoundTrip];
+
+
+  // The beliefs of a zigzag return a round trip after its first beat
+  logic [RoundTrip:1]   first_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_line <= '0;
+    end else begin
+      first_line <= RoundTrip'({first_line, beat_out.valid && beat_out.first});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_line[RoundTrip]) begin
+      belief_info <= info;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Idle bits of the groups
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      groups_idle <= 1'b1;
+    end else begin
+      groups_idle <= &group_idle;
+    end
+  end
+
+  logic unused_ports;
+
+  assign unused_ports = ^{tile.cmd, tile.desc, cost_in.level, cost_in.col, cost_in.col_count,
+                          cost_in.last, beat_s4, zig_s4, beat_out, zig_out, zig_cost, capture_diag};
 
 endmodule
