@@ -401,9 +401,10 @@ In engine_heights_ns the testbench issues the next tile's command once the last 
 is taken, so the store and selection hold it while the current tile drains.
 
 The testbench takes the hop count from the define DGV_TB_CHAIN_HOPS into the localparam ChainHops, which is 2
-when the define is absent, and prints it at the start. dv/unit/engine/tb_engine_hops1.f is tb_engine.f with
-the define set to 1. The count is not yet passed to the store, and no test of dv/tests/engine.list uses the
-second file list yet.
+when the define is absent, passes it to dgv_engine and prints it at the start. dv/unit/engine/engine_hops1.f
+is tb_engine.f with the define set to 1. The eight tests above and engine_t4_l128, engine_tile_seeded and
+engine_export_flush also run from that list, each under its own name with _hops1 added, so the store is
+checked bit-exact at one hop and at the layout's two hops between its core and its lane groups.
 
 The top-level test is listed below.
 
