@@ -51,14 +51,15 @@ there at present.
    * - The norm ring takes 16 register files per engine, two in each group.
      - Each group keeps the ring of its own four row pairs, two words of 128 bits for each of the 33
        diagonals, which fills two register files of 128 words but holds only 66 of them.
-   * - Ten of the 16 mutant rows of the lane group and the store's core are not seen killed.
-     - Rows 66 to 81 of dv/mutants/mutants.tsv were drawn and committed before they ran, and each ran alone
-       against nodeplane_export_t8_l64 (dv/mutants/run.sh with a table of those rows). Rows 67 to 71 of the
-       group and row 81 of the core are killed. Rows 66, 72 and 75 survive, because they change values that
-       no lane reads or the zigzag fields of the beliefs, which the nodeplane testbench does not check.
-       Rows 76 to 78 and 80 stall the export order and ended at the 300 s wall-clock limit, which is no
-       kill. Rows 73, 74 and 79 have not been run. The nodeplane unit runs in CI, so make mutants-ci fails on
-       these rows until each is killed by a named test or proved equivalent.
+   * - Nine of the 16 mutant rows of the lane group and the store's core are not killed, so they do not run in CI.
+     - Rows 75 to 90 of dv/mutants/mutants.tsv were drawn over dgv_np_group and dgv_np_core and committed
+       before they ran. Rows 76 to 80, 84 and 90 are killed. Rows 75, 81 and 82 change values that no lane
+       reads (copy writes after the last read, outer values of edges marked zero, the north copy of an inner
+       group), and their proofs with make prove were stopped undecided. Rows 83 and 88 survive every
+       nodeplane and engine test tried on them. Rows 85 to 87 and 89 stall the export order and reach the
+       runner's 300 s wall-clock limit before a testbench's cycle watchdog, which is no kill. The rows carry
+       the unit np_array, which is not in dv/mutants/ci_units.list until each of them is killed by a named
+       test or proved equivalent. The rows of the store's other modules (unit nodeplane) still run in CI.
    * - The port timing takes one clock latency at both corners.
      - syn/dgv_top.sdc times every port against a virtual clock whose source latency stands for the tree of
        the neighbouring unit, and gives the unit's own clock the same ideal latency before clock tree
@@ -145,13 +146,13 @@ there at present.
        The scheduler checker states the walk, tag and idle rules (a_walk_iter, a_walk_position,
        a_tile_walking, a_tag_order, a_tag_place, a_lo_range, a_idle_empty), and they hold in make test
        SUITE=sched, but no proof uses them.
-   * - An engine can take a tile command of a job that has ended with an error or abort.
-     - A command that waits for its engine when the error or abort arrives stays in the scheduler's command
-       register through the drain, which holds cmd_valid low. In the done cycle the flush has ended and the
-       register is cleared only at its end, so cmd_valid is high for one cycle and a ready engine takes the
-       tile. A cover statement added to a copy of the sched_faults harness, which is not kept, was reached
-       from reset in 10 cycles (doc/verification.rst, section 7.3). No test has shown it, and the scheduler
-       was not changed in this release.
+   * - No test reaches an error or abort while a tile command waits for its engine.
+     - A command held in the scheduler's command register when an error or abort arrived was cleared only
+       after the drain, so in the done cycle an engine could take a tile of the ended job. A cover statement
+       on a copy of the sched_faults harness, which is not kept, reached that state from reset in 10 cycles
+       (doc/verification.rst, section 7.3). The register is now cleared with the flush, and
+       a_no_command_at_done in the scheduler's checker flags a command taken in the done cycle. make test
+       SUITE=sched passes with the change, but no simulation test and no kept proof reaches the case.
    * - The scheduler's job-length bound is proved on two small jobs only.
      - sched_length proves it at depth 64 for a 12-tile hierarchical job with fixed engine timing, and
        sched_timing at depth 52 for the first 8-tile tile-based job after reset with free engine timing

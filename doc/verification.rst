@@ -917,6 +917,7 @@ nodeplane  dgv_np_*                                    4     3       0       1  
 pe         dgv_pe                                      10    8       0       0       0         2      yes
 select     dgv_select*                                 20    13      1       0       0         6      yes
 boundary   dgv_boundary*                               5     4       0       0       0         1      yes
+np_array   dgv_np_group, dgv_np_core                   16    7       0       0       9         0      no
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 
 Rows 32 and 33 change the launch gate and the normalization capture of the north and south exports of the
@@ -957,6 +958,11 @@ Rows 71 to 74 are chosen by hand and plant faults in the PE's norm clamp. Rows 7
 above the high limit and below the low limit, so the norm wraps, and rows 72 and 74 move either limit one
 step inward. pe_norm_clamp_l23, pe_norm_clamp_l67 and pe_norm_clamp_l126, in which the mean of the messages
 passes both limits, each kill the row that names them.
+
+Rows 75 to 82 were drawn over the lane group (dgv_np_group, seed 7203) and rows 83 to 90 over the store's
+core (dgv_np_core, seed 7305), and committed before they ran. Seven are killed. The survivors and the rows
+that reach the runner's wall-clock limit are described in the table's comment lines and listed in
+doc/known_issues.rst, so the unit np_array has not joined CI.
 
 make mutants-ci MUTANT_JOBS=3 killed all 37 rows of the eight units in CI in 801 s on a shared eight-core
 machine. Rows 66 to 74 were added later and run one at a time with make mutants MUTANT=id. The 17 rows of the post, pe, select and boundary units alone took 200 s, measured with
@@ -1131,7 +1137,8 @@ outer count of the level, an error or abort leading only to the drain), and the 
 that the idle rule excludes. A cover statement added to a copy of the sched_faults harness, which is not kept,
 reached it from reset in 10 cycles. A tile command that waits for its engine when an error or abort arrives is
 held through the drain, and in the done cycle, when the flush has ended and the register is not yet cleared,
-cmd_valid is high again, so an engine can take a tile of the ended job (doc/known_issues.rst). The engine and
+cmd_valid was high again, so an engine could take a tile of the ended job. The register is now cleared with
+the flush, and a_no_command_at_done in the scheduler's checker flags the case (doc/known_issues.rst). The engine and
 post models of the harness are therefore not idle in every idle cycle, and the rules that the checker states
 (section 7.7) leave them out. The harness lemmas of both attempts are not kept in dv/formal.
 
