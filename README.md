@@ -32,9 +32,13 @@ doc/known_issues.rst lists what is open):
   with T · L at most 512
 - spinning-message addressing on a sliding-bipartite window of T + 2 columns, 64 buffer-free PEs per engine,
   each with one recursion circuit per edge shared by both passes
+- the store and the PEs of an engine built as one unit (dgv_np_array): a core beside a column of eight lane
+  groups of eight rows, each group holding its rows' PEs, message banks, norms, cost RAMs, boundary records
+  and seed expansion, reached through register chains of the same length for every group (ChainHops, 2 by
+  default, tested at 1 and 2)
 - tiles issued ahead of their release, so an engine prepares its next tile (costs, seeds) while the current
   one drains, and boundary exports staged per side into bursts of up to 16 beats
-- an engine control per engine (dgv_engine_ctrl) with the unit command queues, the read and write request
+- an engine control per engine (dgv_engine_ctrl) with one command store read by every unit, the read and write request
   multiplexers, the write-order FIFO, the completion counters and a registered copy of the job descriptor,
   so that dgv_engine and dgv_top hold no logic of their own
 - selection lends its result slots to the store as credits, so no write-port timing loses a node result;
@@ -94,12 +98,12 @@ before that rebuild and have not been measured since.
 | read DMA, 16-beat bursts at 200 cycles latency | 1 beat per cycle | | `make test SUITE=dma` |
 | line / branch coverage of every file of rtl/dgv_top.f, after written exclusions | 99.8 % / 99.6 % overall, every unit at 99.4 % / 98.1 % or more, 130 of 131 cover points hit and 1 waived | 90 % overall and per unit | `make coverage` |
 | formal proofs (doc/verification.rst, section 7) | 19 runs pass in the second CI run (two had timed out in the first, under load): the FIFO, arbiter, register, read DMA and hazard proofs unbounded. The list now holds 22 runs, with the write DMA's AW, table, response order, routing and accounting rules also unbounded, and its W stream rules and the scheduler proofs bounded at 12 to 64 cycles | every run decided | `make formal` |
-| mutants (dv/mutants/mutants.tsv) | 63 rows over nine units: 46 killed, 5 proved equivalent, 2 waived, 10 that do not build; 46 run in CI and are killed | 30 rows, at most two waived | `make mutants`, `make mutants-ci` |
+| mutants (dv/mutants/mutants.tsv) | 88 rows over ten units: 62 killed, 5 proved equivalent, 2 waived, 10 that do not build, 9 of the lane group and the store's core not killed (see doc/known_issues.rst); 55 rows of nine units run in CI | 30 rows, at most two waived | `make mutants`, `make mutants-ci` |
 
 Synthesis runs at the slow corner with a 2.5 ns clock. Each unit figure is the worst setup slack of the timing
 report before buffering, with the layout estimate of synthesis where the two differ. The figures of the
-whole design, the engine control, scheduler, pyramid, selection, boundary unit and the store and array pair
-were measured on this release's RTL and constraints.
+engine control and the lane group were measured on this release's RTL, and those of the whole design,
+scheduler, pyramid, selection and boundary unit on the release before with this release's constraints.
 The others are from the release before, whose RTL those units keep. Before the clock tree the constraints of
 this release give the unit's clock and the clock of its ports the same 150 ps latency, so their port timing in
 synthesis is unchanged.
@@ -108,11 +112,10 @@ synthesis is unchanged.
 |---|---|---|
 | whole design (2,270,084 cells, 434,718 registers, 639,144 µm², 1,164 macros) | +24 ps in the layout estimate, −11 ps before buffering at three endpoints (see doc/known_issues.rst) | `make synth` |
 | register block / scheduler | +256 ps / +210 ps, +323 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` / `TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
-| engine control | +1,042 ps, +981 ps in the layout estimate | `make synth TOP=dgv_engine_ctrl_flat FILELIST=dv/unit/engine/engine_ctrl_flat.f` |
+| engine control (5,033 cells) | +971 ps, +1,018 ps in the layout estimate | `make synth TOP=dgv_engine_ctrl_flat FILELIST=dv/unit/engine/engine_ctrl_flat.f` |
 | both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
 | cost channel / pyramid | +154 ps, +257 ps in the layout estimate / +199 ps, +80 ps in the layout estimate | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
-| lane group of the store and array (8 rows and their PEs, 34 macros, 16,695 registers) | +122 ps | `make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f` |
-| store and message array as one unit, organized by function before the lane groups (64 rows, PEs as hard blocks) | −35 ps before buffering, +25 ps in the layout estimate | `make synth TOP=dgv_np_array_flat FILELIST=dv/unit/nodeplane/np_array_flat.f SYNTH_BLOCKS=dgv_pe` |
+| lane group of the store and array (8 rows and their PEs, 102,279 cells, 19,452 registers, 58 macros, 1,446 signal pins) | +90 ps, +2 ps in the layout estimate | `make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f` |
 | selection | +238 ps, +289 ps in the layout estimate | `make synth TOP=dgv_select_flat FILELIST=dv/unit/select/select_flat.f` |
 | boundary unit | +99 ps, +131 ps in the layout estimate | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
 | post-filter / upsampler | +213 ps / +261 ps, +347 ps in the layout estimate | `make synth TOP=dgv_postfilter_flat FILELIST=dv/unit/post/post_flat.f` / `TOP=dgv_upsample_flat FILELIST=dv/unit/post/post_flat.f` |
@@ -134,6 +137,7 @@ with those constraints, and each routed netlist was proved equal to its RTL (`ma
 | dgv_postfilter_flat | 30,420 | 22 | 9,182 | 41.7 % | +587 | +54 | +1,353 | +18 | 0 | 0 |
 | dgv_upsample_flat | 53,272 | 34 | 15,528 | 41.9 % | +494 | +37 | +1,393 | +12 | 0 | 0 |
 | dgv_engine_ctrl_flat | 14,023 | 0 | 1,702 | 13.2 % | +1,271 | +35 | +1,384 | +37 | 0 | 0 |
+| dgv_cost_flat | 146,849 | 96 | 44,429 | 37.4 % | +686 | +67 | +1,335 | +14 | 0 | 0 |
 
 The node-plane store and the message array do not route. Laid out alone (as two units, the store and
 the array around 64 copies of the dgv_pe layout) each stopped at global routing in the release before.
@@ -141,9 +145,9 @@ Laid out together as one unit, at full size (dgv_np_array_flat) and at a reduced
 (dgv_np_array16_flat), they missed setup after clock tree synthesis at full size and ended detailed routing
 with 8,527 violations at 16 rows. Both were organized by function across all 64 rows. The store and array
 are now built as eight lane groups beside a core (doc/specification.rst, section 4.8), and neither the
-group nor the unit in that form has been laid out yet. The cost channel, which routed clean with the port timing of the release
-before, ended detailed routing unfinished with about 10,000 violations at its register-file pin edges with
-this release's port timing. doc/known_issues.rst gives the figures of each attempt.
+group nor the unit in that form has been laid out yet. The engine control's row is from its layout before
+its command store was reduced to one copy, and that change has not been laid out. doc/known_issues.rst
+gives the figures of each attempt.
 
 The table is printed by `make pnr-table` after `make pnr UNIT=<unit>`. The synthesized netlist of dgv_top
 runs a 64x32 block job bit-exact to the model (`make gate-sim`), and, started from unknown values, leaves
@@ -151,8 +155,10 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 
 ## Release status
 
-This is not release 1.0. The node-plane store and the message array do not route, alone or as one unit at
-full or reduced size, and the cost channel does not route clean with this release's port timing, so their
-logic is in no routed layout. The whole design meets 400 MHz in the layout estimate of synthesis. The
-engine's own logic is now a routed unit, and dgv_engine and dgv_top hold no logic of their own.
-doc/known_issues.rst lists each item with its figures. No data corruption or hang is known.
+This is not release 1.0. The store and the message array are now built as lane groups beside a core, and
+every test of the store, the PEs, the engine and the top level passes bit-exact on that RTL, but neither a
+lane group nor the unit has been laid out, so their logic is in no routed layout. A lane group has 1,446
+signal pins, above the budget of about 1,000 to 1,400 of the design specification. Nine mutant rows of the
+new unit are not killed. The cost channel routes clean again with this release's port timing. The whole
+design has not been synthesized again since the lane groups. doc/known_issues.rst lists each item with its
+figures. No data corruption or hang is known.
