@@ -121,9 +121,12 @@ there at present.
        make coverage 3,749 s. The top-level coverage build now runs at -O1, which saves 917 s, and
        top_random_all runs its first queued group only, which saves about 145 s (doc/verification.rst,
        sections 8.4 to 8.6). With the other steps' earlier figures a clean run is estimated at about
-       13,300 s at that load, and the whole of .ci/run was not run. A single coverage build of each unit
+       13,300 s at that load. A single coverage build of each unit
        testbench for both steps (estimated at 800 to 1,000 s) and shorter top-level tests other than the
        six target measurements are the next steps. No run restricted to two cores was made.
+       A clean clone of this release's tree took 17,293 s of processor time and 40 min 3 s on eight cores
+       with no other work running (2026-12-21), with the lane-group tests and the hop-count-1 engine build
+       added.
    * - The formal step runs past its limits on a heavily loaded machine.
      - In the CI run of section 8.2, at a load average of 15 to 60, sched_tiles and regs_cover passed the
        2,400 s limit of .ci/run with a small share of a core, so that run failed. Both passed in 725 s and

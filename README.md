@@ -70,12 +70,11 @@ of the units that have joined CI. Outside CI, `make synth`, `make pnr`, `make pn
 check, the gate-level checks, the 1280x800 job and the mutant proofs (`make help` lists every target). The
 tools behind each step are described in tools/README.rst. Synthesis and layout take the unit wrappers in syn/.
 
-From a clean checkout, .ci/run of this release's code took 1 h 15 min 32 s and 16,115 s of processor time on
-eight cores shared with layout and synthesis runs. Every step but formal passed, and the two proofs that ran
-past their limit under that load pass alone and in a second run on a quieter machine, whose test, lint, elab
-and formal steps passed and whose later steps had not ended when this release was landed
-(doc/verification.rst, section 8.2). No two-core run of this
-release was made. Finished builds delete their objects, so build/ stays under 4 GB.
+From a clean clone of this release's tree before its last table fix, .ci/run took 40 min 3 s and 17,293 s of
+processor time on eight cores, on 2026-12-21. Lint, test (236 tests), the second simulator (29 tests),
+elab, coverage and formal (22 runs) passed. The mutant step failed on one row whose line had moved to one of
+two identical lines, and that row was then given its new line. No two-core run of this release was made
+(doc/known_issues.rst). Finished builds delete their objects, so build/ stays under 4 GB.
 
 ## Measured results
 
