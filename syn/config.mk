@@ -126,6 +126,12 @@ export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
 
+# Every PE pin lies on its west edge, which faces the lane logic of its group,
+# so the PEs of a group stack with a gap of 2 um and no channel between them
+ifeq ($(DESIGN_NAME),dgv_pe)
+export PLACE_PINS_ARGS   = -exclude top:* -exclude bottom:* -exclude right:*
+endif
+
 # The array places the abstract of the PE layout 64 times on a fixed grid
 ifeq ($(DESIGN_NAME),dgv_msg_array_flat)
 PE_RESULTS = $(PROJECT_ROOT)/build/pnr/dgv_pe/results/$(PLATFORM)/dgv_pe/base
