@@ -157,6 +157,34 @@ export PORT_CLOCK_LATENCY = 470
 endif
 
 # -----------------------------------------------------------------------------
+# Lane group
+# -----------------------------------------------------------------------------
+
+# A group stands in a column of groups with the core to its west, so its size
+# and pins are fixed here rather than drawn from a utilization. Eight dgv_pe
+# layouts stand as hard blocks in a column at the east edge, and the register
+# files of each row pair in a band level with the pair's PEs
+# (np_group_macros.tcl). Rows are cut 4 um clear of every macro, because a
+# register-file pin edge carries 210 pins.
+ifeq ($(DESIGN_NAME),dgv_np_group)
+PE_RESULTS = $(PROJECT_ROOT)/build/pnr/dgv_pe/results/$(PLATFORM)/dgv_pe/base
+
+export ADDITIONAL_LEFS     += $(PE_RESULTS)/dgv_pe.lef
+export ADDITIONAL_GDS       = $(PE_RESULTS)/6_final.gds
+export WC_LIB_FILES        += $(PE_RESULTS)/dgv_pe_WC.lib
+export BC_LIB_FILES        += $(PE_RESULTS)/dgv_pe_BC.lib
+export CORE_UTILIZATION     =
+export DIE_AREA             = 0 0 206 458.6
+export CORE_AREA            = 2 2 204 456.6
+export IO_CONSTRAINTS       = $(PROJECT_ROOT)/syn/np_group_pins.tcl
+export MACRO_PLACEMENT_TCL  = $(PROJECT_ROOT)/syn/np_group_macros.tcl
+export MACRO_ROWS_HALO_X    = 4
+export PDN_TCL              = $(PROJECT_ROOT)/syn/np_group_pdn.tcl
+export PRE_DETAIL_ROUTE_TCL = $(PROJECT_ROOT)/syn/macro_pin_keepout.tcl
+export MAX_ROUTING_LAYER    = M7
+endif
+
+# -----------------------------------------------------------------------------
 # Node-plane store and message array
 # -----------------------------------------------------------------------------
 

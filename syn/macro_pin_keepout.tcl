@@ -11,8 +11,9 @@ set keepout_block [ord::get_db_block]
 set keepout_layer [[ord::get_db_tech] findLayer M5]
 set keepout_reach [ord::microns_to_dbu 0.1]
 
+# Hard blocks of the design's own layouts have no supply stripes beside their pins
 foreach inst [$keepout_block getInsts] {
-  if {![[$inst getMaster] isBlock]} {
+  if {![[$inst getMaster] isBlock] || ![string match fakeregfile_* [[$inst getMaster] getName]]} {
     continue
   }
 
