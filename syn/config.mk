@@ -92,34 +92,11 @@ export PRE_DETAIL_ROUTE_TCL = $(PROJECT_ROOT)/syn/macro_pin_keepout.tcl
 endif
 
 # -----------------------------------------------------------------------------
-# Node-plane store
+# PE
 # -----------------------------------------------------------------------------
 
-# The register files fill a third of the store's core at the common density,
-# and its clock tree then reached 1.08 ns from a port in a corner. A denser
-# core and a clock port at the middle of an edge shorten the tree. Its two
-# layouts blocked M5 over the macros' pin columns in place of the common
-# alignment and strap keep-out.
-ifeq ($(DESIGN_NAME),dgv_nodeplane_flat)
-export CORE_UTILIZATION  = 55
-export IO_CONSTRAINTS    = $(PROJECT_ROOT)/syn/clock_pin.tcl
-export POST_MACRO_PLACE_TCL =
-export PRE_PDN_TCL       =
-export POST_PDN_TCL      = $(PROJECT_ROOT)/syn/macro_pin_keepout.tcl
-endif
-
-# Its tree reached its first registers at 439 ps, which stands for the tree of
-# the array that it faces
-ifeq ($(DESIGN_NAME),dgv_nodeplane_flat)
-export PORT_CLOCK_LATENCY = 440
-endif
-
-# -----------------------------------------------------------------------------
-# Message array
-# -----------------------------------------------------------------------------
-
-# The PE is also the hard block of the array, so it routes no higher than M5
-# and carries its supply on M5, which leaves M6 and M7 over it to the array's
+# The PE is a hard block of the lane group, so it routes no higher than M5
+# and carries its supply on M5, which leaves M6 and M7 over it to the group's
 # grid and its wires
 ifeq ($(DESIGN_NAME),dgv_pe)
 export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
@@ -130,30 +107,6 @@ endif
 # so the PEs of a group stack with a gap of 2 um and no channel between them
 ifeq ($(DESIGN_NAME),dgv_pe)
 export PLACE_PINS_ARGS   = -exclude top:* -exclude bottom:* -exclude right:*
-endif
-
-# The array places the abstract of the PE layout 64 times on a fixed grid
-ifeq ($(DESIGN_NAME),dgv_msg_array_flat)
-PE_RESULTS = $(PROJECT_ROOT)/build/pnr/dgv_pe/results/$(PLATFORM)/dgv_pe/base
-
-export ADDITIONAL_LEFS     += $(PE_RESULTS)/dgv_pe.lef
-export ADDITIONAL_GDS       = $(PE_RESULTS)/6_final.gds
-export WC_LIB_FILES        += $(PE_RESULTS)/dgv_pe_WC.lib
-export BC_LIB_FILES        += $(PE_RESULTS)/dgv_pe_BC.lib
-export PDN_TCL              = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
-export MACRO_PLACEMENT_TCL  = $(PROJECT_ROOT)/syn/msg_array_macros.tcl
-export MACRO_PLACE_HALO     = 4 4
-export CORE_UTILIZATION     =
-export DIE_AREA             = 0 0 560 560
-export CORE_AREA            = 10 10 550 550
-export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
-export IO_CONSTRAINTS       = $(PROJECT_ROOT)/syn/clock_pin.tcl
-endif
-
-# Its tree reached its first registers at 472 ps, which stands for the tree of
-# the store that it faces
-ifeq ($(DESIGN_NAME),dgv_msg_array_flat)
-export PORT_CLOCK_LATENCY = 470
 endif
 
 # -----------------------------------------------------------------------------
