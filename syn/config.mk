@@ -137,6 +137,13 @@ export PRE_DETAIL_ROUTE_TCL = $(PROJECT_ROOT)/syn/macro_pin_keepout.tcl
 export MAX_ROUTING_LAYER    = M7
 endif
 
+# Its tree reached its registers at up to 446 ps at WC, and its neighbours,
+# the core's chain registers and the groups above and below, have trees as
+# deep. With the common 150 ps, hold repair added 6,021 buffers.
+ifeq ($(DESIGN_NAME),dgv_np_group)
+export PORT_CLOCK_LATENCY   = 450
+endif
+
 # -----------------------------------------------------------------------------
 # Node-plane store and message array
 # -----------------------------------------------------------------------------
