@@ -137,12 +137,10 @@ export PRE_DETAIL_ROUTE_TCL = $(PROJECT_ROOT)/syn/macro_pin_keepout.tcl
 export MAX_ROUTING_LAYER    = M7
 endif
 
-# Its tree reached its registers at up to 446 ps at WC, and its neighbours,
-# the core's chain registers and the groups above and below, have trees as
-# deep. With the common 150 ps, hold repair added 6,021 buffers.
-ifeq ($(DESIGN_NAME),dgv_np_group)
-export PORT_CLOCK_LATENCY   = 450
-endif
+# Its ports keep the common clock latency of 150 ps. Its tree reached its
+# registers at 172 to 446 ps at WC and 114 to 263 ps at BC, but with a port
+# latency of 300 or 450 ps its outputs missed hold at BC after routing
+# by up to 7 and 15 ps.
 
 # -----------------------------------------------------------------------------
 # Node-plane store and message array
