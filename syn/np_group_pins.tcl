@@ -4,18 +4,18 @@
 
 # Groups stand in a column with the core to their west. The chain inputs and
 # exit outputs lie on the west edge, spread from north to south in eight
-# bands, one per row, and each row's belief bits lie in that row's band. The
-# ports to the groups above and below lie on the north and south edges:
-# north_in and south_out share one set of x positions and north_out and
-# south_in another, so the pins of abutting groups meet. Every pin is fixed
-# here, so the abstract of the floorplan already shows the final pins.
+# bands, one per row, and the bits of a per-row output bus lie in their row's
+# band. The ports to the groups above and below lie on the north and south
+# edges: north_in and south_out share one set of x positions and north_out
+# and south_in another, so the pins of abutting groups meet. Every pin is
+# fixed here, so the abstract of the floorplan already shows the final pins.
 
 set block [ord::get_db_block]
 set die   [$block getDieArea]
 set core  [$block getCoreArea]
 
 set rows          8
-set row_buses     {belief}
+set row_buses     {belief exit_word}
 set west_layer    M4
 set edge_layer    M5
 set edge_end      3.0
