@@ -142,6 +142,12 @@ endif
 # latency of 300 or 450 ps its outputs missed hold at BC after routing
 # by up to 7 and 15 ps.
 
+# At 150 ps its least hold slack was 9 ps at BC, at register-file write
+# pins, whose clocks the tree reaches first, so hold repair aims 20 ps higher
+ifeq ($(DESIGN_NAME),dgv_np_group)
+export HOLD_SLACK_MARGIN    = 20
+endif
+
 # -----------------------------------------------------------------------------
 # Node-plane store and message array
 # -----------------------------------------------------------------------------
