@@ -87,7 +87,7 @@ there at present.
        1 ps. The boundary unit's layout divider, the pyramid's weigh_beat and selection's layout multiplier,
        which missed before this release, are no longer among the 200 worst endpoints, and the descriptor
        path into an engine now ends at the engine control's register. The PE's own layout meets with
-       +692 ps at WC. No layout of the whole design has been made, so the estimate is the only whole-design
+       +635 ps at WC (make pnr UNIT=dgv_pe). No layout of the whole design has been made, so the estimate is the only whole-design
        figure.
    * - The cost channel misses its rate at L = 16 on levels 1 and 2.
      - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles

@@ -126,7 +126,7 @@ with those constraints, and each routed netlist was proved equal to its RTL (`ma
 
 | unit | cells | macros | area, µm² | util. | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
-| dgv_pe | 8,001 | 0 | 1,077 | 42.1 % | +692 | +72 | +1,340 | +24 | 0 | 0 |
+| dgv_pe | 8,054 | 0 | 1,080 | 42.2 % | +635 | +67 | +1,360 | +21 | 0 | 0 |
 | dgv_regs_flat | 33,239 | 0 | 4,696 | 42.9 % | +746 | +54 | +1,198 | +29 | 0 | 0 |
 | dgv_sched_flat | 8,785 | 0 | 1,160 | 17.3 % | +431 | +78 | +1,311 | +25 | 0 | 0 |
 | dgv_dma_flat | 65,976 | 0 | 9,285 | 43.0 % | +1,202 | +22 | +1,369 | +34 | 0 | 0 |
