@@ -34,12 +34,6 @@ there at present.
        is in no routed unit. The store and array are now rebuilt as eight lane groups beside a core
        (design specification, section 4.8). The units named above were organized by function and have
        been retired, and neither the lane group nor the unit in its new form has been laid out yet.
-   * - A lane group has 1,446 signal pins, above the specification's budget of about 1,000 to 1,400.
-     - Every group takes the cost store word (256 bits) and the west and east import beat (128 bits), and
-       returns a drain word (128 bits), although only one group uses each of them at a time. Sending the
-       cost word in halves would halve the rate at which the cost store is filled. Synthesis of the group
-       alone (make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f) gives 102,279 cells,
-       19,452 of them registers, 58 register files and +90 ps.
    * - The export stream holds 1,792 data flops at ChainHops = 2, 1,536 more than with a one-cycle read.
      - A drain word comes back 2 · ChainHops + 3 cycles after its grant, so the output buffer of the export
        stream holds 2 · ChainHops + 4 beats of 128 bits, and the north and south words, which are read in

@@ -569,7 +569,8 @@ drain_word, drain_norm                            out   128, 16      drain+1  re
 ================================================  ====  ===========  =======  ================================
 
 A group returns its drain word through its exit register and its return chain, so the word reaches the core
-2 · ChainHops + 3 cycles after the grant. The export stream (dgv_np_export) issues a read only while its
+2 · ChainHops + 3 cycles after the grant. The word shares the group's exit bus with the beliefs, and the core
+grants no drain read whose word would leave with a belief (section 4.8.1). The export stream (dgv_np_export) issues a read only while its
 output buffer of 2 · ChainHops + 4 beats has room for it and for every read in flight, and it delays the north
 and south words by the same number of cycles, so the beats of both kinds leave in the order of their reads.
 
@@ -725,6 +726,16 @@ copies of the core's beat and zigzag fields delayed by the round trip, 2 · Chai
 east record control runs in core time and takes the norm point N from its own copy of the beat, because its
 commands reach the group's record RAMs through the chain like every other stream.
 
+The beliefs and the drain words share one exit bus of 128 bits per group. The drain word of a grant leaves
+the exit in the same cycle as the belief of the beat that was presented (S5) one cycle before the grant, so
+the core grants no drain in the cycle after a first-pass beat was presented. The drain therefore takes the
+cycles of the second pass and those between zigzags and between tiles. The beliefs' beat
+fields (valid, first, last, descending and d) are not returned by the groups. The core forms them from its
+own beat as the lanes do and delays them by 2 · ChainHops + 4 cycles, the time in which a belief reaches it.
+The array checker asserts that no group has a drain word and a belief for the same exit cycle
+(a_exit_shared), and that the core's beat fields equal those of the lanes of group 0 taken through the exit
+register and the return chain (a_belief_flags, a_belief_d, a_belief_descending).
+
 The stages of a beat are numbered from the beat generator, as in the sequencer. They are listed below, each
 in the time of the part that uses it.
 
@@ -745,16 +756,17 @@ N              10     norms of the last beat (S5 + PeNormLatency), registered in
 ~~~~~~~~~~~~~~~~~
 
 The ports of dgv_np_group are given below with the stage at which each one is valid in group time. Widths are
-for Rows = 8. The group has 1,446 signal pins besides clk and rst_n, 937 inputs and 509 outputs (make synth
-TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f). Ports named in the lower part of the table connect a group with the groups above and below it.
+for Rows = 8. The group has 1,300 signal pins besides clk and rst_n, 930 inputs and 370 outputs, counted on
+the ports of the netlist of make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f. Ports named in
+the lower part of the table connect a group with the groups above and below it.
 
 =====================  ====  =====  ======  =====================================================================
 port                   dir   bits   stage   content
 =====================  ====  =====  ======  =====================================================================
-control                in    239    S2      beat (np_beat_t), the zigzag's bank, edge and norm fields, tile
-                                            constants with the reciprocal of L, norm prefetch plan and launch,
-                                            and the controls of the cost, record and seed parts at the stages
-                                            of sections 4.4 and 4.6
+control                in    232    S2      beat without its index (np_group_beat_t), the zigzag's bank, edge
+                                            and norm fields, tile constants with the reciprocal of L, norm
+                                            prefetch plan and launch, and the controls of the cost, record and
+                                            seed parts at the stages of sections 4.4 and 4.6
 cost_word              in    256    any     store word of the cost write stream
 import_data            in    128    import  beat of a west or east import record
 terms                  in    90     stream  six parent terms of the group's rows
@@ -763,11 +775,9 @@ horiz_norm             in    32     S4      north and south import norm
 sender_msg             out   32     W       write-back of the north and south sender rows
 sender_norm            out   32     N       norms of the north and south sender rows
 result_norm_valid      out   1      N       the sender norms are valid
-drain_word             out   128    drain   export record beat of a west or east row
 drain_norm             out   16     drain   norm of the drained row
-belief                 out   128    S5+2    belief of every lane
-belief_valid, first,   out   11     S5+2    beat fields of the beliefs
-last, descending, d
+exit_word              out   128    S5+2,   belief of every lane on a first-pass beat, or the export record
+                                    drain   beat of a west or east row after a drain grant
 idle                   out   1      any     no beat, write-back, norm or ring write in flight
 north_in, south_in     in    80     S4, W   bank output (south or north slot of both banks), PE output and
                                             norm capture of the row across the group edge, and the norm ring
@@ -776,11 +786,23 @@ north_out, south_out   out   80     S4, W   the same fields of this group's edge
 =====================  ====  =====  ======  =====================================================================
 
 Every output leaves through the group's exit register, so sender_msg leaves the group one cycle after W, and
-drain_word two cycles after the drain grant in group time. The ports between groups are one-cycle paths from
-the bank outputs, the PE output registers, the norm capture register and the prefetched ring entry, with no
-register of their own. The edge rows of a group therefore see the same latency as its inner rows, and the
-zigzag period stays 2L + 5. The cost store word, the import beat and the drain word take 512 of the pins,
-which leaves the group 46 pins above the specification's budget of about 1,000 to 1,400 signal pins.
+a drain word two cycles after the drain grant in group time. The ports between groups are one-cycle paths
+from the bank outputs, the PE output registers, the norm capture register and the prefetched ring entry, with
+no register of their own. The edge rows of a group therefore see the same latency as its inner rows, and the
+zigzag period stays 2L + 5. The cost store word, the import beat and the exit bus take 512 of the pins, and
+the group is 100 pins below the upper end of the specification's budget of about 1,000 to 1,400 signal pins.
+Synthesis of the group gives the figures below (make synth TOP=dgv_np_group
+FILELIST=dv/unit/nodeplane/np_group.f).
+
+==================================  ===========
+figure                              value
+==================================  ===========
+cells                               102,024
+registers                           19,300
+register files                      58
+worst slack                         +204 ps
+worst slack in the layout estimate  +118 ps
+==================================  ===========
 
 4.8.3 Macros
 ~~~~~~~~~~~~

@@ -213,6 +213,9 @@ and the behavioural PE sees the lanes of all groups through one dgv_pe_if. The s
 dgv_np_array through dgv_np_array_checker, which delays the core's signals by ChainHops + 1 cycles to the
 groups' time. The same checker asserts that adjacent groups hold the same beat at stage 4 and at the
 write-back, that no group result reaches the core while the store is idle, and that no group is busy then.
+It also asserts that no group has a drain word and a belief for the same cycle of its exit bus, and that the
+beliefs' beat fields formed by the core equal those of the lanes of group 0. The stand-in lanes give no
+beliefs, so the fields are compared in the engine and top-level tests, once the lanes have given a belief.
 
 The export scenario of the nodeplane testbench (+scenario=export) runs tiles of a tile-based job that have
 neighbours. It holds inner tiles, tiles on the edges and corners of their level, tiles of levels 0 to 4, last

@@ -46,7 +46,6 @@ module dgv_np_array
   logic        [ AxiDataWidth-1:0]                            drain_word;
   logic        [    NormWidth-1:0]                            drain_norm;
   logic        [       Groups-1:0]                            group_idle;
-  node_info_t                                                 belief_info;
 
   dgv_np_core #(
       .Rows     (Rows),
@@ -71,7 +70,12 @@ module dgv_np_array
       .drain_word       (drain_word),
       .drain_norm       (drain_norm),
       .group_idle       (group_idle),
-      .belief_info      (belief_info)
+      .belief_valid     (belief.valid),
+      .belief_first     (belief.first),
+      .belief_last      (belief.last),
+      .belief_descending(belief.descending),
+      .belief_d         (belief.d),
+      .belief_info      (belief.info)
   );
 
   // ---------------------------------------------------------------------------
@@ -87,20 +91,14 @@ module dgv_np_array
 
   typedef struct packed {
     logic result_norm_valid;
-    logic belief_valid;
-    logic belief_first;
-    logic belief_last;
     logic idle;
   } outbound_flags_t;
 
   typedef struct packed {
     logic [1:0][MsgWidth-1:0]                          sender_msg;
     logic [1:0][NormWidth-1:0]                         sender_norm;
-    logic [AxiDataWidth-1:0]                           drain_word;
     logic [NormWidth-1:0]                              drain_norm;
-    logic                                              belief_descending;
-    logic [DispIdxWidth-1:0]                           belief_d;
-    logic [GroupRows-1:0][MsgWidth-1:0]                belief;
+    logic [GroupRows-1:0][MsgWidth-1:0]                exit_word;
   } outbound_t;
 
   np_edge_t        [Groups-1:0] north_out;
@@ -108,7 +106,6 @@ module dgv_np_array
   outbound_flags_t [Groups-1:0] flags_back;
   outbound_t       [Groups-1:0] data_back;
   logic            [Groups-1:0] flags_result_norm_valid;
-  logic            [Groups-1:0] flags_belief_valid;
 
   for (genvar g = 0; g < Groups; g++) begin : g_group
     localparam int FirstRow = g * GroupRows;
@@ -177,14 +174,8 @@ module dgv_np_array
         .result_norm_valid(flags_exit.result_norm_valid),
         .sender_msg       (data_exit.sender_msg),
         .sender_norm      (data_exit.sender_norm),
-        .drain_word       (data_exit.drain_word),
         .drain_norm       (data_exit.drain_norm),
-        .belief_valid     (flags_exit.belief_valid),
-        .belief_first     (flags_exit.belief_first),
-        .belief_last      (flags_exit.belief_last),
-        .belief_descending(data_exit.belief_descending),
-        .belief_d         (data_exit.belief_d),
-        .belief           (data_exit.belief),
+        .exit_word        (data_exit.exit_word),
         .idle             (flags_exit.idle),
         .north_in         (north_in),
         .south_in         (south_in),
@@ -215,7 +206,6 @@ module dgv_np_array
 
     assign group_idle[g]                    = flags_back[g].idle;
     assign flags_result_norm_valid[g]       = flags_back[g].result_norm_valid;
-    assign flags_belief_valid[g]            = flags_back[g].belief_valid;
   end
 
   // ---------------------------------------------------------------------------
@@ -225,21 +215,20 @@ module dgv_np_array
   logic unused_flags;
   logic unused_edges;
 
-  assign unused_edges = ^{north_out[0], south_out[Groups-1], flags_result_norm_valid,
-                          flags_belief_valid};
+  assign unused_edges = ^{north_out[0], south_out[Groups-1], flags_result_norm_valid};
 
   always_comb begin
     logic any;
     any = 1'b0;
     for (int g = 1; g < Groups; g++) begin
-      any ^= ^{flags_back[g].result_norm_valid, flags_back[g].belief_valid,
-               flags_back[g].belief_first, flags_back[g].belief_last,
-               data_back[g].belief_descending, data_back[g].belief_d};
+      any ^= flags_back[g].result_norm_valid;
     end
     unused_flags = any;
   end
 
-  // A group returns zeros unless it holds the sender row or the drained row
+  // A group returns zeros unless it holds the sender row or the drained row.
+  // On a drain beat the exit words carry the drain word, and on a belief beat
+  // the beliefs.
   always_comb begin
     sender_msg  = '0;
     sender_norm = '0;
@@ -248,23 +237,17 @@ module dgv_np_array
     for (int g = 0; g < Groups; g++) begin
       sender_msg  |= data_back[g].sender_msg;
       sender_norm |= data_back[g].sender_norm;
-      drain_word  |= data_back[g].drain_word;
+      drain_word  |= data_back[g].exit_word;
       drain_norm  |= data_back[g].drain_norm;
     end
   end
 
   assign result_norm_valid = flags_back[0].result_norm_valid;
-  assign belief.valid      = flags_back[0].belief_valid;
-  assign belief.first      = flags_back[0].belief_first;
-  assign belief.last       = flags_back[0].belief_last;
-  assign belief.descending = data_back[0].belief_descending;
-  assign belief.d          = data_back[0].belief_d;
-  assign belief.info       = belief_info;
 
   always_comb begin
     belief.belief = '0;
     for (int g = 0; g < Groups; g++) begin
-      belief.belief[g*GroupRows+:GroupRows] = data_back[g].belief;
+      belief.belief[g*GroupRows+:GroupRows] = data_back[g].exit_word;
     end
   end
 

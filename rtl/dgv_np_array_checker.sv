@@ -51,9 +51,13 @@ module dgv_np_array_checker
     input logic  [AxiDataWidth-1:0] exp_data,
     input logic                     exp_last,
 
-    // Results returning from the groups
-    input logic [Groups-1:0] result_norm_valid,
-    input logic [Groups-1:0] belief_valid
+    // Results returning from the groups, and the beliefs' beat fields
+    input logic [      Groups-1:0] result_norm_valid,
+    input logic                    belief_valid,
+    input logic                    belief_first,
+    input logic                    belief_last,
+    input logic                    belief_descending,
+    input logic [DispIdxWidth-1:0] belief_d
 );
 
   localparam int Lag = ChainHops + 1;
@@ -193,6 +197,8 @@ module dgv_np_array_checker
   np_beat_t [Groups-1:0]               group_beat_write;
   logic [Groups-1:0][PositionCount-1:0] group_parity_s4;
   logic [Groups-1:0]                   group_busy;
+  logic [Groups-1:0]                   group_drain_exit;
+  logic [Groups-1:0]                   group_belief_valid;
 
   for (genvar g = 0; g < Groups; g++) begin : g_probe
     localparam int First = g * GroupRows;
@@ -210,6 +216,8 @@ module dgv_np_array_checker
     assign group_beat_write[g]                   = g_group[g].u_group.beat_write;
     assign group_parity_s4[g]                    = g_group[g].u_group.zig_s4.pos_parity;
     assign group_busy[g]                         = !g_group[g].u_group.idle;
+    assign group_drain_exit[g]                   = g_group[g].u_group.drain_exit;
+    assign group_belief_valid[g]                 = g_group[g].u_group.u_lanes.belief_valid;
   end
 
   dgv_nodeplane_checker #(
@@ -302,8 +310,88 @@ module dgv_np_array_checker
   end
 
   a_idle_results :
-  assert property (idle |-> (result_norm_valid == '0) && (belief_valid == '0))
+  assert property (idle |-> (result_norm_valid == '0) && !belief_valid)
   else $error("a group result reached the core while the store was idle");
+
+  // The drain word and the beliefs share the exit bus of every group
+  for (genvar g = 0; g < Groups; g++) begin : g_exit
+    a_exit_shared :
+    assert property (!(group_drain_exit[g] && group_belief_valid[g]))
+    else $error("group %0d has a drain word and a belief for the same exit cycle", g);
+  end
+
+  // The core forms the beliefs' beat fields from its own beat. They must
+  // equal the fields of the lanes, taken through the exit register and the
+  // return chain.
+  typedef struct packed {
+    logic                    valid;
+    logic                    first;
+    logic                    last;
+    logic                    descending;
+    logic [DispIdxWidth-1:0] d;
+  } lane_belief_t;
+
+  lane_belief_t lane_belief;
+  lane_belief_t lane_line[Lag];
+  lane_belief_t lane_returned;
+  logic         lanes_believe;
+  logic         descending_known;
+
+  always_comb begin
+    lane_belief.valid      = g_group[0].u_group.u_lanes.belief_valid;
+    lane_belief.first      = g_group[0].u_group.u_lanes.belief_first;
+    lane_belief.last       = g_group[0].u_group.u_lanes.belief_last;
+    lane_belief.descending = g_group[0].u_group.u_lanes.belief_descending;
+    lane_belief.d          = g_group[0].u_group.u_lanes.belief_d;
+  end
+
+  initial begin
+    for (int k = 0; k < Lag; k++) begin
+      lane_line[k] = '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    lane_line[0] <= lane_belief;
+    for (int k = 1; k < Lag; k++) begin
+      lane_line[k] <= lane_line[k-1];
+    end
+  end
+
+  assign lane_returned = lane_line[Lag-1];
+
+  // The testbench of the store alone puts lanes without beliefs in place of
+  // the PEs, so the fields are compared once the lanes have given a belief.
+  // The direction is a register that no reset clears, known from the first
+  // returned first beat on.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lanes_believe    <= 1'b0;
+      descending_known <= 1'b0;
+    end else begin
+      if (lane_returned.valid) begin
+        lanes_believe <= 1'b1;
+      end
+      if (lane_returned.valid && lane_returned.first) begin
+        descending_known <= 1'b1;
+      end
+    end
+  end
+
+  a_belief_flags :
+  assert property ((lanes_believe || lane_returned.valid)
+                   |-> (belief_valid == lane_returned.valid) && (belief_first == lane_returned.first)
+                       && (belief_last == lane_returned.last))
+  else $error("the core's belief flags differ from those of the lanes");
+
+  a_belief_d :
+  assert property (lane_returned.valid |-> (belief_d == lane_returned.d))
+  else $error("the core's belief d differs from that of the lanes");
+
+  a_belief_descending :
+  assert property ((descending_known || (lane_returned.valid && lane_returned.first))
+                   |-> (belief_descending == lane_returned.descending))
+  else $error("the core's belief direction differs from that of the lanes");
 
   a_idle_groups :
   assert property (idle |-> group_busy == '0)
@@ -350,5 +438,9 @@ bind dgv_np_array dgv_np_array_checker #(
     .exp_data         (bnd.exp_data),
     .exp_last         (bnd.exp_last),
     .result_norm_valid(flags_result_norm_valid),
-    .belief_valid     (flags_belief_valid)
+    .belief_valid     (belief.valid),
+    .belief_first     (belief.first),
+    .belief_last      (belief.last),
+    .belief_descending(belief.descending),
+    .belief_d         (belief.d)
 );

@@ -37,8 +37,13 @@ module dgv_np_core
     input logic [   NormWidth-1:0]              drain_norm,
     input logic [      Groups-1:0]              group_idle,
 
-    // Zigzag fields of the returning beliefs
-    output node_info_t belief_info
+    // Beat and zigzag fields of the returning beliefs
+    output logic                    belief_valid,
+    output logic                    belief_first,
+    output logic                    belief_last,
+    output logic                    belief_descending,
+    output logic [DispIdxWidth-1:0] belief_d,
+    output node_info_t              belief_info
 );
 
   // A result of the groups reaches the core this many cycles after the core
@@ -51,6 +56,7 @@ module dgv_np_core
   np_zig_t    zig_late;
   node_info_t info;
   logic       groups_idle;
+  logic       belief_exit;
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -257,7 +263,7 @@ module dgv_np_core
       .norm_row_bit   (norm_row_bit),
       .export_ready   (vert_export_ready),
       .export_rows    (vert_export_rows),
-      .drain_req      (vert_drain_req),
+      .drain_req      (vert_drain_req && !belief_exit),
       .drain_side     (vert_drain_side),
       .drain_beat     (drain_beat),
       .drain_done     (vert_drain_done),
@@ -510,7 +516,12 @@ module dgv_np_core
 
   always_comb begin
     control                 = '0;
-    control.beat            = beat_s2;
+    control.beat.valid      = beat_s2.valid;
+    control.beat.first      = beat_s2.first;
+    control.beat.last       = beat_s2.last;
+    control.beat.second     = beat_s2.second;
+    control.beat.descending = beat_s2.descending;
+    control.beat.d          = beat_s2.d;
     control.zig             = group_zig(zig_s2);
     control.tile.parity     = tile_const.parity;
     control.tile.rows       = tile_const.rows;
@@ -608,6 +619,75 @@ module dgv_np_core
       belief_info <= info;
     end
   end
+
+  // The lanes give a belief two cycles after the beat is presented, and it
+  // returns a round trip later. The fields are formed here as the lanes form
+  // them, and the direction is that of the zigzag's first beat.
+  localparam int BeliefTrip = RoundTrip + PeBeliefLatency;
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    first;
+    logic                    last;
+    logic [DispIdxWidth-1:0] d;
+  } belief_beat_t;
+
+  belief_beat_t belief_next;
+  belief_beat_t belief_line       [1:BeliefTrip];
+  logic         descending_q;
+  logic         descending_line   [1:RoundTrip];
+
+  always_comb begin
+    belief_next.valid = beat_out.valid && !beat_out.second;
+    belief_next.first = beat_out.valid && beat_out.first;
+    belief_next.last  = beat_out.valid && !beat_out.second
+        && (beat_out.index == DispIdxWidth'(tile_const.disp_range - 1'b1));
+    belief_next.d     = beat_out.d;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 1; k <= BeliefTrip; k++) begin
+        belief_line[k].valid <= 1'b0;
+        belief_line[k].first <= 1'b0;
+        belief_line[k].last  <= 1'b0;
+      end
+    end else begin
+      belief_line[1].valid <= belief_next.valid;
+      belief_line[1].first <= belief_next.first;
+      belief_line[1].last  <= belief_next.last;
+      for (int k = 2; k <= BeliefTrip; k++) begin
+        belief_line[k].valid <= belief_line[k-1].valid;
+        belief_line[k].first <= belief_line[k-1].first;
+        belief_line[k].last  <= belief_line[k-1].last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    belief_line[1].d <= belief_next.d;
+    for (int k = 2; k <= BeliefTrip; k++) begin
+      belief_line[k].d <= belief_line[k-1].d;
+    end
+    if (beat_out.valid && beat_out.first) begin
+      descending_q <= beat_out.descending;
+    end
+    descending_line[1] <= descending_q;
+    for (int k = 2; k <= RoundTrip; k++) begin
+      descending_line[k] <= descending_line[k-1];
+    end
+  end
+
+  // A drain word leaves a group's exit one cycle after the beat that shares
+  // its exit cycle has been presented, so the drain waits while that beat
+  // gives beliefs
+  assign belief_exit = belief_line[1].valid;
+
+  assign belief_valid      = belief_line[BeliefTrip].valid;
+  assign belief_first      = belief_line[BeliefTrip].first;
+  assign belief_last       = belief_line[BeliefTrip].last;
+  assign belief_d          = belief_line[BeliefTrip].d;
+  assign belief_descending = descending_line[RoundTrip];
 
   // ---------------------------------------------------------------------------
   // Idle bits of the groups

@@ -24,18 +24,12 @@ module dgv_np_group
     input logic        [              1:0][   NormWidth-1:0] horiz_norm,
 
     // Results, from the exit registers
-    output logic                                  result_norm_valid,
-    output logic [         1:0][ MsgWidth-1:0]    sender_msg,
-    output logic [         1:0][NormWidth-1:0]    sender_norm,
-    output logic [AxiDataWidth-1:0]               drain_word,
-    output logic [   NormWidth-1:0]               drain_norm,
-    output logic                                  belief_valid,
-    output logic                                  belief_first,
-    output logic                                  belief_last,
-    output logic                                  belief_descending,
-    output logic [DispIdxWidth-1:0]               belief_d,
-    output logic [    Rows-1:0][MsgWidth-1:0]     belief,
-    output logic                                  idle,
+    output logic                               result_norm_valid,
+    output logic [      1:0][ MsgWidth-1:0]    sender_msg,
+    output logic [      1:0][NormWidth-1:0]    sender_norm,
+    output logic [NormWidth-1:0]               drain_norm,
+    output logic [     Rows-1:0][MsgWidth-1:0] exit_word,
+    output logic                               idle,
 
     // Groups above and below
     input  np_edge_t north_in,
@@ -102,7 +96,16 @@ module dgv_np_group
   np_group_zig_t zig_out;
   logic          start_s4;
 
-  assign beat_s2  = control_q.beat;
+  always_comb begin
+    beat_s2.valid      = control_q.beat.valid;
+    beat_s2.first      = control_q.beat.first;
+    beat_s2.last       = control_q.beat.last;
+    beat_s2.second     = control_q.beat.second;
+    beat_s2.descending = control_q.beat.descending;
+    beat_s2.d          = control_q.beat.d;
+    beat_s2.index      = '0;
+  end
+
   assign zig_s2   = control_q.zig;
   assign start_s4 = beat_s4.valid && beat_s4.first;
 
@@ -522,7 +525,8 @@ module dgv_np_group
 
   assign unused_probes = ^{out_valid, out_second, out_d, out_lane_valid, bank_write_en,
                            bank_write_addr, bank_write_mask, bank_read_en, bank_read_addr,
-                           cost_write_en, cost_write_addr};
+                           cost_write_en, cost_write_addr, lanes_belief_valid, lanes_belief_first,
+                           lanes_belief_last, lanes_belief_descending, lanes_belief_d};
 
   // ---------------------------------------------------------------------------
   // West and east records
@@ -617,30 +621,28 @@ module dgv_np_group
   // ---------------------------------------------------------------------------
   // Exit registers
   // ---------------------------------------------------------------------------
+  // The drain word and the beliefs share one exit bus. The core grants no
+  // drain whose word would leave with a belief beat, and forms the beliefs'
+  // beat fields from its own copy of the beat.
+  logic drain_exit;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       result_norm_valid <= 1'b0;
-      belief_valid      <= 1'b0;
-      belief_first      <= 1'b0;
-      belief_last       <= 1'b0;
+      drain_exit        <= 1'b0;
       idle              <= 1'b1;
     end else begin
       result_norm_valid <= norm_valid;
-      belief_valid      <= lanes_belief_valid;
-      belief_first      <= lanes_belief_first;
-      belief_last       <= lanes_belief_last;
+      drain_exit        <= record.drain_grant;
       idle              <= !busy && (tail == '0);
     end
   end
 
   always_ff @(posedge clk) begin
-    sender_msg        <= sender_msg_next;
-    sender_norm       <= sender_norm_next;
-    drain_word        <= record_word;
-    drain_norm        <= record_norm;
-    belief_descending <= lanes_belief_descending;
-    belief_d          <= lanes_belief_d;
-    belief            <= lanes_belief;
+    sender_msg  <= sender_msg_next;
+    sender_norm <= sender_norm_next;
+    drain_norm  <= record_norm;
+    exit_word   <= drain_exit ? record_word : lanes_belief;
   end
 
 endmodule

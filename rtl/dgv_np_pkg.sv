@@ -173,6 +173,16 @@ package dgv_np_pkg;
   // ---------------------------------------------------------------------------
   // Control word of the group chains
   // ---------------------------------------------------------------------------
+  // The groups take the beat without its index, which none of them reads
+  typedef struct packed {
+    logic                    valid;
+    logic                    first;
+    logic                    last;
+    logic                    second;
+    logic                    descending;
+    logic [DispIdxWidth-1:0] d;
+  } np_group_beat_t;
+
   typedef struct packed {
     logic [PositionCount-1:0][MsgAddrWidth-1:0] pos_base;
     logic [PositionCount-1:0]                   pos_parity;
@@ -239,7 +249,7 @@ package dgv_np_pkg;
   } np_term_control_t;
 
   typedef struct packed {
-    np_beat_t             beat;
+    np_group_beat_t       beat;
     np_group_zig_t        zig;
     np_group_tile_t       tile;
     logic                 plan_valid;
