@@ -108,8 +108,6 @@ module dgv_np_array
   logic            [Groups-1:0] flags_result_norm_valid;
 
   for (genvar g = 0; g < Groups; g++) begin : g_group
-    localparam int FirstRow = g * GroupRows;
-
     inbound_t        inbound;
     inbound_t        inbound_edge;
     np_control_t     control_edge;
@@ -160,11 +158,11 @@ module dgv_np_array
     end
 
     dgv_np_group #(
-        .Rows    (GroupRows),
-        .FirstRow(FirstRow)
+        .Rows(GroupRows)
     ) u_group (
         .clk              (clk),
         .rst_n            (rst_n),
+        .group_index      (GroupIndexWidth'(g)),
         .control          (control_edge),
         .cost_word        (inbound_edge.cost_word),
         .import_data      (inbound_edge.import_data),

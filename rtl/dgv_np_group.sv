@@ -8,12 +8,14 @@ module dgv_np_group
   import dgv_np_pkg::*;
 #(
     parameter  int Rows         = GroupRows,
-    parameter  int FirstRow     = 0,
     localparam int Parents      = Rows / 2 + 2,
     localparam int ProductWidth = SlopeWidth + DispIdxWidth
 ) (
     input logic clk,
     input logic rst_n,
+
+    // Place of the group in the column, tied at the unit
+    input logic [GroupIndexWidth-1:0] group_index,
 
     // Streams of the chain
     input np_control_t                                     control,
@@ -79,9 +81,11 @@ module dgv_np_group
     horiz_norm_q  <= horiz_norm;
   end
 
-  np_group_tile_t tile;
+  np_group_tile_t      tile;
+  logic [RowWidth-1:0] first_row;
 
-  assign tile = control_q.tile;
+  assign tile      = control_q.tile;
+  assign first_row = RowWidth'(int'(group_index) * Rows);
 
   // ---------------------------------------------------------------------------
   // Beat pipeline from stage 2
@@ -198,7 +202,7 @@ module dgv_np_group
       lane_valid <= '0;
     end else if (start_s4) begin
       for (int r = 0; r < Rows; r++) begin
-        lane_valid[r] <= ((RowWidth + 1)'(FirstRow + r) < tile.rows)
+        lane_valid[r] <= ((RowWidth + 1)'(int'(first_row) + r) < tile.rows)
             && zig_s4.col_ok[r[0]^tile.parity];
       end
     end
@@ -208,7 +212,7 @@ module dgv_np_group
     if (start_s4) begin
       for (int r = 0; r < Rows; r++) begin
         logic [NumEdges-1:0] leaves;
-        leaves = ~lane_inner_edges(FirstRow + r, tile.rows, zig_s4.east_in, zig_s4.west_in,
+        leaves = ~lane_inner_edges(int'(first_row) + r, tile.rows, zig_s4.east_in, zig_s4.west_in,
                                    r[0] ^ tile.parity);
         for (int j = 0; j < NumEdges; j++) begin
           edge_zero[r][j] <= leaves[j] && (tile.side[j] == SideZero);
@@ -233,7 +237,7 @@ module dgv_np_group
   always_comb begin
     south_in_value = '0;
     for (int r = 0; r < Rows; r++) begin
-      if ((RowWidth + 1)'(FirstRow + r + 1) == tile.rows) begin
+      if ((RowWidth + 1)'(int'(first_row) + r + 1) == tile.rows) begin
         south_in_value = out_msg[r][EdgeSouth];
       end
     end
@@ -267,23 +271,28 @@ module dgv_np_group
       .read_data (copy_out[SideSouth])
   );
 
-  if (FirstRow == 0) begin : g_copy_north
-    dgv_ram_1r1w #(
-        .Width(MsgWidth),
-        .Depth(MaxDisp)
-    ) u_copy (
-        .clk       (clk),
-        .write_en  (copy_write),
-        .write_addr(beat_write.d),
-        .write_data(out_msg[0][EdgeNorth]),
-        .write_mask('1),
-        .read_en   (copy_read),
-        .read_addr (copy_addr),
-        .read_data (copy_out[SideNorth])
-    );
-  end else begin : g_no_north
-    assign copy_out[SideNorth] = '0;
-  end
+  // Every group holds the north copy, so that the groups are one netlist, and
+  // only the group of row 0 writes it and reads it out
+  logic                north_group;
+  logic [MsgWidth-1:0] copy_north;
+
+  assign north_group = (group_index == '0);
+
+  dgv_ram_1r1w #(
+      .Width(MsgWidth),
+      .Depth(MaxDisp)
+  ) u_copy_north (
+      .clk       (clk),
+      .write_en  (copy_write && north_group),
+      .write_addr(beat_write.d),
+      .write_data(out_msg[0][EdgeNorth]),
+      .write_mask('1),
+      .read_en   (copy_read),
+      .read_addr (copy_addr),
+      .read_data (copy_north)
+  );
+
+  assign copy_out[SideNorth] = north_group ? copy_north : '0;
 
   // ---------------------------------------------------------------------------
   // Cost RAMs
@@ -293,11 +302,11 @@ module dgv_np_group
   logic [Rows/2-1:0][$clog2(CostRamDepth)-1:0] cost_write_addr;
 
   dgv_np_group_cost #(
-      .Rows    (Rows),
-      .FirstRow(FirstRow)
+      .Rows(Rows)
   ) u_cost (
       .clk           (clk),
       .rst_n         (rst_n),
+      .first_row     (first_row),
       .tile_rows     (tile.rows),
       .tile_parity   (tile.parity),
       .write_valid   (control_q.cost.write),
@@ -321,11 +330,11 @@ module dgv_np_group
   logic [Rows-1:0][NumEdges-1:0][MsgWidth-1:0] init_msg;
 
   dgv_np_group_seed #(
-      .Rows    (Rows),
-      .FirstRow(FirstRow)
+      .Rows(Rows)
   ) u_seed (
       .clk          (clk),
       .rst_n        (rst_n),
+      .first_row    (first_row),
       .seeded       (tile.seeded),
       .slope        (tile.slope),
       .trunc        (tile.trunc),
@@ -400,11 +409,11 @@ module dgv_np_group
   logic [2*Rows-1:0][MsgAddrWidth-1:0]         bank_read_addr;
 
   dgv_np_msgmem #(
-      .Rows    (Rows),
-      .FirstRow(FirstRow)
+      .Rows(Rows)
   ) u_msgmem (
       .clk            (clk),
       .rst_n          (rst_n),
+      .first_row      (first_row),
       .tile           (tile),
       .beat_s2        (beat_s2),
       .beat_s4        (beat_s4),
@@ -443,11 +452,11 @@ module dgv_np_group
   logic [Rows-1:0][NumEdges-1:0][NormWidth-1:0] lane_norm;
 
   dgv_np_norm #(
-      .Rows    (Rows),
-      .FirstRow(FirstRow)
+      .Rows(Rows)
   ) u_norm (
       .clk            (clk),
       .rst_n          (rst_n),
+      .first_row      (first_row),
       .tile           (tile),
       .norm_valid     (norm_valid),
       .out_norm       (out_norm),
@@ -486,11 +495,11 @@ module dgv_np_group
   logic [    Rows-1:0]                 out_lane_valid;
 
   dgv_np_lanes #(
-      .Rows    (Rows),
-      .FirstRow(FirstRow)
+      .Rows(Rows)
   ) u_lanes (
       .clk              (clk),
       .rst_n            (rst_n),
+      .first_row        (first_row),
       .valid            (beat_out.valid),
       .first            (beat_out.first),
       .last             (beat_out.last),
@@ -538,11 +547,11 @@ module dgv_np_group
   assign record = control_q.record;
 
   dgv_np_group_records #(
-      .Rows    (Rows),
-      .FirstRow(FirstRow)
+      .Rows(Rows)
   ) u_records (
       .clk            (clk),
       .rst_n          (rst_n),
+      .first_row      (first_row),
       .import_write   (record.import_write),
       .import_norm    (record.import_norm),
       .import_side    (record.import_side),
@@ -586,11 +595,11 @@ module dgv_np_group
     sender_msg_next  = '0;
     sender_norm_next = '0;
     for (int r = 0; r < Rows; r++) begin
-      if (sender_row[SideNorth] == RowWidth'(FirstRow + r)) begin
+      if (sender_row[SideNorth] == RowWidth'(int'(first_row) + r)) begin
         sender_msg_next[SideNorth]  = out_msg[r][EdgeNorth];
         sender_norm_next[SideNorth] = out_norm[r][EdgeNorth];
       end
-      if (sender_row[SideSouth] == RowWidth'(FirstRow + r)) begin
+      if (sender_row[SideSouth] == RowWidth'(int'(first_row) + r)) begin
         sender_msg_next[SideSouth]  = out_msg[r][EdgeSouth];
         sender_norm_next[SideSouth] = out_norm[r][EdgeSouth];
       end

@@ -8,11 +8,13 @@ module dgv_np_group_cost
   import dgv_np_pkg::*;
 #(
     parameter  int Rows          = 8,
-    parameter  int FirstRow      = 0,
     localparam int CostAddrWidth = $clog2(CostRamDepth)
 ) (
     input logic clk,
     input logic rst_n,
+
+    // First row of the group, even
+    input logic [RowWidth-1:0] first_row,
 
     // Tile constants
     input logic [RowWidth:0] tile_rows,
@@ -40,8 +42,8 @@ module dgv_np_group_cost
 
   localparam int Rams = Rows / 2;
 
-  if ((Rows % 2 != 0) || (FirstRow % 2 != 0)) begin : g_bad_rows
-    $error("dgv_np_group_cost: Rows %0d and FirstRow %0d must be even", Rows, FirstRow);
+  if (Rows % 2 != 0) begin : g_bad_rows
+    $error("dgv_np_group_cost: Rows %0d must be even", Rows);
   end
 
   logic unused_beats;
@@ -57,7 +59,7 @@ module dgv_np_group_cost
 
   always_comb begin
     for (int s = 0; s < Rows; s++) begin
-      row_enable[s] = ((RowWidth + 1)'(FirstRow + s) < tile_rows);
+      row_enable[s] = ((RowWidth + 1)'(first_row) + (RowWidth + 1)'(s) < tile_rows);
     end
   end
 
@@ -79,13 +81,12 @@ module dgv_np_group_cost
   logic [Rams-1:0][    CostWidth-1:0] early_cost;
 
   for (genvar g = 0; g < Rams; g++) begin : g_ram
-    localparam int Pair = FirstRow / 2 + g;
-
     logic                     read_en;
     logic [CostWordWidth-1:0] read_data;
 
     assign read_en = (fetch_a && row_enable[2*g]) || (fetch_b && row_enable[2*g+1]);
-    assign ram_write_en[g] = write_valid && (write_row[RowWidth:1] == RowWidth'(Pair));
+    assign ram_write_en[g] = write_valid
+        && (write_row[RowWidth:1] == RowWidth'(first_row[RowWidth-1:1]) + RowWidth'(g));
     assign ram_write_addr[g] = {write_row[0], write_ring};
 
     dgv_ram_1r1w #(

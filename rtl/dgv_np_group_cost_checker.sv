@@ -11,11 +11,11 @@ module dgv_np_group_cost_checker
   import dgv_np_pkg::*;
 #(
     parameter  int Rows          = 8,
-    parameter  int FirstRow      = 0,
     localparam int CostAddrWidth = $clog2(CostRamDepth)
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
+    input logic     [     RowWidth-1:0]                    first_row,
     input logic     [       RowWidth:0]                    tile_rows,
     input logic                                            tile_parity,
     input logic                                            write_valid,
@@ -50,23 +50,23 @@ module dgv_np_group_cost_checker
   default disable iff (!rst_n);
 
   function automatic bit own_row(logic [RowWidth:0] row);
-    return (int'(row) >= FirstRow) && (int'(row) < FirstRow + Rows);
+    return (int'(row) >= int'(first_row)) && (int'(row) < int'(first_row) + Rows);
   endfunction
 
   // ---------------------------------------------------------------------------
   // Writes
   // ---------------------------------------------------------------------------
   for (genvar g = 0; g < Rams; g++) begin : g_write
-    localparam int Pair = FirstRow / 2 + g;
-
+    int   pair;
     logic pair_beat;
 
-    assign pair_beat = write_valid && own_row(write_row) && (int'(write_row) / 2 == Pair);
+    assign pair      = int'(first_row) / 2 + g;
+    assign pair_beat = write_valid && own_row(write_row) && (int'(write_row) / 2 == pair);
 
     a_write_own_row :
     assert property (ram_write_en[g] |-> pair_beat && (ram_write_addr[g] == {write_row[0], write_ring}))
     else
-      $error("cost RAM of rows %0d and %0d written for row %0d", 2 * Pair, 2 * Pair + 1, write_row);
+      $error("cost RAM of rows %0d and %0d written for row %0d", 2 * pair, 2 * pair + 1, write_row);
 
     a_write_taken :
     assert property (pair_beat |-> ram_write_en[g])
@@ -117,7 +117,7 @@ module dgv_np_group_cost_checker
           else
             $error(
                 "lane %0d cost %0d, its own row's RAM holds %0d",
-                FirstRow + s,
+                int'(first_row) + s,
                 lane_cost[s],
                 model_lane[s]
             );
@@ -129,7 +129,7 @@ module dgv_np_group_cost_checker
     for (int s = 0; s < Rows; s++) begin
       model_lane[s] = model_row[s];
       lane_set[s]   = row_set[s];
-      enable[s]     = ((FirstRow + s) < int'(tile_rows));
+      enable[s]     = ((int'(first_row) + s) < int'(tile_rows));
     end
     for (int g = 0; g < Rams; g++) begin
       model_row[2*g]   = model_early[g];
@@ -167,7 +167,7 @@ module dgv_np_group_cost_checker
     if (write_valid && own_row(write_row)) begin
       int g;
       int a;
-      g                = int'(write_row) / 2 - FirstRow / 2;
+      g                = int'(write_row) / 2 - int'(first_row) / 2;
       a                = int'({write_row[0], write_ring});
       shadow[g][a]     = write_word;
       shadow_set[g][a] = 1;
@@ -180,11 +180,11 @@ module dgv_np_group_cost_checker
 endmodule
 
 bind dgv_np_group_cost dgv_np_group_cost_checker #(
-    .Rows    (Rows),
-    .FirstRow(FirstRow)
+    .Rows(Rows)
 ) u_checker (
     .clk           (clk),
     .rst_n         (rst_n),
+    .first_row     (first_row),
     .tile_rows     (tile_rows),
     .tile_parity   (tile_parity),
     .write_valid   (write_valid),

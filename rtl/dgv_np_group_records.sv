@@ -7,11 +7,13 @@ module dgv_np_group_records
   import dgv_pkg::*;
   import dgv_np_pkg::*;
 #(
-    parameter int Rows     = 8,
-    parameter int FirstRow = 0
+    parameter int Rows = 8
 ) (
     input logic clk,
     input logic rst_n,
+
+    // First row of the group, even
+    input logic [RowWidth-1:0] first_row,
 
     // Import stream
     input logic                       import_write,
@@ -58,24 +60,31 @@ module dgv_np_group_records
 
   typedef logic [RecordValues-1:0][MsgWidth-1:0] beat_t;
 
-  if ((Rows % 2 != 0) || (FirstRow % 2 != 0)) begin : g_bad_rows
-    $error("dgv_np_group_records: Rows %0d and FirstRow %0d must be even", Rows, FirstRow);
+  if (Rows % 2 != 0) begin : g_bad_rows
+    $error("dgv_np_group_records: Rows %0d must be even", Rows);
   end
 
   logic unused_inputs;
 
   assign unused_inputs = ^{beat_s2, drain_beat};
 
-  function automatic logic own_row(input logic [RowWidth-1:0] row);
-    return (int'(row) >= FirstRow) && (int'(row) < FirstRow + Rows);
+  // Row of the group and row pair of the group
+  logic [RowWidth-1:0] import_offset;
+  logic [RowWidth-1:0] drain_offset;
+
+  assign import_offset = import_row - first_row;
+  assign drain_offset  = drain_row - first_row;
+
+  function automatic logic own_row(input logic [RowWidth-1:0] offset);
+    return int'(offset) < Rows;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Import norms
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    if (import_norm && own_row(import_row)) begin
-      side_norm[import_side][int'(import_row)-FirstRow] <=
+    if (import_norm && own_row(import_offset)) begin
+      side_norm[import_side][int'(import_offset)] <=
           import_data[import_lane*MsgWidth+:MsgWidth];
     end
   end
@@ -179,7 +188,7 @@ module dgv_np_group_records
     end else begin
       for (int m = 0; m < Pairs; m++) begin
         pair_write_en[m] <= write_west || write_east
-            || (import_write && (int'(import_row) / 2 == FirstRow / 2 + m));
+            || (import_write && (int'(import_offset) / 2 == m));
       end
     end
   end
@@ -201,7 +210,7 @@ module dgv_np_group_records
 
     assign write_data = group_west ? west_word[m] : group_east ? gather[SideEast][m] : group_import;
     assign ram_read_en = group_read_en
-        || (drain_grant && (int'(drain_row) / 2 == FirstRow / 2 + m));
+        || (drain_grant && (int'(drain_offset) / 2 == m));
     assign ram_read_addr = group_read_en ? group_read_addr : drain_addr;
 
     dgv_ram_1r1w #(
@@ -229,11 +238,11 @@ module dgv_np_group_records
 
   always_ff @(posedge clk) begin
     if (drain_grant) begin
-      drain_own  <= own_row(drain_row);
-      drain_pair <= PairIndexWidth'((int'(drain_row) - FirstRow) / 2);
+      drain_own  <= own_row(drain_offset);
+      drain_pair <= PairIndexWidth'(int'(drain_offset) / 2);
       drain_norm <= '0;
       for (int r = 0; r < Rows; r++) begin
-        if (int'(drain_row) == FirstRow + r) begin
+        if (int'(drain_offset) == r) begin
           drain_norm <= export_norm[drain_side][r];
         end
       end

@@ -11,14 +11,16 @@ module dgv_np_group_seed
   import dgv_pkg::*;
   import dgv_np_pkg::*;
 #(
-    parameter int Rows     = 8,
-    parameter int FirstRow = 0,
+    parameter int Rows = 8,
 
     localparam int ProductWidth = SlopeWidth + DispIdxWidth,
     localparam int Parents      = Rows / 2 + 2
 ) (
     input logic clk,
     input logic rst_n,
+
+    // First row of the group, even
+    input logic [RowWidth-1:0] first_row,
 
     // Tile constants
     input logic                  seeded,
@@ -44,10 +46,6 @@ module dgv_np_group_seed
   localparam int ParentCols = 3;
 
   typedef logic [ProductWidth-1:0] product_t;
-
-  if (FirstRow % 2 != 0) begin : g_bad_first_row
-    $error("dgv_np_group_seed: FirstRow %0d is odd", FirstRow);
-  end
 
   // The reset and the pass flag serve the bound checker alone
   logic unused_inputs;
@@ -141,7 +139,7 @@ module dgv_np_group_seed
         step_y  = (j == int'(EdgeSouth)) ? 1 : (j == int'(EdgeNorth)) ? -1 : 0;
         column  = parent_column(left_odd, odd, step_x);
         row     = parent_row(y0_odd, r, step_y);
-        outside = (FirstRow + r + step_y < 0) && top;
+        outside = (first_row == '0) && (r + step_y < 0) && top;
         if (seeded && !outside) begin
           init_msg[r][j] = parent_value(column, row);
         end

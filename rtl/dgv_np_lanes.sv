@@ -6,14 +6,15 @@
 module dgv_np_lanes
   import dgv_pkg::*;
 #(
-    parameter int Rows = 8,
-    // Used by the testbench's stand-in of this module only
-    /* verilator lint_off UNUSEDPARAM */
-    parameter int FirstRow = 0
-    /* verilator lint_on UNUSEDPARAM */
+    parameter int Rows = 8
 ) (
     input logic clk,
     input logic rst_n,
+
+    // Used by the testbench's stand-in of this module only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [RowWidth-1:0] first_row,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Beat
     input logic                    valid,

@@ -7,12 +7,14 @@ module dgv_np_msgmem
   import dgv_pkg::*;
   import dgv_np_pkg::*;
 #(
-    parameter int Rows     = GroupRows,
-    parameter int FirstRow = 0
+    parameter int Rows = GroupRows
 ) (
     input logic           clk,
     input logic           rst_n,
     input np_group_tile_t tile,
+
+    // First row of the group
+    input logic [RowWidth-1:0] first_row,
 
     // Reads, stages 2 to 4
     input  np_beat_t                                             beat_s2,
@@ -87,7 +89,7 @@ module dgv_np_msgmem
 
   always_comb begin
     for (int r = 0; r < Rows; r++) begin
-      row_in_tile[r] = ((RowWidth + 1)'(FirstRow + r) < tile.rows);
+      row_in_tile[r] = ((RowWidth + 1)'(int'(first_row) + r) < tile.rows);
     end
   end
 
@@ -121,9 +123,9 @@ module dgv_np_msgmem
       logic  [MsgWidth-1:0] from_below;
 
       odd                = lane_odd(r, tile.parity);
-      row                = (RowWidth + 1)'(FirstRow + r);
+      row                = (RowWidth + 1)'(int'(first_row) + r);
 
-      in_tile[EdgeNorth] = (FirstRow + r != 0);
+      in_tile[EdgeNorth] = (int'(first_row) + r != 0);
       in_tile[EdgeEast]  = zig_s4.east_in[odd];
       in_tile[EdgeSouth] = (row + 1 < tile.rows);
       in_tile[EdgeWest]  = zig_s4.west_in[odd];
@@ -219,15 +221,15 @@ module dgv_np_msgmem
         r        = b / 2;
         p        = b % 2;
         odd      = lane_odd(r, tile.parity);
-        row      = (RowWidth + 1)'(FirstRow + r);
+        row      = (RowWidth + 1)'(int'(first_row) + r);
         lane_ok  = (row < tile.rows) && zig_out.col_ok[odd];
-        above_ok = (FirstRow + r != 0) && zig_out.col_ok[!odd];
+        above_ok = (int'(first_row) + r != 0) && zig_out.col_ok[!odd];
         below_ok = (row + 1 < tile.rows) && zig_out.col_ok[!odd];
         active   = lane_ok && zig_out.bank_active[odd][p];
 
         slots    = '0;
         if (zig_out.centralized) begin
-          slots[EdgeNorth] = active && (FirstRow + r != 0);
+          slots[EdgeNorth] = active && (int'(first_row) + r != 0);
           slots[EdgeEast]  = active && (zig_out.east_in[odd] || border_bank[EdgeEast]);
           slots[EdgeSouth] = active && (row + 1 < tile.rows);
           slots[EdgeWest]  = active && (zig_out.west_in[odd] || border_bank[EdgeWest]);

@@ -12,12 +12,14 @@ module dgv_np_norm
   import dgv_pkg::*;
   import dgv_np_pkg::*;
 #(
-    parameter int Rows     = GroupRows,
-    parameter int FirstRow = 0
+    parameter int Rows = GroupRows
 ) (
     input logic           clk,
     input logic           rst_n,
     input np_group_tile_t tile,
+
+    // First row of the group
+    input logic [RowWidth-1:0] first_row,
 
     // Norms of the zigzag that just finished
     input logic                                             norm_valid,
@@ -198,10 +200,11 @@ module dgv_np_norm
         logic [NumEdges-1:0] imported;
 
         odd      = (r % 2 == 1) ^ tile.parity;
-        row      = (RowWidth + 1)'(FirstRow + r);
+        row      = (RowWidth + 1)'(int'(first_row) + r);
         lane_on  = zig_s4.col_ok[odd] && (row < tile.rows);
         inner_ok = lane_on && !zig_s4.first_level;
-        inner    = lane_inner_edges(FirstRow + r, tile.rows, zig_s4.east_in, zig_s4.west_in, odd);
+        inner    = lane_inner_edges(int'(first_row) + r, tile.rows, zig_s4.east_in,
+                                    zig_s4.west_in, odd);
         for (int j = 0; j < NumEdges; j++) begin
           imported[j] = (tile.side[j] == SideImport);
         end

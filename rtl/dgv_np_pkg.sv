@@ -58,6 +58,7 @@ package dgv_np_pkg;
   // ---------------------------------------------------------------------------
   localparam int GroupRows        = 8;
   localparam int NumGroups        = NumPe / GroupRows;
+  localparam int GroupIndexWidth  = $clog2(NumGroups);
   localparam int DefaultChainHops = 2;
   localparam int MaxChainHops     = 16;
 

@@ -8,11 +8,12 @@
 module dgv_np_lanes
   import dgv_pkg::*;
 #(
-    parameter int Rows     = 8,
-    parameter int FirstRow = 0
+    parameter int Rows = 8
 ) (
     input logic clk,
     input logic rst_n,
+
+    input logic [RowWidth-1:0] first_row,
 
     input logic                    valid,
     input logic                    first,
@@ -50,10 +51,10 @@ module dgv_np_lanes
   assign out_valid      = tb_nodeplane.pe_if.out_valid;
   assign out_second     = tb_nodeplane.pe_if.out_second;
   assign out_d          = tb_nodeplane.pe_if.out_d;
-  assign out_lane_valid = tb_nodeplane.pe_if.out_lane_valid[FirstRow+:Rows];
-  assign out_msg        = tb_nodeplane.pe_if.out_msg[FirstRow+:Rows];
+  assign out_lane_valid = tb_nodeplane.pe_if.out_lane_valid[int'(first_row)+:Rows];
+  assign out_msg        = tb_nodeplane.pe_if.out_msg[int'(first_row)+:Rows];
   assign norm_valid     = tb_nodeplane.pe_if.norm_valid;
-  assign out_norm       = tb_nodeplane.pe_if.out_norm[FirstRow+:Rows];
+  assign out_norm       = tb_nodeplane.pe_if.out_norm[int'(first_row)+:Rows];
 
   // Beliefs are not checked here
   assign belief_valid      = 1'b0;
