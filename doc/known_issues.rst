@@ -38,10 +38,10 @@ there at present.
      - A drain word comes back 2 · ChainHops + 3 cycles after its grant, so the output buffer of the export
        stream holds 2 · ChainHops + 4 beats of 128 bits, and the north and south words, which are read in
        the core, are delayed by 2 · ChainHops + 2 cycles to keep the beats in order.
-   * - The first-pass copy of the north and south border edges takes 18,432 flops per engine.
+   * - The first-pass copy of the north and south border edges takes 32,768 flops per engine.
      - The south border row can be any row of an edge tile, so every group keeps a copy of 128 values for
-       it, and group 0 one more for the north border, where the store organized by function kept one copy
-       of 4,096 bits.
+       it. Every group also keeps a north copy, so that the eight groups are one netlist for the layout,
+       although only group 0 uses it. The store organized by function kept one copy of 4,096 bits.
    * - The norm ring takes 16 register files per engine, two in each group.
      - Each group keeps the ring of its own four row pairs, two words of 128 bits for each of the 33
        diagonals, which fills two register files of 128 words but holds only 66 of them.

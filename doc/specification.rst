@@ -336,7 +336,7 @@ lane group and 128 per engine. A second RAM for the upper six bits would take fi
 pair.
 
 The store's core accepts the cost beats, keeps the ring accounting and registers each beat as one store word
-with its row and ring address. Every lane group (dgv_np_group_cost, 8 rows from FirstRow) writes the words of
+with its row and ring address. Every lane group (dgv_np_group_cost, 8 rows from first_row) writes the words of
 its own rows and reads its lanes' costs from its own RAMs, so no cost read leaves a group. The even row of a
 pair fetches a cycle before the odd row, with the address of its own column parity. The ports of the group
 part are listed below, with stages in group time (section 4.8.1). Every input may arrive any number of cycles
@@ -345,6 +345,7 @@ late as long as all of them arrive equally late.
 ==============================================  ====  =======  ======  ===========================================
 port                                            dir   bits     stage   content
 ==============================================  ====  =======  ======  ===========================================
+first_row                                       in    6        any     first row of the group, a constant
 tile_rows, tile_parity                          in    7, 1     tile    rows and column parity of the tile
 write_valid, write_row, write_ring, write_word  in    266      any     one store word, written in the cycle in
                                                                        which it arrives
@@ -524,7 +525,8 @@ west and east records  one RAM of 128 words of 128 bits per row pair in its lane
 north and south        import rings of 256 beats per side in the core, filled ahead of the front and freed
 records                behind the back, and export slots for 8 columns per side
 border copies          the first-pass values of the border edges, 128 values of 16 bits for each edge in
-                       flops, a south copy in every lane group and a north copy in the group of row 0
+                       flops, a south and a north copy in every lane group, the north copy used in the
+                       group of row 0 alone
 seed window            32 parent columns of up to 34 parent seeds in the core, and a spare and an active set
                        of 18 parent terms in each lane group
 =====================  ==================================================================================
@@ -547,6 +549,8 @@ those streams and are marked with their names instead of a stage.
 ================================================  ====  ===========  =======  ================================
 port                                              dir   bits         stage    content
 ================================================  ====  ===========  =======  ================================
+first_row                                         in    6            any      first row of the group, a
+                                                                              constant
 import_write, import_norm, import_side,           in    1, 1, 1, 6,  import   import beat taken by the core,
 import_row, import_lane, import_data                    3, 128                written in the next cycle, or
                                                                               its norm, kept per row
@@ -577,9 +581,9 @@ and south words by the same number of cycles, so the beats of both kinds leave i
 The edge between a border lane and the row outside has no bank slot, so its first-pass values are copied at
 W of every first-pass beat and read back at S3 of the second-pass beat of the same disparity. The copy is kept
 in the group that holds the edge row, because a copy in the core would come back 2 · ChainHops + 2 cycles late
-and the south edge row would read the values of the previous zigzag. The group of row 0 keeps the north copy.
-The tile's last row can be in any group, so every group keeps a south copy and writes it while it holds that
-row. At S4 the group takes the core's ring value in the first pass and its own copy in the second.
+and the south edge row would read the values of the previous zigzag. The tile's last row can be in any
+group, so every group keeps a south copy and writes it while it holds that row. Every group also holds a north
+copy, so that all groups are one netlist, and only the group of row 0 writes it and reads it out. At S4 the group takes the core's ring value in the first pass and its own copy in the second.
 
 In a seeded tile the store forms the initial message min(s · abs(d − seed), K) with a norm of 0 for every
 level-1 read and every SideInit edge, from the parent seed of the sending node. The seed window spans the
@@ -607,12 +611,13 @@ dgv_np_group_seed_checker asserts that a seeded zigzag's first beat finds all th
 (a_terms_arrived) and that the active terms do not change while the first-pass beats of a seeded zigzag are
 at S3 or S4 (a_terms_stable).
 
-The ports of dgv_np_group_seed (parameters Rows and FirstRow) are listed below for Rows = 8. Every input may
+The ports of dgv_np_group_seed (parameter Rows) are listed below for Rows = 8. Every input may
 arrive ChainHops + 1 cycles late, as long as all of them do.
 
 ====================================  ===  =====  ======  ====================================================
 port                                  dir  bits   stage   content
 ====================================  ===  =====  ======  ====================================================
+first_row                             in   6      any     first row of the group, a constant
 slope, trunc, parity                  in   24     tile    tile constants shared with the PEs and lanes
 seeded, y0_odd, top                   in   3      tile    seeded tile, y0 odd, y0 at row 0 of the level
 term_valid, term_column               in   3      stream  a parent column of the next zigzag, 0 to 2
@@ -704,8 +709,27 @@ lane group             PEs (dgv_pe) and their beat decode, message banks, cost R
 =====================  ==================================================================================
 
 The cost RAMs (dgv_np_group_cost), the west and east record RAMs (dgv_np_group_records) and the seed
-expansion (dgv_np_group_seed) are group-side modules with the parameters Rows and FirstRow, and every group
-holds one of each. Their ports and stages are given in sections 4.4 and 4.6.
+expansion (dgv_np_group_seed) are group-side modules with the parameter Rows and the input first_row, and
+every group holds one of each. Their ports and stages are given in sections 4.4 and 4.6.
+
+The eight groups of an engine are one netlist, so that one group layout can be placed eight times. A group
+takes its index in the column as an input port (group_index), which dgv_np_array ties to a constant at each
+instance, and forms its first row from it. Every row compare of the group and its parts uses that row, and
+every group holds the north border copy, which only group 0 writes and reads out. Against groups built for
+their own first row, this costs the inner groups their north copy and the compares on the port. The figures
+below come from synthesis of the group alone (make synth TOP=dgv_np_group
+FILELIST=dv/unit/nodeplane/np_group.f), the earlier ones with the first row as a parameter.
+
+=======================================  ==========  ==========  ==========
+group                                    cells       registers   area, µm²
+=======================================  ==========  ==========  ==========
+row 0, first row as a parameter          102,024     19,300      30,617
+rows 8 on, first row as a parameter      94,904      17,202      29,523
+every group, index as a port             102,678     19,304      30,683
+=======================================  ==========  ==========  ==========
+
+An engine therefore holds 55,072 more cells and 14,718 more registers in its groups (8,189 µm²), most of
+them the seven north copies of 2,048 flops that only group 0 uses.
 
 4.8.1 Chain and group time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -756,13 +780,14 @@ N              10     norms of the last beat (S5 + PeNormLatency), registered in
 ~~~~~~~~~~~~~~~~~
 
 The ports of dgv_np_group are given below with the stage at which each one is valid in group time. Widths are
-for Rows = 8. The group has 1,300 signal pins besides clk and rst_n, 930 inputs and 370 outputs, counted on
+for Rows = 8. The group has 1,303 signal pins besides clk and rst_n, 933 inputs and 370 outputs, counted on
 the ports of the netlist of make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f. Ports named in
 the lower part of the table connect a group with the groups above and below it.
 
 =====================  ====  =====  ======  =====================================================================
 port                   dir   bits   stage   content
 =====================  ====  =====  ======  =====================================================================
+group_index            in    3      any     index of the group in the column, tied to a constant by the unit
 control                in    232    S2      beat without its index (np_group_beat_t), the zigzag's bank, edge
                                             and norm fields, tile constants with the reciprocal of L, norm
                                             prefetch plan and launch, and the controls of the cost, record and
@@ -790,18 +815,18 @@ a drain word two cycles after the drain grant in group time. The ports between g
 from the bank outputs, the PE output registers, the norm capture register and the prefetched ring entry, with
 no register of their own. The edge rows of a group therefore see the same latency as its inner rows, and the
 zigzag period stays 2L + 5. The cost store word, the import beat and the exit bus take 512 of the pins, and
-the group is 100 pins below the upper end of the specification's budget of about 1,000 to 1,400 signal pins.
+the group is 97 pins below the upper end of the specification's budget of about 1,000 to 1,400 signal pins.
 Synthesis of the group gives the figures below (make synth TOP=dgv_np_group
 FILELIST=dv/unit/nodeplane/np_group.f).
 
 ==================================  ===========
 figure                              value
 ==================================  ===========
-cells                               102,024
-registers                           19,300
+cells                               102,678
+registers                           19,304
 register files                      58
-worst slack                         +204 ps
-worst slack in the layout estimate  +118 ps
+worst slack                         +197 ps
+worst slack in the layout estimate  +114 ps
 ==================================  ===========
 
 4.8.3 Macros

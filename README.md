@@ -114,7 +114,7 @@ synthesis is unchanged.
 | engine control (5,033 cells) | +971 ps, +1,018 ps in the layout estimate | `make synth TOP=dgv_engine_ctrl_flat FILELIST=dv/unit/engine/engine_ctrl_flat.f` |
 | both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
 | cost channel / pyramid | +154 ps, +257 ps in the layout estimate / +199 ps, +80 ps in the layout estimate | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
-| lane group of the store and array (8 rows and their PEs, 102,024 cells, 19,300 registers, 58 macros, 1,300 signal pins) | +204 ps, +118 ps in the layout estimate | `make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f` |
+| lane group of the store and array (8 rows and their PEs, 102,678 cells, 19,304 registers, 58 macros, 1,303 signal pins) | +197 ps, +114 ps in the layout estimate | `make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f` |
 | selection | +238 ps, +289 ps in the layout estimate | `make synth TOP=dgv_select_flat FILELIST=dv/unit/select/select_flat.f` |
 | boundary unit | +99 ps, +131 ps in the layout estimate | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
 | post-filter / upsampler | +213 ps / +261 ps, +347 ps in the layout estimate | `make synth TOP=dgv_postfilter_flat FILELIST=dv/unit/post/post_flat.f` / `TOP=dgv_upsample_flat FILELIST=dv/unit/post/post_flat.f` |
@@ -156,7 +156,7 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 
 This is not release 1.0. The store and the message array are now built as lane groups beside a core, and
 every test of the store, the PEs, the engine and the top level passes bit-exact on that RTL, but neither a
-lane group nor the unit has been laid out, so their logic is in no routed layout. A lane group has 1,300
+lane group nor the unit has been laid out, so their logic is in no routed layout. A lane group has 1,303
 signal pins, within the budget of about 1,000 to 1,400 of the design specification. Nine mutant rows of the
 new unit are not killed. The cost channel routes clean again with this release's port timing. The whole
 design has not been synthesized again since the lane groups. doc/known_issues.rst lists each item with its
