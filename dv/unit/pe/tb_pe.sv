@@ -64,6 +64,7 @@ module tb_pe;
   ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
+      .first_row        ('0),
       .valid            (pe.valid),
       .first            (pe.first),
       .last             (pe.last),
