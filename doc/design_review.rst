@@ -100,7 +100,9 @@ table gives the failing case, its severity, the fix, and the test or run that co
        layout needs goes on every lane, and the specification then states the new period.
      - engine tests bit-exact on all 64 rows at hop counts 1 and 2, with the zigzag period measured
        (engine_t8_l64, engine_t4_l128, engine_t32_l16 and those of Verification, section 4.6);
-       assertion in the store's checker that each north and south port carries the receiving lane's beat
+       assertion in the store's checker that each north and south port carries the receiving lane's beat;
+       make pnr UNIT=dgv_np_group, which puts each north port at the x of the south port that it meets,
+       so that abutting groups join pin to pin
    * - R13
      - levels 2 to 4: the upper bits of row r's cost are kept in the RAM of row r + 32, 16 or 8. With
        groups of eight rows, lane 3 at level 2 reads row 35 in group 4, either over a one-cycle path
@@ -145,8 +147,11 @@ table gives the failing case, its severity, the fix, and the test or run that co
      - the core sends each group the parent terms of its rows one zigzag ahead, and the group forms the
        initial messages. A group has a budget of about 1,000 to 1,400 signal pins, and one group and then
        a column of two groups with the core are laid out before the full column.
-     - make pnr of one lane group and of a two-group column; engine_tile_seeded, engine_seeded_hier,
-       top_hier_k2, top_half_res_hier and top_hier_max_cost, bit-exact
+     - make pnr UNIT=dgv_np_group: one group of 1,303 signal pins with its eight dgv_pe layouts and 58
+       register files on a die of 206 by 458.6 µm routes with no DRC violation and no unrouted net, with
+       setup slack of +455 ps at WC and +1,252 ps at BC and hold slack of +47 ps and +20 ps, and make
+       equiv UNIT=dgv_np_group passes; make pnr of a two-group column; engine_tile_seeded,
+       engine_seeded_hier, top_hier_k2, top_half_res_hier and top_hier_max_cost, bit-exact
    * - S1
      - L = 128, T = 4, front F = 7, even row: positions 2 and 6 share the odd parity bank and are both
        live, needing 256 words in a bank of 192

@@ -33,7 +33,18 @@ there at present.
        for make equiv, so the store's and array's own logic (banks, sequencer, beat decode, dgv_recip_rom)
        is in no routed unit. The store and array are now rebuilt as eight lane groups beside a core
        (design specification, section 4.8). The units named above were organized by function and have
-       been retired, and neither the lane group nor the unit in its new form has been laid out yet.
+       been retired. A lane group, with the PEs, banks, cost and record RAMs and lane logic of its eight
+       rows, now routes clean as a unit of its own (make pnr UNIT=dgv_np_group, which make equiv proves
+       equal to its RTL), but the store's core, which holds the sequencer and dgv_recip_rom, and the unit
+       in its new form have not been laid out yet.
+   * - The one-cycle paths between abutting lane groups are timed whole only in the unit's layout.
+     - The north and south ports of a group have no register, so each of these paths starts at a register
+       of one group and ends at a register of the next. The group's own layout times each half against the
+       port delays of 500 ps of syn/dgv_top.sdc. In the group's timing models (make pnr-abstract
+       TOP=dgv_np_group), the longest such path, from north_out of one group to south_in of the group
+       above, takes 1,986 ps of the 2,500 ps period at WC at the least load and with both clock pins
+       driven at once, which leaves about 500 ps for the skew between the clock pins of abutting groups.
+       The unit's layout, which times these paths whole, has not been made.
    * - The export stream holds 1,792 data flops at ChainHops = 2, 1,536 more than with a one-cycle read.
      - A drain word comes back 2 · ChainHops + 3 cycles after its grant, so the output buffer of the export
        stream holds 2 · ChainHops + 4 beats of 128 bits, and the north and south words, which are read in

@@ -127,6 +127,7 @@ with those constraints, and each routed netlist was proved equal to its RTL (`ma
 | unit | cells | macros | area, µm² | util. | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
 | dgv_pe | 8,054 | 0 | 1,080 | 42.2 % | +635 | +67 | +1,360 | +21 | 0 | 0 |
+| dgv_np_group | 91,507 | 66 | 51,039 | 55.6 % | +455 | +47 | +1,252 | +20 | 0 | 0 |
 | dgv_regs_flat | 33,239 | 0 | 4,696 | 42.9 % | +746 | +54 | +1,198 | +29 | 0 | 0 |
 | dgv_sched_flat | 8,785 | 0 | 1,160 | 17.3 % | +431 | +78 | +1,311 | +25 | 0 | 0 |
 | dgv_dma_flat | 65,976 | 0 | 9,285 | 43.0 % | +1,202 | +22 | +1,369 | +34 | 0 | 0 |
@@ -143,8 +144,10 @@ the array around 64 copies of the dgv_pe layout) each stopped at global routing 
 Laid out together as one unit, at full size (dgv_np_array_flat) and at a reduced 16 rows
 (dgv_np_array16_flat), they missed setup after clock tree synthesis at full size and ended detailed routing
 with 8,527 violations at 16 rows. Both were organized by function across all 64 rows. The store and array
-are now built as eight lane groups beside a core (doc/specification.rst, section 4.8), and neither the
-group nor the unit in that form has been laid out yet. The engine control's row is from its layout before
+are now built as eight lane groups beside a core (doc/specification.rst, section 4.8). A lane group routes
+clean as a unit of its own (dgv_np_group above, with its eight dgv_pe layouts and 58 register files as
+macros on a die of 206 by 458.6 µm), but the unit in that form has not been laid out yet. The engine
+control's row is from its layout before
 its command store was reduced to one copy, and that change has not been laid out. doc/known_issues.rst
 gives the figures of each attempt.
 
@@ -155,8 +158,9 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 ## Release status
 
 This is not release 1.0. The store and the message array are now built as lane groups beside a core, and
-every test of the store, the PEs, the engine and the top level passes bit-exact on that RTL, but neither a
-lane group nor the unit has been laid out, so their logic is in no routed layout. A lane group has 1,303
+every test of the store, the PEs, the engine and the top level passes bit-exact on that RTL. A lane group
+routes clean as a unit of its own, but the unit has not been laid out, so the logic of the store's core is
+in no routed layout. A lane group has 1,303
 signal pins, within the budget of about 1,000 to 1,400 of the design specification. Nine mutant rows of the
 new unit are not killed. The cost channel routes clean again with this release's port timing. The whole
 design has not been synthesized again since the lane groups. doc/known_issues.rst lists each item with its
