@@ -69,8 +69,11 @@ there at present.
      - syn/dgv_top.sdc times every port against a virtual clock whose source latency stands for the tree of
        the neighbouring unit, and gives the unit's own clock the same ideal latency before clock tree
        synthesis. It is 150 ps by default, 440 ps for the store, 470 ps for the array and 450 ps for the two
-       as one unit (syn/config.mk). A tree is shorter at BC than at WC, so outputs of a large unit can miss
-       hold at BC before repair. At 16 rows the store and array had 578 hold misses after clock tree
+       as one unit (syn/config.mk). The lane group keeps 150 ps, although its tree reaches its registers
+       after 172 to 446 ps at WC, because with 300 and 450 ps set in syn/config.mk its outputs missed hold
+       at BC after routing by up to 7 and 15 ps (the flow of make pnr UNIT=dgv_np_group, run on the
+       group's RTL before its index port). A tree is shorter at BC than at WC, so outputs of a large unit
+       can miss hold at BC before repair. At 16 rows the store and array had 578 hold misses after clock tree
        synthesis (worst −119 ps, at the done output), which repair closed with 3,860 buffers, where the store
        alone had shown 21,286 (worst −714 ps) against an ideal clock.
    * - The engines and dgv_top have not been laid out whole.
