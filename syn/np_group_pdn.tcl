@@ -3,8 +3,8 @@
 # =============================================================================
 
 # The grid of the store and array (np_array_pdn.tcl) with M7 straps on top,
-# which are the group's supply pins. The unit that places the group as a hard
-# block ties its own M8 straps to them, and M8 and M9 stay free over the group.
+# which are the group's supply pins. A unit that places the group as a hard
+# block reaches them from M8, which stays free over the group with M9.
 
 add_global_connection -net VDD -inst_pattern {.*} -pin_pattern {^VDD$} -power
 add_global_connection -net VSS -inst_pattern {.*} -pin_pattern {^VSS$} -ground
