@@ -241,33 +241,33 @@ the last read of row j − 4.
 Every unit connects through SystemVerilog interfaces with modports. Only dgv_top has flat ports. Shared
 types, widths and encodings are in rtl/dgv_pkg.sv. The units are listed below.
 
-=====================  =========================  ====================================================
-unit                   module                     function
-=====================  =========================  ====================================================
-register block         dgv_regs                   AXI4-Lite slave, descriptor checks, queue of four,
-                                                  shadow set, completion records, interrupt, abort
-scheduler              dgv_sched                  levels, outer iterations, tiles, engine assignment,
-                                                  error and abort path
-read DMA               dgv_rdma                   AXI4 AR and R, 16 bursts in flight, a request
-                                                  queue per client, boundary-read hazard hold
-write DMA              dgv_wdma                   AXI4 AW, W and B, writes issued with buffered data
-cost channel           dgv_cost                   pixel buffers, census, Hamming and AD blend
-pyramid unit           dgv_pyramid                coarse-level 2x2 sums
-node-plane store and   dgv_np_array, dgv_np_core, message, norm and cost storage, spinning-message
-message array          dgv_np_group, dgv_pe       addressing, zigzag sequencing, 64 buffer-free PEs
-                                                  per engine in eight lane groups (section 4.8)
-selection              dgv_select                 argmin, subpixel fit, confidence, map writes
-boundary unit          dgv_boundary               per engine: boundary record reads and writes,
-                                                  seed reads, scratch addresses
-engine control         dgv_engine_ctrl            per engine: unit command queues, read and write
-                                                  request multiplexers, write-order FIFO,
-                                                  completion counters, descriptor register
-engine                 dgv_engine                 one cost channel, pyramid unit, store and message
-                                                  array, selection, boundary unit and engine control
-post-filter            dgv_postfilter             uniqueness threshold and 3x3 median over the raw
-                                                  maps, 4 pixels per cycle
-upsampler              dgv_upsample               joint bilateral upsampling, 1 pixel per cycle
-=====================  =========================  ====================================================
+==================================  ============================  ====================================================
+unit                                module                        function
+==================================  ============================  ====================================================
+register block                      dgv_regs                      AXI4-Lite slave, descriptor checks, queue of four,
+                                                                  shadow set, completion records, interrupt, abort
+scheduler                           dgv_sched                     levels, outer iterations, tiles, engine assignment,
+                                                                  error and abort path
+read DMA                            dgv_rdma                      AXI4 AR and R, 16 bursts in flight, a request
+                                                                  queue per client, boundary-read hazard hold
+write DMA                           dgv_wdma                      AXI4 AW, W and B, writes issued with buffered data
+cost channel                        dgv_cost                      pixel buffers, census, Hamming and AD blend
+pyramid unit                        dgv_pyramid                   coarse-level 2x2 sums
+node-plane store and message array  dgv_np_array, dgv_np_core,    message, norm and cost storage, spinning-message
+                                    dgv_np_group, dgv_pe          addressing, zigzag sequencing, 64 buffer-free PEs
+                                                                  per engine in eight lane groups (section 4.8)
+selection                           dgv_select                    argmin, subpixel fit, confidence, map writes
+boundary unit                       dgv_boundary                  per engine: boundary record reads and writes,
+                                                                  seed reads, scratch addresses
+engine control                      dgv_engine_ctrl               per engine: tile command store, read and write
+                                                                  request multiplexers, write-order FIFO,
+                                                                  completion counters, descriptor register
+engine                              dgv_engine                    one cost channel, pyramid unit, store and message
+                                                                  array, selection, boundary unit and engine control
+post-filter                         dgv_postfilter                uniqueness threshold and 3x3 median over the raw
+                                                                  maps, 4 pixels per cycle
+upsampler                           dgv_upsample                  joint bilateral upsampling, 1 pixel per cycle
+==================================  ============================  ====================================================
 
 dgv_engine and dgv_top have no logic of their own. They hold interface and unit instances and, at the top,
 the assignments between the flat ports and the interfaces, so every cell of the design lies in one of the
