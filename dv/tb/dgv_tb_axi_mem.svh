@@ -68,6 +68,7 @@ class dgv_tb_axi_mem;
   bit                                      hold_reads;
   bit                                      hold_writes;
   bit                                      hold_write_responses;
+  int unsigned                             responses_passing;
 
   // ---------------------------------------------------------------------------
   // Storage, regions and transactions
@@ -143,6 +144,7 @@ class dgv_tb_axi_mem;
     hold_reads            = 0;
     hold_writes           = 0;
     hold_write_responses  = 0;
+    responses_passing     = 0;
     write_responses       = 0;
     watch_low             = 0;
     watch_high            = 0;
@@ -391,6 +393,11 @@ class dgv_tb_axi_mem;
 
   function int unsigned writes_outstanding();
     return writes.size();
+  endfunction
+
+  // Response that the oldest write will get, once all its beats are in
+  function logic [1:0] oldest_write_resp();
+    return writes.size() > 0 ? writes[0].resp : RespOkay;
   endfunction
 
   function bit idle();
@@ -760,9 +767,10 @@ class dgv_tb_axi_mem;
     end
     if (!vif.bvalid || vif.bready) begin
       if (writes.size() > 0 && writes[0].beats > {1'b0, writes[0].len} && writes[0].due <= cycle
-          && !writes[0].responded && !hold_write_responses && chance(
+          && !writes[0].responded && (!hold_write_responses || responses_passing > 0) && chance(
               valid_percent
           )) begin
+        if (hold_write_responses) responses_passing--;
         commit_write(writes[0]);
         writes[0].responded = 1;
         vif.bvalid <= 1'b1;

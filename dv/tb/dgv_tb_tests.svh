@@ -1225,6 +1225,7 @@ class dgv_tb_tests extends dgv_tb_env;
   `include "dgv_tb_tests_stress.svh"
   `include "dgv_tb_tests_held.svh"
   `include "dgv_tb_tests_abort.svh"
+  `include "dgv_tb_tests_command.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1267,6 +1268,7 @@ class dgv_tb_tests extends dgv_tb_env;
       "request_mux":         test_request_mux();
       "held_error":          test_held_error();
       "held_abort":          test_held_abort();
+      "held_command":        test_held_command();
       "flush_points":        test_flush_points();
       "last_zigzag_abort":   test_last_zigzag_abort();
       "reject":              test_reject();

@@ -85,9 +85,21 @@ module tb_top;
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_tile_taken
     assign ctrl.tile_taken[engine] = dut.u_top.engine_tile[engine].cmd_valid &&
         dut.u_top.engine_tile[engine].cmd_ready;
+    assign ctrl.tile_waiting[engine] = dut.u_top.engine_tile[engine].cmd_valid &&
+        !dut.u_top.engine_tile[engine].cmd_ready;
   end
 `else
-  assign ctrl.tile_taken = '0;
+  assign ctrl.tile_taken   = '0;
+  assign ctrl.tile_waiting = '0;
+`endif
+
+  // The loss account reads the same scheduler signals
+`ifndef DGV_GATE_NETLIST
+  assign ctrl.sched_tile_ready = dut.u_top.u_sched.lo_ready || dut.u_top.u_sched.hi_ready;
+  assign ctrl.sched_room       = dut.u_top.u_sched.engine_room;
+`else
+  assign ctrl.sched_tile_ready = 1'b0;
+  assign ctrl.sched_room       = '0;
 `endif
 
   // ---------------------------------------------------------------------------
