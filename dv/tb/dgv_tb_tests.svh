@@ -1226,6 +1226,7 @@ class dgv_tb_tests extends dgv_tb_env;
   `include "dgv_tb_tests_held.svh"
   `include "dgv_tb_tests_abort.svh"
   `include "dgv_tb_tests_command.svh"
+  `include "dgv_tb_tests_groups.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1269,6 +1270,7 @@ class dgv_tb_tests extends dgv_tb_env;
       "held_error":          test_held_error();
       "held_abort":          test_held_abort();
       "held_command":        test_held_command();
+      "edge_groups":         test_edge_groups();
       "flush_points":        test_flush_points();
       "last_zigzag_abort":   test_last_zigzag_abort();
       "reject":              test_reject();
