@@ -19,15 +19,15 @@ interface dgv_tb_ctrl_if
   // Tile commands taken by each engine
   // ---------------------------------------------------------------------------
   logic        [NumEngines-1:0] tile_taken;
-  int unsigned                  tiles_taken[NumEngines];
+  int unsigned                  tiles_taken      [NumEngines];
 
   // ---------------------------------------------------------------------------
   // Tile commands offered to an engine that does not take them
   // ---------------------------------------------------------------------------
   logic        [NumEngines-1:0] tile_waiting;
   logic        [NumEngines-1:0] was_waiting;
-  int unsigned                  waiting_cycles[NumEngines];
-  int unsigned                  withdrawn[NumEngines];
+  int unsigned                  waiting_cycles   [NumEngines];
+  int unsigned                  withdrawn        [NumEngines];
 
   // ---------------------------------------------------------------------------
   // Scheduler with a tile ready and no engine room

@@ -47,8 +47,8 @@ endfunction
 // Fails when an engine took a tile command since the count given
 function void expect_no_tile(input int unsigned taken, input string when);
   if (tiles_taken_total() != taken) begin
-    fail($sformatf("%0d tile commands of the ended job taken %s", tiles_taken_total() - taken,
-                   when));
+    fail($sformatf("%0d tile commands of the ended job taken %s", tiles_taken_total() - taken, when
+         ));
   end
 endfunction
 
@@ -62,8 +62,9 @@ task test_held_command();
   string              event_kind = "abort";
   bit                 by_abort;
   int                 commands;
-  int unsigned        taken_before     [NumEngines];
+  int unsigned        taken_before         [NumEngines];
   int unsigned        taken_at_event;
+  int unsigned        taken_since;
   int unsigned        waiting_full;
   int unsigned        held_full;
   int unsigned        withdrawn_before;
@@ -73,6 +74,7 @@ task test_held_command();
   int unsigned        writes;
   longint             full_cycle;
   longint             event_cycle;
+  longint             release_cycle;
   longint             deadline;
   logic        [31:0] value;
   dgv_tb_job          failing;
@@ -117,8 +119,11 @@ task test_held_command();
   repeat (random_range(20, 1000)) @(posedge ctrl.clk);
   foreach (taken_before[engine]) begin
     if (ctrl.tiles_taken[engine] - taken_before[engine] != HeldTilesPerEngine) begin
-      fail($sformatf("engine %0d took %0d tile commands with no tile finished", engine,
-                     ctrl.tiles_taken[engine] - taken_before[engine]));
+      fail($sformatf(
+           "engine %0d took %0d tile commands with no tile finished",
+           engine,
+           ctrl.tiles_taken[engine] - taken_before[engine]
+           ));
     end
   end
   $display("[cycle %0d] in the last %0d cycles a tile was ready with no engine room in %0d, and a",
@@ -168,11 +173,13 @@ task test_held_command();
            withdrawn_total() - withdrawn_before);
   mem.hold_write_responses = 0;
   mem.responses_passing    = 0;
+  release_cycle            = ctrl.cycle;
 
   if (by_abort) begin
     wait_interrupt_bit(IntAbortDoneBit, ctrl.cycle + pending_bound());
-    $display("[cycle %0d] ABORT_DONE %0d cycles after the abort", ctrl.cycle,
-             ctrl.cycle - event_cycle);
+    $display(
+        "[cycle %0d] ABORT_DONE %0d cycles after the abort, %0d after the responses were released",
+        ctrl.cycle, ctrl.cycle - event_cycle, ctrl.cycle - release_cycle);
     if (!mem.idle()) fail("ABORT_DONE with transactions outstanding");
     read_status(value);
     if (value[8] || value[0] || status_queued(value) != 0 || status_records(value) != 1) begin
@@ -202,6 +209,8 @@ task test_held_command();
     queued = after;
   end else begin
     wait_records(1, ctrl.cycle + pending_bound());
+    $display("[cycle %0d] record %0d cycles after the responses were released", ctrl.cycle,
+             ctrl.cycle - release_cycle);
     reg_expect(RegIntStatus, 32'((1 << IntDoneBit) | (1 << IntErrorBit)),
                32'((1 << IntDoneBit) | (1 << IntErrorBit)));
     expect_irq(1, "with DONE and ERROR set and enabled");
@@ -209,12 +218,14 @@ task test_held_command();
   end
 
   // Every tile command since the event belongs to the job that ran afterwards
-  if (tiles_taken_total() - taken_at_event != job_tile_commands(queued)) begin
-    fail($sformatf("%0d tile commands taken since the event, the job after it has %0d",
-                   tiles_taken_total() - taken_at_event, job_tile_commands(queued)));
+  taken_since = tiles_taken_total() - taken_at_event;
+  commands    = job_tile_commands(queued);
+  if (taken_since != commands) begin
+    fail($sformatf(
+         "%0d tile commands taken since the event, the job after it has %0d", taken_since, commands
+         ));
   end
-  $display("%0d tile commands taken since the event, all of the job after it",
-           tiles_taken_total() - taken_at_event);
+  $display("%0d tile commands taken since the event, all of the job after it", taken_since);
   reg_expect(RegStatus, 0);
   reg_write(RegIntStatus, 32'hF);
   expect_irq(0, "after every status bit was cleared");
