@@ -149,13 +149,14 @@ there at present.
        The scheduler checker states the walk, tag and idle rules (a_walk_iter, a_walk_position,
        a_tile_walking, a_tag_order, a_tag_place, a_lo_range, a_idle_empty), and they hold in make test
        SUITE=sched, but no proof uses them.
-   * - No test reaches an error or abort while a tile command waits for its engine.
+   * - No kept proof reaches an error or abort while a tile command waits for its engine.
      - A command held in the scheduler's command register when an error or abort arrived was cleared only
        after the drain, so in the done cycle an engine could take a tile of the ended job. A cover statement
        on a copy of the sched_faults harness, which is not kept, reached that state from reset in 10 cycles
        (doc/verification.rst, section 7.3). The register is now cleared with the flush, and
-       a_no_command_at_done in the scheduler's checker flags a command taken in the done cycle. make test
-       SUITE=sched passes with the change, but no simulation test and no kept proof reaches the case.
+       a_no_command_at_done in the scheduler's checker flags a command taken in the done cycle. In
+       simulation top_held_command_abort and top_held_command_error reach the case at the top level
+       (doc/verification.rst, section 4.3), but no kept proof does.
    * - The scheduler's job-length bound is proved on two small jobs only.
      - sched_length proves it at depth 64 for a 12-tile hierarchical job with fixed engine timing, and
        sched_timing at depth 52 for the first 8-tile tile-based job after reset with free engine timing
@@ -167,9 +168,11 @@ there at present.
        BypassBeats), and its wrapper closes a false combinational loop through the PE interface. Every
        instance is compiled, so the engine testbench is built at -O1 to keep its build short.
    * - The held-tile tests run on the RTL only.
-     - top_held_export_error, top_held_map_error, top_held_read_error and top_held_abort count the tile
-       commands that each engine takes inside dgv_top, so they cannot run on a gate-level netlist. A job of
-       fewer than four tile commands never fills both engines, and the tests refuse such a configuration.
+     - top_held_export_error, top_held_map_error, top_held_read_error, top_held_abort,
+       top_held_command_abort and top_held_command_error count the tile commands that each engine takes
+       inside dgv_top, and the last two also read the scheduler's tile-ready and engine-room signals, so
+       they cannot run on a gate-level netlist. A job of fewer than four tile commands never fills both
+       engines, and the tests refuse such a configuration, as the last two refuse a job of four or fewer.
        top_request_mux reads the request muxes inside each engine, so it also runs on the RTL only.
    * - The PE's norm clamp cannot be reached at L = 16, 64 and 128.
      - There L · RECIP(L) is exactly 2^18, so pe_norm_clamp_l16, pe_norm_clamp_l64 and pe_norm_clamp_l128

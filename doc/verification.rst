@@ -95,8 +95,9 @@ AXI4 memory              sparse memory with random latency (mean settable, 200 c
                          reordering across IDs, SLVERR and DECERR injection by address window or
                          transaction count, every write response held on a test's request, protocol
                          assertions, a scoreboard that checks every scratch read against the last write
-                         of that line, and a flag on every read that overlaps a write whose B response
-                         has not been sent
+                         of that line, a flag on every read that overlaps a write whose B response
+                         has not been sent, and a set number of responses let through while the rest
+                         are held
 boundary scoreboard      at the end of a tile-based or hierarchical job, compares every boundary record
                          in the scratch area with the model's and prints the first that differ by level,
                          parity, border, tile, direction, position and value index
@@ -104,8 +105,11 @@ AXI4-Lite driver         register reads and writes with strobes and response che
 map scoreboard           compares every pixel of both maps with the model and prints the first mismatches,
                          and checks guard bytes around the maps
 watchdog                 a cycle bound per job derived from its size
-tile command count       the tile commands that each engine has taken, read from the engines' tile
-                         interfaces inside dgv_top (RTL runs only)
+tile command count       the tile commands that each engine has taken, the cycles in which one is
+                         offered and not taken, and those withdrawn untaken, read from the engines' tile
+                         interfaces inside dgv_top, and the cycles in which the scheduler has a tile
+                         ready while no engine has room, read from the scheduler signals of the loss
+                         account (RTL runs only)
 top wrapper              dgv_tb_top_wrap, dgv_top wired to the AXI4 and AXI4-Lite interfaces, shared by
                          tb_top and the gate-level reset bench tb_gate_reset
 =======================  ==================================================================================
@@ -162,8 +166,9 @@ model      dv/model                     the model's DPI functions under the simu
 top        dv/tb                        whole jobs bit-exact against the model, errors, abort, queue,
                                         rejections, reset, accuracy and utilization, a slow write
                                         port and held export write responses (section 4.1), an error
-                                        or abort while both engines hold tiles (section 4.3), aborts
-                                        in a tile's last zigzags (section 4.6)
+                                        or abort while both engines hold tiles and a further tile
+                                        waits for them (section 4.3), aborts in a tile's last
+                                        zigzags and edge tiles ending in each lane group (section 4.6)
 =========  ===========================  =============================================================
 
 4.1 Write-port stress
@@ -271,19 +276,23 @@ random wait of up to 500 cycles after an error and of 100 to 2000 cycles after a
 listed below. Every job is 32 rows high with L = 16 and T = 4, and a second job of the same kind is queued
 behind the first, on the same scratch area where the job has one.
 
-=====================  ====================================  ==================================================
-test                   job                                   event
-=====================  ====================================  ==================================================
-top_held_export_error  tile-based, 64x32, TW = 32, K = 2     SLVERR on the first write into the scratch area,
-                                                             a boundary export
-top_held_map_error     block-based, 128x32, TW = 32          DECERR on the first write into the disparity map
-top_held_read_error    tile-based, 64x32, TW = 32, K = 2     SLVERR on a beat of the first read burst after
-                                                             both engines are full
-top_held_abort         tile-based, 64x32, TW = 32, K = 2     CTRL.ABORT
-top_flush_points       eight jobs of 128x64, K = 2, with a   SLVERR or CTRL.ABORT during a cost fill, a pyramid
-                       tile-based job of 96x48 queued        sum, a boundary import and an export, each once
-                       behind each                           with either event
-=====================  ====================================  ==================================================
+======================  ====================================  ==================================================
+test                    job                                   event
+======================  ====================================  ==================================================
+top_held_export_error   tile-based, 64x32, TW = 32, K = 2     SLVERR on the first write into the scratch area,
+                                                              a boundary export
+top_held_map_error      block-based, 128x32, TW = 32          DECERR on the first write into the disparity map
+top_held_read_error     tile-based, 64x32, TW = 32, K = 2     SLVERR on a beat of the first read burst after
+                                                              both engines are full
+top_held_abort          tile-based, 64x32, TW = 32, K = 2     CTRL.ABORT
+top_flush_points        eight jobs of 128x64, K = 2, with a   SLVERR or CTRL.ABORT during a cost fill, a pyramid
+                        tile-based job of 96x48 queued        sum, a boundary import and an export, each once
+                        behind each                           with either event
+top_held_command_abort  tile-based, 96x32, TW = 32, K = 2,    CTRL.ABORT while a tile waits for a full engine
+                        six tile commands
+top_held_command_error  the same                              SLVERR on the first write into the scratch area,
+                                                              given while a tile waits for a full engine
+======================  ====================================  ==================================================
 
 The failed job must end with WRITE_ERROR, READ_ERROR or ABORTED in its record, with INT_STATUS.DONE and
 ERROR set and the interrupt high while they are enabled, and low once they are cleared. While the write
@@ -298,6 +307,28 @@ bound for the drain (section 6), so the tests require only that it ends within t
 each prints the cycles from the release of the responses to the record or to ABORT_DONE. A job set by
 plusargs must have at least four tile commands, or the engines are never both full. The tile command count
 reads signals inside dgv_top, so these tests run on the RTL only.
+
+top_held_command_abort and top_held_command_error run a job of three tiles in a row with two outer iterations.
+Once each engine holds two tiles, the middle tile of the second iteration is ready and neither engine has room
+for it, so the scheduler holds it. The testbench counts the cycles in which the scheduler has a tile ready
+while no engine has room, from the scheduler signals that the loss account reads, and fails unless that is the
+case when the event comes, 20 to 1000 cycles after both engines are full. In top_held_command_error the memory
+injects the SLVERR into the job's first scratch write, which is the oldest write that it holds, and at the
+event lets that response through alone while every other response stays held. Both tests release the other
+responses 100 to 2000 cycles after the event. No tile command may be taken from the event until then, and
+after an abort none until 1000 cycles after ABORT_DONE. The commands taken from the event to the end of the
+test must be exactly the six of the job that runs next, so a command of the failed job taken in the cycle in
+which the drain ends is counted. The tile interfaces do not show the held tile, because in these runs the
+scheduler offered a command only to an engine with room.
+
+Both tests passed on 2026-12-21 with make test SUITE=top, top_held_command_abort with seed 78 in 7.1 s of
+processor time and top_held_command_error with seed 79 in 6.5 s. The simulator that make test built was then
+run directly with five more seeds for each, the abort with seeds 101 to 105 and the error with seeds 201 to
+205, and every run passed in 4.7 to 6.9 s. In all twelve runs the scheduler had a tile ready and no engine
+room in every cycle from both engines being full to the event, 383 to 995 cycles, in which no command was
+offered and left untaken. No command was withdrawn after the event, and the job after it took exactly its own
+six tile commands and matched the model in all 3,072 pixels and 128 boundary records. The failed job ended 46
+to 53 cycles after the held responses were released.
 
 top_flush_points holds no write response. It ends each job at a point of a tile found from the memory
 traffic, so the flush of the cost channel, the pyramid unit and the boundary unit meets each of them busy.
@@ -414,6 +445,9 @@ test                   configuration                                       check
 top_last_zigzag_abort  tile-based, 64x96, TW = 64, OV = 0, K = 2, L = 16,  the queued job after an abort in
                        T = 4, 16 rounds, each with a job of the same kind  a tile's last zigzags, bit-exact
                        queued                                              with its boundary records
+top_tile_edge_groups   eight tile-based jobs, 100 columns, TW = 48,        maps and boundary records of
+                       OV = 4, K = 2, L = 16, T = 4, three tile rows, the  every job bit-exact
+                       last 5, 11, 19, 30, 34, 45, 52 and 63 rows high
 =====================  ==================================================  ==================================
 
 The job has two tile rows of 64 and 32 rows, one on each engine in the first outer iteration. The upper
@@ -427,6 +461,15 @@ across the tile's last zigzags. After each abort the aborted job must have its r
 outstanding at ABORT_DONE. The queued job, which the abort discards, then runs as a new job and must match the
 model, boundary records included. The test reads only the bus, so the zigzags that the aborts meet are
 inferred from the export bursts and not observed.
+
+Each job of top_tile_edge_groups is 2 · (64 − OV) + h rows high, so its middle tile row has north and south
+neighbours and the edge tiles of its last row are h rows high with a north neighbour. Their last row, h − 1,
+lies in lane groups 0 to 7 in turn, and no h is a multiple of 8. The tiles of the right column are 12
+columns wide.
+
+top_tile_edge_groups passed on 2026-12-21 with make test SUITE=top (seed 86) in 120.8 s of processor time.
+Each of its eight jobs matched the model in every pixel and in every boundary record (964 to 1,196 records).
+top_last_zigzag_abort passed with make test SUITE=top on the same day in 141.5 s.
 
 The new tests were run on 2026-12-21 on the store without lane groups, on the shared eight-core machine
 under load, with make test SUITE=engine JOBS=1 (all 25 engine tests passed) and make test SUITE=top
@@ -498,8 +541,12 @@ arm, and a line is hit when any point on it is hit.
 Each unit is covered from its own testbench where it has one. The top-level selection adds a tile-based job,
 because the engine's arbitration of the cost channel, the boundary unit and selection on the shared read and
 write ports is reached only at the top level. It also runs top_request_mux, in which both clients of each
-request mux ask at once, and top_flush_points, which flushes the cost channel, the pyramid unit and the
-boundary unit while they are busy (section 4.3). The unit selection was chosen from the whole unit lists so that
+request mux ask at once, top_flush_points, which flushes the cost channel, the pyramid unit and the
+boundary unit while they are busy, and top_held_command_abort and top_held_command_error, which end a job
+while the scheduler holds a tile for two full engines (section 4.3). top_last_zigzag_abort and
+top_tile_edge_groups take 141.5 s and 120.8 s of processor time in the test step (make test SUITE=top), and
+a top-level test takes 1.8 to 2 times as long in the coverage build (section 8.5), so they are left out to
+keep the step short. The unit selection was chosen from the whole unit lists so that
 it reaches every point that they reach, in about a tenth of their run time. Coverage builds are compiled
 without C++ optimization, which makes the top-level and engine builds about four times faster and their tests
 slower.
@@ -1700,8 +1747,8 @@ load.
 The coverage step builds its thirteen testbenches again with coverage counters. Its generated C++ and the
 run-time library (built with VM_COVERAGE=1) differ from those of the test step in every file, so none of its
 compiles hit the object cache. A coverage build of tb_sched after the test step's builds had filled the cache
-made 31 compiles and 31 misses. The selection names each of its 39 tests once (35 from the unit lists and the
-four of dv/coverage/top.select), and each testbench is built once. Every test of the selection also runs in
+made 31 compiles and 31 misses. The selection names each of its 41 tests once (35 from the unit lists and the
+six of dv/coverage/top.select), and each testbench is built once. Every test of the selection also runs in
 the test step, but there without coverage counters, so those runs cannot stand in for it.
 
 The unit testbenches are compiled without optimization, which suits their short tests. The top-level
@@ -1724,7 +1771,9 @@ The -O1 build took 158 s more than the -O0 build and its four tests 1,075 s less
 917 s. The -O1 figures are from a second make coverage JOBS=3 PRUNE=1 run on the same day, at a load average
 of 12 to 24, whose unit builds came from the object cache of the first. Both reports gave the same figures
 for every unit and file: 99.8 % of lines and 99.6 % of branches overall, and 130 of 131 cover points hit
-with 1 waived.
+with 1 waived. top_held_command_abort and top_held_command_error joined the selection after these runs.
+They take 7.1 s and 6.5 s in the test step's build (make test SUITE=top), and make coverage has not been
+run with them.
 
 The unit testbenches still have a build of their own for each step. A single build with counters and the
 test step's optimization, used by both steps, would remove the second build, and the coverage step would
