@@ -328,7 +328,8 @@ run directly with five more seeds for each, the abort with seeds 101 to 105 and 
 room in every cycle from both engines being full to the event, 383 to 995 cycles, in which no command was
 offered and left untaken. No command was withdrawn after the event, and the job after it took exactly its own
 six tile commands and matched the model in all 3,072 pixels and 128 boundary records. The failed job ended 46
-to 53 cycles after the held responses were released.
+to 53 cycles after the held responses were released. top_held_command_abort also passed in the team
+simulator (make test with SIM set to it, tools/README.rst) in 78.1 s, as did top_held_abort in 66.3 s.
 
 top_flush_points holds no write response. It ends each job at a point of a tile found from the memory
 traffic, so the flush of the cost channel, the pyramid unit and the boundary unit meets each of them busy.
@@ -1772,8 +1773,10 @@ The -O1 build took 158 s more than the -O0 build and its four tests 1,075 s less
 of 12 to 24, whose unit builds came from the object cache of the first. Both reports gave the same figures
 for every unit and file: 99.8 % of lines and 99.6 % of branches overall, and 130 of 131 cover points hit
 with 1 waived. top_held_command_abort and top_held_command_error joined the selection after these runs.
-They take 7.1 s and 6.5 s in the test step's build (make test SUITE=top), and make coverage has not been
-run with them.
+They take 7.1 s and 6.5 s in the test step's build (make test SUITE=top). make coverage with SELECT naming
+these two tests alone passed both in the coverage build, in 11.7 s and 11.4 s after a build of 912 s. Its
+report failed, because two tests reach too little of the design for the minimums. The whole step has not
+been run with them.
 
 The unit testbenches still have a build of their own for each step. A single build with counters and the
 test step's optimization, used by both steps, would remove the second build, and the coverage step would
