@@ -468,7 +468,8 @@ neighbours and the edge tiles of its last row are h rows high with a north neigh
 lies in lane groups 0 to 7 in turn, and no h is a multiple of 8. The tiles of the right column are 12
 columns wide.
 
-top_tile_edge_groups passed on 2026-12-21 with make test SUITE=top (seed 86) in 120.8 s of processor time.
+top_tile_edge_groups passed on 2026-12-21 on the store built of lane groups (design specification, section
+4.8) with make test SUITE=top (seed 86) in 120.8 s of processor time.
 Each of its eight jobs matched the model in every pixel and in every boundary record (964 to 1,196 records).
 top_last_zigzag_abort passed with make test SUITE=top on the same day in 141.5 s.
 
