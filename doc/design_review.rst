@@ -199,8 +199,8 @@ table gives the failing case, its severity, the fix, and the test or run that co
        tile to finish; the scheduler clears its release register in the flush and the boundary unit its
        release counts
      - sched_read_error, sched_write_error and sched_abort with the engine model holding unreleased tiles,
-       boundary_flush, top_write_error and top_abort, passing; no top-level test errors a tile-based job
-       with unreleased tiles
+       boundary_flush, top_write_error, top_abort and top_held_command_error (a write error in a
+       tile-based job while both engines hold unreleased tiles and a job is queued), passing
    * - P5
      - a level transition with slow write responses: the cost channel of an unreleased tile posts a read
        without room and blocks the boundary reads of the released tile behind it

@@ -390,14 +390,13 @@ pe_norm_clamp_l126  126    62                    beyond
 4.6 Lane-group tests
 --------------------
 
-The store and the message array of an engine are being rebuilt as a column of lane groups of eight rows
-beside a shared core. Every stream from the core to the groups travels a register chain whose hop count is a
+The store and the message array of an engine are built as a column of lane groups of eight rows beside a
+shared core. Every stream from the core to the groups travels a register chain whose hop count is a
 parameter, and the split changes no arithmetic, update order or memory format, so every result stays
 bit-exact to the model. The tests of this section aim at the faults of rows R12 to R16 of the design review:
 a group edge that takes a neighbour's beat a cycle late, a coarse cost joined from two rows or two beats, a
 south edge row that reads a stale border copy, a cost-bound zigzag that reads a row's old cost word, and a
-group output that arrives after a tile switch, flush or abort. The lane groups are not yet in the RTL, so
-these tests have so far run only on the store without groups.
+group output that arrives after a tile switch, flush or abort. They run on the lane-group RTL.
 
 Each engine test checks every node update of its tiles and the final beliefs and messages of all rows
 against the model, and a traced tile also every export beat. The engine tests are listed below.
