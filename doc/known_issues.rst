@@ -80,15 +80,19 @@ there at present.
        195 ps). Every unit met with that figure, but it is below their own trees. The cost channel's tree
        reaches its registers after 422 to 453 ps, and hold repair added 5,009 buffers to its layout (make
        pnr UNIT=dgv_cost_flat).
-   * - Three endpoints of the whole design miss before buffering, by up to 11 ps.
-     - make synth (2,270,084 cells, 434,718 registers, 639,144 µm², 1,164 macros) meets 400 MHz in its layout
-       estimate with 24 ps to spare. Before buffering, the PE's norm sum register part_q[3][1][22] of lane
-       57 of each engine misses by 11 ps (sum_q[3][10] drives 21 loads) and the scheduler's update_count by
-       1 ps. The boundary unit's layout divider, the pyramid's weigh_beat and selection's layout multiplier,
-       which missed before this release, are no longer among the 200 worst endpoints, and the descriptor
-       path into an engine now ends at the engine control's register. The PE's own layout meets with
-       +692 ps at WC. No layout of the whole design has been made, so the estimate is the only whole-design
-       figure.
+   * - The whole design meets 400 MHz in synthesis with 7 ps to spare, and its latest paths join registers
+       of different lane groups.
+     - make synth (2,441,526 cells, 502,020 registers, 688,753 µm², 1,240 macros) meets the clock with +7 ps
+       before buffering and +8 ps in its layout estimate. The worst endpoint before buffering is the
+       scheduler's scratch layout sum total_pages_q[27], at the end of a 32-bit carry chain from its state
+       register. The latest path of the estimate (+8 ps) starts at the PE's sum_start register of lane 7 in
+       group 5, which synthesis has joined with the sum_start registers of other lanes, so that one register
+       drives 476 pins through two inverters in groups 2, 4 and 5. Likewise the seed unit's ramp_s3 register
+       of group 7 drives value_s4 in group 0 (+12 ps). A lane group laid out as a hard block keeps its own
+       registers, so these two paths do not exist in the unit's layout, but the whole-design figure rests on
+       them. The PE's norm sum register part_q, which missed by 11 ps in the release before, meets with 79 ps.
+       The PE's own layout meets with +692 ps at WC. No layout of the whole design has been made, so the
+       estimate is the only whole-design figure.
    * - The cost channel misses its rate at L = 16 on levels 1 and 2.
      - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
        each need a fresh fill bound by read latency (cost_rate_l16). At T = 32 it costs no utilization

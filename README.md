@@ -101,7 +101,7 @@ before that rebuild and have not been measured since.
 
 Synthesis runs at the slow corner with a 2.5 ns clock. Each unit figure is the worst setup slack of the timing
 report before buffering, with the layout estimate of synthesis where the two differ. The figures of the
-engine control and the lane group were measured on this release's RTL, and those of the whole design,
+whole design, the engine control and the lane group were measured on this release's RTL, and those of the
 scheduler, pyramid, selection and boundary unit on the release before with this release's constraints.
 The others are from the release before, whose RTL those units keep. Before the clock tree the constraints of
 this release give the unit's clock and the clock of its ports the same 150 ps latency, so their port timing in
@@ -109,7 +109,7 @@ synthesis is unchanged.
 
 | unit | worst slack | measured by |
 |---|---|---|
-| whole design (2,270,084 cells, 434,718 registers, 639,144 µm², 1,164 macros) | +24 ps in the layout estimate, −11 ps before buffering at three endpoints (see doc/known_issues.rst) | `make synth` |
+| whole design (2,441,526 cells, 502,020 registers, 688,753 µm², 1,240 macros) | +7 ps, +8 ps in the layout estimate (see doc/known_issues.rst) | `make synth` |
 | register block / scheduler | +256 ps / +210 ps, +323 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` / `TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
 | engine control (5,033 cells) | +971 ps, +1,018 ps in the layout estimate | `make synth TOP=dgv_engine_ctrl_flat FILELIST=dv/unit/engine/engine_ctrl_flat.f` |
 | both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
@@ -159,5 +159,5 @@ every test of the store, the PEs, the engine and the top level passes bit-exact 
 lane group nor the unit has been laid out, so their logic is in no routed layout. A lane group has 1,446
 signal pins, above the budget of about 1,000 to 1,400 of the design specification. Nine mutant rows of the
 new unit are not killed. The cost channel routes clean again with this release's port timing. The whole
-design has not been synthesized again since the lane groups. doc/known_issues.rst lists each item with its
-figures. No data corruption or hang is known.
+design, synthesized on the lane groups, meets 400 MHz with 7 ps to spare. doc/known_issues.rst lists
+each item with its figures. No data corruption or hang is known.
