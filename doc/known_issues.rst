@@ -73,7 +73,7 @@ there at present.
        UNIT=dgv_engine_ctrl_flat), and dgv_engine and dgv_top hold no logic of their own. Their layouts would
        be floorplans of their units as hard blocks, and neither can be built while the store and the message
        array do not route.
-   * - Hold slack at the fast corner is 12 to 37 ps in the routed units.
+   * - Hold slack at the fast corner is 12 to 34 ps in the routed units.
      - make pnr-table. No unit misses, but the margin is thin. The port timing of syn/dgv_top.sdc gives the
        neighbouring unit's clock a latency of 150 ps, while the trees of the deeper units reach their
        registers after 195 to 285 ps (upsampler 285 ps, DMAs 228 ps, post-filter 233 ps, register block

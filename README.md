@@ -135,7 +135,7 @@ with those constraints, and each routed netlist was proved equal to its RTL (`ma
 | dgv_boundary_flat | 39,728 | 8 | 7,897 | 42.1 % | +465 | +45 | +1,202 | +15 | 0 | 0 |
 | dgv_postfilter_flat | 30,420 | 22 | 9,182 | 41.7 % | +587 | +54 | +1,353 | +18 | 0 | 0 |
 | dgv_upsample_flat | 53,272 | 34 | 15,528 | 41.9 % | +494 | +37 | +1,393 | +12 | 0 | 0 |
-| dgv_engine_ctrl_flat | 14,023 | 0 | 1,702 | 13.2 % | +1,271 | +35 | +1,384 | +37 | 0 | 0 |
+| dgv_engine_ctrl_flat | 8,893 | 0 | 1,033 | 14.1 % | +1,221 | +54 | +1,361 | +21 | 0 | 0 |
 | dgv_cost_flat | 146,849 | 96 | 44,429 | 37.4 % | +686 | +67 | +1,335 | +14 | 0 | 0 |
 
 The node-plane store and the message array do not route. Laid out alone (as two units, the store and
@@ -144,9 +144,8 @@ Laid out together as one unit, at full size (dgv_np_array_flat) and at a reduced
 (dgv_np_array16_flat), they missed setup after clock tree synthesis at full size and ended detailed routing
 with 8,527 violations at 16 rows. Both were organized by function across all 64 rows. The store and array
 are now built as eight lane groups beside a core (doc/specification.rst, section 4.8), and neither the
-group nor the unit in that form has been laid out yet. The engine control's row is from its layout before
-its command store was reduced to one copy, and that change has not been laid out. doc/known_issues.rst
-gives the figures of each attempt.
+group nor the unit in that form has been laid out yet. doc/known_issues.rst gives the figures of each
+attempt.
 
 The table is printed by `make pnr-table` after `make pnr UNIT=<unit>`. The synthesized netlist of dgv_top
 runs a 64x32 block job bit-exact to the model (`make gate-sim`), and, started from unknown values, leaves
