@@ -1790,3 +1790,29 @@ was not measured, a clean run of this tree is estimated at about 13,300 s at thi
 8,000 s, and the test step alone takes about as much. Getting below it also needs shorter top-level tests
 besides the target measurements, the shared unit builds of section 8.5, or both. The whole of .ci/run was not
 run.
+
+8.7 Sign-off runs
+-----------------
+
+The sign-off runs of this release are listed below. They were made on 2026-12-21 on the shared eight-core
+machine at a load average of 14 to 24, one at a time beside the 1280x800 job of make framerate-team-sim,
+which took one core throughout. Synthesis ran on two threads (SYNTH_THREADS=2) and the layout on two cores
+(NUM_CORES=2). The processor time is user and system time, and the memory is the largest resident set of
+the run.
+
+======================================  ============================  ============  =======  ==========
+run                                     result                        wall          CPU, s   memory, GB
+======================================  ============================  ============  =======  ==========
+make synth                              met, +7 ps before buffering   13 min 17 s   901      8.9
+                                        and +8 ps in the layout
+                                        estimate
+make gate-sim                           passed, 64x32 block job       3 min 5 s     154      3.8
+                                        bit-exact in 5,473 cycles
+make gate-reset                         passed                        1 min 2 s     57       3.9
+make pnr UNIT=dgv_engine_ctrl_flat      met at WC and BC, no DRC      3 min 6 s     121      0.4
+                                        violation, no unrouted net
+make equiv UNIT=dgv_engine_ctrl_flat    passed                        7 s           5        0.1
+======================================  ============================  ============  =======  ==========
+
+make gate-sim and make gate-reset read the netlist of make synth, so a change of the RTL needs all three,
+about 18 minutes in all at this load.
