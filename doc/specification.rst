@@ -1024,11 +1024,11 @@ make framerate runs one 1280x800 hierarchical job at L = 64, T = 8, three levels
 on the top level, and checks its maps against the model. The frame rate is 400 MHz divided by the cycle
 count of the completion record. It runs outside CI.
 
-The job took 12,458,447 cycles, which is 32.11 frames/s at 400 MHz against the target of 30, at a PE
+The job took 12,458,604 cycles, which is 32.11 frames/s at 400 MHz against the target of 30, at a PE
 utilization of 89.00 %. Its maps matched the model and its loss account left a residue of 0. It was
-measured by make framerate in the team simulator (tools/README.rst) on the RTL of this release, and a run
-with cost chunks shared between tiles (since withdrawn) gave the same cycle count. The largest causes of
-its account are listed below.
+measured by make framerate-team-sim (tools/README.rst) on the store and array built as lane groups at two
+chain hops, which take 157 cycles more than the store before them and leave the shares below unchanged.
+The largest causes of its account are listed below.
 
 =====================================  ========
 cause                                  share

@@ -1812,7 +1812,11 @@ make gate-reset                         passed                        1 min 2 s 
 make pnr UNIT=dgv_engine_ctrl_flat      met at WC and BC, no DRC      3 min 6 s     121      0.4
                                         violation, no unrouted net
 make equiv UNIT=dgv_engine_ctrl_flat    passed                        7 s           5        0.1
+make framerate-team-sim                 passed, 12,458,604 cycles,    1 h 21 min    4,660    1.6
+                                        32.11 frames/s at 400 MHz,
+                                        maps bit-exact
 ======================================  ============================  ============  =======  ==========
 
-make gate-sim and make gate-reset read the netlist of make synth, so a change of the RTL needs all three,
-about 18 minutes in all at this load.
+The memory of the 1280x800 job was read from the process list while it ran. make gate-sim and make
+gate-reset read the netlist of make synth, so a change of the RTL needs all three, about 18 minutes in all
+at this load.

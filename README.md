@@ -80,15 +80,15 @@ two identical lines, and that row was then given its new line. No two-core run o
 
 Every figure below names the make target that measured it. Utilization and accuracy figures are from the
 Verilator runs of the CI run recorded in doc/verification.rst unless a simulator is named. The hierarchical
-utilization and the zigzag period were measured again on the store and array built as lane groups, at
-the default of two chain hops. The other figures of the store, the engine and the whole design were measured
-before that rebuild and have not been measured since.
+utilization, the 1280x800 job and the zigzag period were measured again on the store and array built as
+lane groups, at the default of two chain hops. The other figures of the store, the engine and the whole
+design were measured before that rebuild and have not been measured since.
 
 | figure | value | target | measured by |
 |---|---|---|---|
 | PE utilization, 256x128 hierarchical job, L = 64, T = 8, three levels, 200 cycles read latency | 87.96 % (403,365 cycles) | at least 85 % | `make test SUITE=top TEST=top_util_hier` |
 | PE utilization, same frame as a block-based job | 94.82 % | | `make test SUITE=top TEST=top_util_block` |
-| 1280x800 hierarchical job, L = 64, T = 8, three levels of eight full-plane iterations, 200 cycles read latency, maps checked | 12,458,447 cycles, 32.11 frames/s at 400 MHz (89.00 % utilization), in the second simulator | 30 frames/s | `make framerate-team-sim` |
+| 1280x800 hierarchical job, L = 64, T = 8, three levels of eight full-plane iterations, 200 cycles read latency, maps checked | 12,458,604 cycles, 32.11 frames/s at 400 MHz (89.00 % utilization), in the second simulator | 30 frames/s | `make framerate-team-sim` |
 | non-occluded valid pixels within one disparity, 256x128, L = 64 (model) | 99.67 to 99.91 % block, 99.66 to 99.91 % tile, 99.72 to 99.86 % hierarchical | at least 95 % | `make -C dv/model accuracy` |
 | fixed point more than one disparity from double precision (model) | 0 % | at most 1 % | `make -C dv/model accuracy` |
 | non-occluded valid pixels within one disparity, 256x128 block / hierarchical job, L = 64 (RTL) | 99.8 % / 99.9 % | at least 95 % | `make test SUITE=top TEST=top_accuracy_block` / `TEST=top_accuracy_hier` |
