@@ -65,19 +65,22 @@ table gives the failing case, its severity, the fix, and the test or run that co
        against 1,056
      - missed target
      - 16 census codes per cycle; the cost channel runs ahead into the next sweep
-     - cost_rate_l64, passing at 8.00 cycles per level-0 row at levels 0 to 2
+     - cost_rate_l64, passing at 8.00 cycles per level-0 row at levels 0 to 2; make framerate-team-sim,
+       32.11 frames/s at 1280x800 and L = 64, with 0.01 % lost to store waits for costs
    * - R8
      - level 2 with 1 to 3 beat strided bursts: 16 bursts in flight cover only 195 cycles of latency
      - missed target
      - pixel buffers hold 64-byte row chunks, so image reads are four beats or more
      - cost_rate_l64, cost_rate_l128 and cost_rate_l16 at 200 cycles mean read latency; L = 16 misses at
-       levels 1 and 2 (known issue)
+       levels 1 and 2 (known issue); make framerate-team-sim at 200 cycles mean read latency, 89.00 %
+       utilization
    * - R9
      - the next zigzag needs norms formed after the previous zigzag's last disparity, and the truncation
        inside the recursion makes a 3.1 ns path
      - missed target
      - zigzag period of 2L + 6 or less, truncation outside the loop
-     - pe and engine suites measure 2L + 5; synthesis of the message array meets the clock by 141 ps
+     - pe and engine suites measure 2L + 5; synthesis of the message array meets the clock by 141 ps, and
+       make synth of the whole design with lane groups by 8 ps in its layout estimate, on a norm sum path
    * - R10
      - one running and four queued jobs finish before software reads a record, and one is lost
      - minor
@@ -100,7 +103,8 @@ table gives the failing case, its severity, the fix, and the test or run that co
        layout needs goes on every lane, and the specification then states the new period.
      - engine tests bit-exact on all 64 rows at hop counts 1 and 2, with the zigzag period measured
        (engine_t8_l64, engine_t4_l128, engine_t32_l16 and those of Verification, section 4.6);
-       assertion in the store's checker that each north and south port carries the receiving lane's beat
+       assertion in the store's checker that each north and south port carries the receiving lane's beat;
+       make framerate-team-sim at two hops, 89.00 % utilization with 0.75 % lost to the period beyond 2L + 4
    * - R13
      - levels 2 to 4: the upper bits of row r's cost are kept in the RAM of row r + 32, 16 or 8. With
        groups of eight rows, lane 3 at level 2 reads row 35 in group 4, either over a one-cycle path
