@@ -101,13 +101,13 @@ module dgv_np_group_seed
   function automatic int parent_column(input logic left_is_odd, input logic odd, input int step);
     int place;
     place = int'(left_is_odd) + int'(odd) + step + 2;
-    return place / 2 - int'(left_is_odd);
+    return (place >> 1) - int'(left_is_odd);
   endfunction
 
   function automatic int parent_row(input logic y0_is_odd, input int r, input int step);
     int place;
     place = int'(y0_is_odd) + r + step + 2;
-    return place / 2 - int'(y0_is_odd);
+    return (place >> 1) - int'(y0_is_odd);
   endfunction
 
   function automatic logic [MsgWidth-1:0] parent_value(input int column, input int row);
