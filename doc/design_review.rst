@@ -9,9 +9,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 through it. A second review of the plan added cases S1 to S3, a review of issue ahead of release
 (specification, section 5) added cases P1 to P6, and a review of the store and message array built as a
 column of lane groups added cases R12 to R16. Every finding below was checked against the plan, and the fix
-of every finding but R12 to R16 is part of the design specification. The lane groups are not yet in the
-specification or the RTL, so the tests named for R12 to R16 have run only on the store without groups. The
-table gives the failing case, its severity, the fix, and the test or run that covers it.
+of every finding is part of the design specification and the RTL. The table gives the failing case, its
+severity, the fix, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -65,19 +64,22 @@ table gives the failing case, its severity, the fix, and the test or run that co
        against 1,056
      - missed target
      - 16 census codes per cycle; the cost channel runs ahead into the next sweep
-     - cost_rate_l64, passing at 8.00 cycles per level-0 row at levels 0 to 2
+     - cost_rate_l64, passing at 8.00 cycles per level-0 row at levels 0 to 2; make framerate-team-sim,
+       32.11 frames/s at 1280x800 and L = 64, with 0.01 % lost to store waits for costs
    * - R8
      - level 2 with 1 to 3 beat strided bursts: 16 bursts in flight cover only 195 cycles of latency
      - missed target
      - pixel buffers hold 64-byte row chunks, so image reads are four beats or more
      - cost_rate_l64, cost_rate_l128 and cost_rate_l16 at 200 cycles mean read latency; L = 16 misses at
-       levels 1 and 2 (known issue)
+       levels 1 and 2 (known issue); make framerate-team-sim at 200 cycles mean read latency, 89.00 %
+       utilization
    * - R9
      - the next zigzag needs norms formed after the previous zigzag's last disparity, and the truncation
        inside the recursion makes a 3.1 ns path
      - missed target
      - zigzag period of 2L + 6 or less, truncation outside the loop
-     - pe and engine suites measure 2L + 5; synthesis of the message array meets the clock by 141 ps
+     - pe and engine suites measure 2L + 5; synthesis of the message array meets the clock by 141 ps, and
+       make synth of the whole design with lane groups by 8 ps in its layout estimate, on a norm sum path
    * - R10
      - one running and four queued jobs finish before software reads a record, and one is lost
      - minor
@@ -101,6 +103,7 @@ table gives the failing case, its severity, the fix, and the test or run that co
      - engine tests bit-exact on all 64 rows at hop counts 1 and 2, with the zigzag period measured
        (engine_t8_l64, engine_t4_l128, engine_t32_l16 and those of Verification, section 4.6);
        assertion in the store's checker that each north and south port carries the receiving lane's beat;
+       make framerate-team-sim at two hops, 89.00 % utilization with 0.75 % lost to the period beyond 2L + 4;
        make pnr UNIT=dgv_np_group, which puts each north port at the x of the south port that it meets,
        so that abutting groups join pin to pin
    * - R13
@@ -204,8 +207,8 @@ table gives the failing case, its severity, the fix, and the test or run that co
        tile to finish; the scheduler clears its release register in the flush and the boundary unit its
        release counts
      - sched_read_error, sched_write_error and sched_abort with the engine model holding unreleased tiles,
-       boundary_flush, top_write_error and top_abort, passing; no top-level test errors a tile-based job
-       with unreleased tiles
+       boundary_flush, top_write_error, top_abort and top_held_command_error (a write error in a
+       tile-based job while both engines hold unreleased tiles and a job is queued), passing
    * - P5
      - a level transition with slow write responses: the cost channel of an unreleased tile posts a read
        without room and blocks the boundary reads of the released tile behind it

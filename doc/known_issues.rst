@@ -81,22 +81,26 @@ there at present.
        UNIT=dgv_engine_ctrl_flat), and dgv_engine and dgv_top hold no logic of their own. Their layouts would
        be floorplans of their units as hard blocks, and neither can be built while the store and the message
        array do not route.
-   * - Hold slack at the fast corner is 12 to 37 ps in the routed units.
+   * - Hold slack at the fast corner is 12 to 34 ps in the routed units.
      - make pnr-table. No unit misses, but the margin is thin. The port timing of syn/dgv_top.sdc gives the
        neighbouring unit's clock a latency of 150 ps, while the trees of the deeper units reach their
        registers after 195 to 285 ps (upsampler 285 ps, DMAs 228 ps, post-filter 233 ps, register block
        195 ps). Every unit met with that figure, but it is below their own trees. The cost channel's tree
        reaches its registers after 422 to 453 ps, and hold repair added 5,009 buffers to its layout (make
        pnr UNIT=dgv_cost_flat).
-   * - Three endpoints of the whole design miss before buffering, by up to 11 ps.
-     - make synth (2,270,084 cells, 434,718 registers, 639,144 µm², 1,164 macros) meets 400 MHz in its layout
-       estimate with 24 ps to spare. Before buffering, the PE's norm sum register part_q[3][1][22] of lane
-       57 of each engine misses by 11 ps (sum_q[3][10] drives 21 loads) and the scheduler's update_count by
-       1 ps. The boundary unit's layout divider, the pyramid's weigh_beat and selection's layout multiplier,
-       which missed before this release, are no longer among the 200 worst endpoints, and the descriptor
-       path into an engine now ends at the engine control's register. The PE's own layout meets with
-       +635 ps at WC (make pnr UNIT=dgv_pe). No layout of the whole design has been made, so the estimate is the only whole-design
-       figure.
+   * - The whole design meets 400 MHz in synthesis with 7 ps to spare, and its latest paths join registers
+       of different lane groups.
+     - make synth (2,441,526 cells, 502,020 registers, 688,753 µm², 1,240 macros) meets the clock with +7 ps
+       before buffering and +8 ps in its layout estimate. The worst endpoint before buffering is the
+       scheduler's scratch layout sum total_pages_q[27], at the end of a 32-bit carry chain from its state
+       register. The latest path of the estimate (+8 ps) starts at the PE's sum_start register of lane 7 in
+       group 5, which synthesis has joined with the sum_start registers of other lanes, so that one register
+       drives 476 pins through two inverters in groups 2, 4 and 5. Likewise the seed unit's ramp_s3 register
+       of group 7 drives value_s4 in group 0 (+12 ps). A lane group laid out as a hard block keeps its own
+       registers, so these two paths do not exist in the unit's layout, but the whole-design figure rests on
+       them. The PE's norm sum register part_q, which missed by 11 ps in the release before, meets with 79 ps.
+       The PE's own layout meets with +635 ps at WC (make pnr UNIT=dgv_pe). No layout of the whole design
+       has been made, so the estimate is the only whole-design figure.
    * - The cost channel misses its rate at L = 16 on levels 1 and 2.
      - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
        each need a fresh fill bound by read latency (cost_rate_l16). At T = 32 it costs no utilization
@@ -157,13 +161,14 @@ there at present.
        The scheduler checker states the walk, tag and idle rules (a_walk_iter, a_walk_position,
        a_tile_walking, a_tag_order, a_tag_place, a_lo_range, a_idle_empty), and they hold in make test
        SUITE=sched, but no proof uses them.
-   * - No test reaches an error or abort while a tile command waits for its engine.
+   * - No kept proof reaches an error or abort while a tile command waits for its engine.
      - A command held in the scheduler's command register when an error or abort arrived was cleared only
        after the drain, so in the done cycle an engine could take a tile of the ended job. A cover statement
        on a copy of the sched_faults harness, which is not kept, reached that state from reset in 10 cycles
        (doc/verification.rst, section 7.3). The register is now cleared with the flush, and
-       a_no_command_at_done in the scheduler's checker flags a command taken in the done cycle. make test
-       SUITE=sched passes with the change, but no simulation test and no kept proof reaches the case.
+       a_no_command_at_done in the scheduler's checker flags a command taken in the done cycle. In
+       simulation top_held_command_abort and top_held_command_error reach the case at the top level
+       (doc/verification.rst, section 4.3), but no kept proof does.
    * - The scheduler's job-length bound is proved on two small jobs only.
      - sched_length proves it at depth 64 for a 12-tile hierarchical job with fixed engine timing, and
        sched_timing at depth 52 for the first 8-tile tile-based job after reset with free engine timing
@@ -175,9 +180,11 @@ there at present.
        BypassBeats), and its wrapper closes a false combinational loop through the PE interface. Every
        instance is compiled, so the engine testbench is built at -O1 to keep its build short.
    * - The held-tile tests run on the RTL only.
-     - top_held_export_error, top_held_map_error, top_held_read_error and top_held_abort count the tile
-       commands that each engine takes inside dgv_top, so they cannot run on a gate-level netlist. A job of
-       fewer than four tile commands never fills both engines, and the tests refuse such a configuration.
+     - top_held_export_error, top_held_map_error, top_held_read_error, top_held_abort,
+       top_held_command_abort and top_held_command_error count the tile commands that each engine takes
+       inside dgv_top, and the last two also read the scheduler's tile-ready and engine-room signals, so
+       they cannot run on a gate-level netlist. A job of fewer than four tile commands never fills both
+       engines, and the tests refuse such a configuration, as the last two refuse a job of four or fewer.
        top_request_mux reads the request muxes inside each engine, so it also runs on the RTL only.
    * - The PE's norm clamp cannot be reached at L = 16, 64 and 128.
      - There L · RECIP(L) is exactly 2^18, so pe_norm_clamp_l16, pe_norm_clamp_l64 and pe_norm_clamp_l128

@@ -80,15 +80,15 @@ two identical lines, and that row was then given its new line. No two-core run o
 
 Every figure below names the make target that measured it. Utilization and accuracy figures are from the
 Verilator runs of the CI run recorded in doc/verification.rst unless a simulator is named. The hierarchical
-utilization and the zigzag period were measured again on the store and array built as lane groups, at
-the default of two chain hops. The other figures of the store, the engine and the whole design were measured
-before that rebuild and have not been measured since.
+utilization, the 1280x800 job and the zigzag period were measured again on the store and array built as
+lane groups, at the default of two chain hops. The other figures of the store, the engine and the whole
+design were measured before that rebuild and have not been measured since.
 
 | figure | value | target | measured by |
 |---|---|---|---|
 | PE utilization, 256x128 hierarchical job, L = 64, T = 8, three levels, 200 cycles read latency | 87.96 % (403,365 cycles) | at least 85 % | `make test SUITE=top TEST=top_util_hier` |
 | PE utilization, same frame as a block-based job | 94.82 % | | `make test SUITE=top TEST=top_util_block` |
-| 1280x800 hierarchical job, L = 64, T = 8, three levels of eight full-plane iterations, 200 cycles read latency, maps checked | 12,458,447 cycles, 32.11 frames/s at 400 MHz (89.00 % utilization), in the second simulator | 30 frames/s | `make framerate-team-sim` |
+| 1280x800 hierarchical job, L = 64, T = 8, three levels of eight full-plane iterations, 200 cycles read latency, maps checked | 12,458,604 cycles, 32.11 frames/s at 400 MHz (89.00 % utilization), in the second simulator | 30 frames/s | `make framerate-team-sim` |
 | non-occluded valid pixels within one disparity, 256x128, L = 64 (model) | 99.67 to 99.91 % block, 99.66 to 99.91 % tile, 99.72 to 99.86 % hierarchical | at least 95 % | `make -C dv/model accuracy` |
 | fixed point more than one disparity from double precision (model) | 0 % | at most 1 % | `make -C dv/model accuracy` |
 | non-occluded valid pixels within one disparity, 256x128 block / hierarchical job, L = 64 (RTL) | 99.8 % / 99.9 % | at least 95 % | `make test SUITE=top TEST=top_accuracy_block` / `TEST=top_accuracy_hier` |
@@ -101,7 +101,7 @@ before that rebuild and have not been measured since.
 
 Synthesis runs at the slow corner with a 2.5 ns clock. Each unit figure is the worst setup slack of the timing
 report before buffering, with the layout estimate of synthesis where the two differ. The figures of the
-engine control and the lane group were measured on this release's RTL, and those of the whole design,
+whole design, the engine control and the lane group were measured on this release's RTL, and those of the
 scheduler, pyramid, selection and boundary unit on the release before with this release's constraints.
 The others are from the release before, whose RTL those units keep. Before the clock tree the constraints of
 this release give the unit's clock and the clock of its ports the same 150 ps latency, so their port timing in
@@ -109,7 +109,7 @@ synthesis is unchanged.
 
 | unit | worst slack | measured by |
 |---|---|---|
-| whole design (2,270,084 cells, 434,718 registers, 639,144 µm², 1,164 macros) | +24 ps in the layout estimate, −11 ps before buffering at three endpoints (see doc/known_issues.rst) | `make synth` |
+| whole design (2,441,526 cells, 502,020 registers, 688,753 µm², 1,240 macros) | +7 ps, +8 ps in the layout estimate (see doc/known_issues.rst) | `make synth` |
 | register block / scheduler | +256 ps / +210 ps, +323 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` / `TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
 | engine control (5,033 cells) | +971 ps, +1,018 ps in the layout estimate | `make synth TOP=dgv_engine_ctrl_flat FILELIST=dv/unit/engine/engine_ctrl_flat.f` |
 | both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
@@ -136,7 +136,7 @@ with those constraints, and each routed netlist was proved equal to its RTL (`ma
 | dgv_boundary_flat | 39,728 | 8 | 7,897 | 42.1 % | +465 | +45 | +1,202 | +15 | 0 | 0 |
 | dgv_postfilter_flat | 30,420 | 22 | 9,182 | 41.7 % | +587 | +54 | +1,353 | +18 | 0 | 0 |
 | dgv_upsample_flat | 53,272 | 34 | 15,528 | 41.9 % | +494 | +37 | +1,393 | +12 | 0 | 0 |
-| dgv_engine_ctrl_flat | 14,023 | 0 | 1,702 | 13.2 % | +1,271 | +35 | +1,384 | +37 | 0 | 0 |
+| dgv_engine_ctrl_flat | 8,893 | 0 | 1,033 | 14.1 % | +1,221 | +54 | +1,361 | +21 | 0 | 0 |
 | dgv_cost_flat | 146,849 | 96 | 44,429 | 37.4 % | +686 | +67 | +1,335 | +14 | 0 | 0 |
 
 The node-plane store and the message array do not route. Laid out alone (as two units, the store and
@@ -146,10 +146,8 @@ Laid out together as one unit, at full size (dgv_np_array_flat) and at a reduced
 with 8,527 violations at 16 rows. Both were organized by function across all 64 rows. The store and array
 are now built as eight lane groups beside a core (doc/specification.rst, section 4.8). A lane group routes
 clean as a unit of its own (dgv_np_group above, with its eight dgv_pe layouts and 58 register files as
-macros on a die of 206 by 458.6 µm), but the unit in that form has not been laid out yet. The engine
-control's row is from its layout before
-its command store was reduced to one copy, and that change has not been laid out. doc/known_issues.rst
-gives the figures of each attempt.
+macros on a die of 206 by 458.6 µm), but the unit in that form has not been laid out yet.
+doc/known_issues.rst gives the figures of each attempt.
 
 The table is printed by `make pnr-table` after `make pnr UNIT=<unit>`. The synthesized netlist of dgv_top
 runs a 64x32 block job bit-exact to the model (`make gate-sim`), and, started from unknown values, leaves
@@ -163,5 +161,5 @@ routes clean as a unit of its own, but the unit has not been laid out, so the lo
 in no routed layout. A lane group has 1,303
 signal pins, within the budget of about 1,000 to 1,400 of the design specification. Nine mutant rows of the
 new unit are not killed. The cost channel routes clean again with this release's port timing. The whole
-design has not been synthesized again since the lane groups. doc/known_issues.rst lists each item with its
-figures. No data corruption or hang is known.
+design, synthesized on the lane groups, meets 400 MHz with 7 ps to spare. doc/known_issues.rst lists
+each item with its figures. No data corruption or hang is known.
