@@ -33,7 +33,18 @@ there at present.
        for make equiv, so the store's and array's own logic (banks, sequencer, beat decode, dgv_recip_rom)
        is in no routed unit. The store and array are now rebuilt as eight lane groups beside a core
        (design specification, section 4.8). The units named above were organized by function and have
-       been retired, and neither the lane group nor the unit in its new form has been laid out yet.
+       been retired. A lane group, with the PEs, banks, cost and record RAMs and lane logic of its eight
+       rows, now routes clean as a unit of its own (make pnr UNIT=dgv_np_group, which make equiv proves
+       equal to its RTL), but the store's core, which holds the sequencer and dgv_recip_rom, and the unit
+       in its new form have not been laid out yet.
+   * - The one-cycle paths between abutting lane groups are timed whole only in the unit's layout.
+     - The north and south ports of a group have no register, so each of these paths starts at a register
+       of one group and ends at a register of the next. The group's own layout times each half against the
+       port delays of 500 ps of syn/dgv_top.sdc. In the group's timing models (make pnr-abstract
+       TOP=dgv_np_group), the longest such path, from north_out of one group to south_in of the group
+       above, takes 1,986 ps of the 2,500 ps period at WC at the least load and with both clock pins
+       driven at once, which leaves about 500 ps for the skew between the clock pins of abutting groups.
+       The unit's layout, which times these paths whole, has not been made.
    * - The export stream holds 1,792 data flops at ChainHops = 2, 1,536 more than with a one-cycle read.
      - A drain word comes back 2 · ChainHops + 3 cycles after its grant, so the output buffer of the export
        stream holds 2 · ChainHops + 4 beats of 128 bits, and the north and south words, which are read in
@@ -58,8 +69,11 @@ there at present.
      - syn/dgv_top.sdc times every port against a virtual clock whose source latency stands for the tree of
        the neighbouring unit, and gives the unit's own clock the same ideal latency before clock tree
        synthesis. It is 150 ps by default, 440 ps for the store, 470 ps for the array and 450 ps for the two
-       as one unit (syn/config.mk). A tree is shorter at BC than at WC, so outputs of a large unit can miss
-       hold at BC before repair. At 16 rows the store and array had 578 hold misses after clock tree
+       as one unit (syn/config.mk). The lane group keeps 150 ps, although its tree reaches its registers
+       after 172 to 446 ps at WC, because with 300 and 450 ps set in syn/config.mk its outputs missed hold
+       at BC after routing by up to 7 and 15 ps (the flow of make pnr UNIT=dgv_np_group, run on the
+       group's RTL before its index port). A tree is shorter at BC than at WC, so outputs of a large unit
+       can miss hold at BC before repair. At 16 rows the store and array had 578 hold misses after clock tree
        synthesis (worst −119 ps, at the done output), which repair closed with 3,860 buffers, where the store
        alone had shown 21,286 (worst −714 ps) against an ideal clock.
    * - The engines and dgv_top have not been laid out whole.
@@ -85,8 +99,8 @@ there at present.
        of group 7 drives value_s4 in group 0 (+12 ps). A lane group laid out as a hard block keeps its own
        registers, so these two paths do not exist in the unit's layout, but the whole-design figure rests on
        them. The PE's norm sum register part_q, which missed by 11 ps in the release before, meets with 79 ps.
-       The PE's own layout meets with +692 ps at WC. No layout of the whole design has been made, so the
-       estimate is the only whole-design figure.
+       The PE's own layout meets with +635 ps at WC (make pnr UNIT=dgv_pe). No layout of the whole design
+       has been made, so the estimate is the only whole-design figure.
    * - The cost channel misses its rate at L = 16 on levels 1 and 2.
      - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
        each need a fresh fill bound by read latency (cost_rate_l16). At T = 32 it costs no utilization
