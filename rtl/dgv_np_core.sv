@@ -51,7 +51,7 @@ module dgv_np_core
   localparam int RoundTrip = 2 * ChainHops + 2;
 
   // Returning results and the beat and zigzag that formed them
-  np_beat_t   late_line[1:RoundTrip];
+  np_beat_t   [RoundTrip:1] late_line;
   np_beat_t   beat_late;
   np_zig_t    zig_late;
   node_info_t info;
@@ -213,13 +213,15 @@ module dgv_np_core
   // its own copy of the beat.
   logic [PeNormLatency:1] norm_line;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      norm_line <= '0;
-    end else begin
-      norm_line <= PeNormLatency'({norm_line, beat_out.valid && beat_out.last});
-    end
-  end
+  dgv_np_delay #(
+      .Depth     (PeNormLatency),
+      .ResetWidth(1)
+  ) u_norm_line (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (beat_out.valid && beat_out.last),
+      .tap  (norm_line)
+  );
 
   assign core_norm_valid = norm_line[PeNormLatency];
 
@@ -577,24 +579,18 @@ module dgv_np_core
   // The records take the groups' write-back and norms with copies of the
   // write-back beat and zigzag delayed by the round trip
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int k = 1; k <= RoundTrip; k++) begin
-        late_line[k].valid <= 1'b0;
-      end
-    end else begin
-      late_line[1].valid <= beat_write.valid;
-      for (int k = 2; k <= RoundTrip; k++) begin
-        late_line[k].valid <= late_line[k-1].valid;
-      end
-    end
-  end
+  dgv_np_delay #(
+      .Width     ($bits(np_beat_t)),
+      .Depth     (RoundTrip),
+      .ResetWidth(1)
+  ) u_late_line (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (beat_write),
+      .tap  (late_line)
+  );
 
   always_ff @(posedge clk) begin
-    late_line[1][$bits(np_beat_t)-2:0] <= beat_write[$bits(np_beat_t)-2:0];
-    for (int k = 2; k <= RoundTrip; k++) begin
-      late_line[k][$bits(np_beat_t)-2:0] <= late_line[k-1][$bits(np_beat_t)-2:0];
-    end
     if (late_line[RoundTrip-1].valid && late_line[RoundTrip-1].first) begin
       zig_late <= zig_write;
     end
@@ -604,15 +600,17 @@ module dgv_np_core
 
 
   // The beliefs of a zigzag return a round trip after its first beat
-  logic [RoundTrip:1]   first_line;
+  logic [RoundTrip:1] first_line;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      first_line <= '0;
-    end else begin
-      first_line <= RoundTrip'({first_line, beat_out.valid && beat_out.first});
-    end
-  end
+  dgv_np_delay #(
+      .Depth     (RoundTrip),
+      .ResetWidth(1)
+  ) u_first_line (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (beat_out.valid && beat_out.first),
+      .tap  (first_line)
+  );
 
   always_ff @(posedge clk) begin
     if (first_line[RoundTrip]) begin
@@ -632,10 +630,10 @@ module dgv_np_core
     logic [DispIdxWidth-1:0] d;
   } belief_beat_t;
 
-  belief_beat_t belief_next;
-  belief_beat_t belief_line       [1:BeliefTrip];
-  logic         descending_q;
-  logic         descending_line   [1:RoundTrip];
+  belief_beat_t                  belief_next;
+  belief_beat_t [BeliefTrip:1]   belief_line;
+  logic                          descending_q;
+  logic         [ RoundTrip:1]   descending_line;
 
   always_comb begin
     belief_next.valid = beat_out.valid && !beat_out.second;
@@ -645,38 +643,31 @@ module dgv_np_core
     belief_next.d     = beat_out.d;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int k = 1; k <= BeliefTrip; k++) begin
-        belief_line[k].valid <= 1'b0;
-        belief_line[k].first <= 1'b0;
-        belief_line[k].last  <= 1'b0;
-      end
-    end else begin
-      belief_line[1].valid <= belief_next.valid;
-      belief_line[1].first <= belief_next.first;
-      belief_line[1].last  <= belief_next.last;
-      for (int k = 2; k <= BeliefTrip; k++) begin
-        belief_line[k].valid <= belief_line[k-1].valid;
-        belief_line[k].first <= belief_line[k-1].first;
-        belief_line[k].last  <= belief_line[k-1].last;
-      end
-    end
-  end
+  dgv_np_delay #(
+      .Width     ($bits(belief_beat_t)),
+      .Depth     (BeliefTrip),
+      .ResetWidth(3)
+  ) u_belief_line (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (belief_next),
+      .tap  (belief_line)
+  );
 
   always_ff @(posedge clk) begin
-    belief_line[1].d <= belief_next.d;
-    for (int k = 2; k <= BeliefTrip; k++) begin
-      belief_line[k].d <= belief_line[k-1].d;
-    end
     if (beat_out.valid && beat_out.first) begin
       descending_q <= beat_out.descending;
     end
-    descending_line[1] <= descending_q;
-    for (int k = 2; k <= RoundTrip; k++) begin
-      descending_line[k] <= descending_line[k-1];
-    end
   end
+
+  dgv_np_delay #(
+      .Depth(RoundTrip)
+  ) u_descending_line (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (descending_q),
+      .tap  (descending_line)
+  );
 
   // A drain word leaves a group's exit one cycle after the beat that shares
   // its exit cycle has been presented, so the drain waits while that beat

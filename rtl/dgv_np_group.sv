@@ -95,7 +95,6 @@ module dgv_np_group
   np_beat_t      beat_s4;
   np_beat_t      beat_out;
   np_group_zig_t zig_s2;
-  np_group_zig_t zig_s3;
   np_group_zig_t zig_s4;
   np_group_zig_t zig_out;
   logic          start_s4;
@@ -113,57 +112,47 @@ module dgv_np_group
   assign zig_s2   = control_q.zig;
   assign start_s4 = beat_s4.valid && beat_s4.first;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      beat_s3.valid  <= 1'b0;
-      beat_s4.valid  <= 1'b0;
-      beat_out.valid <= 1'b0;
-    end else begin
-      beat_s3.valid  <= beat_s2.valid;
-      beat_s4.valid  <= beat_s3.valid;
-      beat_out.valid <= beat_s4.valid;
-    end
-  end
+  np_beat_t      [3:1] stage_beat;
+  np_group_zig_t [3:1] stage_zig;
 
-  always_ff @(posedge clk) begin
-    beat_s3[$bits(np_beat_t)-2:0]  <= beat_s2[$bits(np_beat_t)-2:0];
-    beat_s4[$bits(np_beat_t)-2:0]  <= beat_s3[$bits(np_beat_t)-2:0];
-    beat_out[$bits(np_beat_t)-2:0] <= beat_s4[$bits(np_beat_t)-2:0];
-    if (beat_s2.valid && beat_s2.first) begin
-      zig_s3 <= zig_s2;
-    end
-    if (beat_s3.valid && beat_s3.first) begin
-      zig_s4 <= zig_s3;
-    end
-    if (start_s4) begin
-      zig_out <= zig_s4;
-    end
-  end
+  dgv_np_stage_line #(
+      .Stages  (3),
+      .ZigWidth($bits(np_group_zig_t))
+  ) u_stages (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .beat_in(beat_s2),
+      .zig_in (zig_s2),
+      .beat   (stage_beat),
+      .zig    (stage_zig)
+  );
 
-  // Entry k holds the presented beat k cycles later
-  np_beat_t      write_line[1:PeMsgLatency];
-  np_beat_t      beat_write;
-  np_group_zig_t zig_write;
+  assign beat_s3  = stage_beat[1];
+  assign beat_s4  = stage_beat[2];
+  assign beat_out = stage_beat[3];
+  assign zig_s4   = stage_zig[2];
+  assign zig_out  = stage_zig[3];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int k = 1; k <= PeMsgLatency; k++) begin
-        write_line[k].valid <= 1'b0;
-      end
-    end else begin
-      write_line[1].valid <= beat_out.valid;
-      for (int k = 2; k <= PeMsgLatency; k++) begin
-        write_line[k].valid <= write_line[k-1].valid;
-      end
-    end
-  end
+  // The zigzag of stage 3 only feeds stage 4
+  logic unused_zig_s3;
 
-  always_ff @(posedge clk) begin
-    write_line[1][$bits(np_beat_t)-2:0] <= beat_out[$bits(np_beat_t)-2:0];
-    for (int k = 2; k <= PeMsgLatency; k++) begin
-      write_line[k][$bits(np_beat_t)-2:0] <= write_line[k-1][$bits(np_beat_t)-2:0];
-    end
-  end
+  assign unused_zig_s3 = ^stage_zig[1];
+
+  // Tap k holds the presented beat k cycles later
+  np_beat_t      [PeMsgLatency:1] write_line;
+  np_beat_t                       beat_write;
+  np_group_zig_t                  zig_write;
+
+  dgv_np_delay #(
+      .Width     ($bits(np_beat_t)),
+      .Depth     (PeMsgLatency),
+      .ResetWidth(1)
+  ) u_write_line (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (beat_out),
+      .tap  (write_line)
+  );
 
   assign beat_write = write_line[PeMsgLatency];
 
@@ -174,8 +163,8 @@ module dgv_np_group
   end
 
   // Norm capture diagonal and sample point
-  logic [DiagWidth-1:0] capture_diag;
-  logic [ PeNormSkew:0] sample_line;
+  logic [DiagWidth-1:0]  capture_diag;
+  logic [PeNormSkew+1:1] sample_line;
 
   always_ff @(posedge clk) begin
     if (beat_out.valid && beat_out.last) begin
@@ -183,13 +172,15 @@ module dgv_np_group
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sample_line <= '0;
-    end else begin
-      sample_line <= (PeNormSkew + 1)'({sample_line, start_s4});
-    end
-  end
+  dgv_np_delay #(
+      .Depth     (PeNormSkew + 1),
+      .ResetWidth(1)
+  ) u_sample_line (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (start_s4),
+      .tap  (sample_line)
+  );
 
   // ---------------------------------------------------------------------------
   // Lane fields of the zigzag (stage 4)
@@ -465,7 +456,7 @@ module dgv_np_group
       .plan_prefetch  (control_q.plan_prefetch),
       .plan_diag      (control_q.plan_diag),
       .launch         (control_q.launch),
-      .sample         (sample_line[PeNormSkew]),
+      .sample         (sample_line[PeNormSkew+1]),
       .load_select    (start_s4),
       .zig_s4         (zig_s4),
       .outer_norm     (outer_norm),

@@ -508,64 +508,45 @@ module dgv_np_seq
   end
 
   // ---------------------------------------------------------------------------
-  // Beat pipeline (stages 1 to 4) with the zigzag of each stage
+  // Beat pipeline (stages 1 to 4 and the presented beat) with the zigzag of
+  // each stage
   // ---------------------------------------------------------------------------
-  np_zig_t zig_s3;
+  np_beat_t [5:1] stage_beat;
+  np_zig_t  [5:1] stage_zig;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      beat_s1.valid <= 1'b0;
-      beat_s2.valid <= 1'b0;
-      beat_s3.valid <= 1'b0;
-      beat_s4.valid <= 1'b0;
-    end else begin
-      beat_s1.valid <= beat_s0.valid;
-      beat_s2.valid <= beat_s1.valid;
-      beat_s3.valid <= beat_s2.valid;
-      beat_s4.valid <= beat_s3.valid;
-    end
-  end
+  dgv_np_stage_line #(
+      .Stages  (5),
+      .ZigWidth($bits(np_zig_t))
+  ) u_stages (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .beat_in(beat_s0),
+      .zig_in (zig_s0),
+      .beat   (stage_beat),
+      .zig    (stage_zig)
+  );
 
-  always_ff @(posedge clk) begin
-    beat_s1[$bits(np_beat_t)-2:0] <= beat_s0[$bits(np_beat_t)-2:0];
-    beat_s2[$bits(np_beat_t)-2:0] <= beat_s1[$bits(np_beat_t)-2:0];
-    beat_s3[$bits(np_beat_t)-2:0] <= beat_s2[$bits(np_beat_t)-2:0];
-    beat_s4[$bits(np_beat_t)-2:0] <= beat_s3[$bits(np_beat_t)-2:0];
-    if (beat_s0.valid && beat_s0.first) begin
-      zig_s1 <= zig_s0;
-    end
-    if (beat_s1.valid && beat_s1.first) begin
-      zig_s2 <= zig_s1;
-    end
-    if (beat_s2.valid && beat_s2.first) begin
-      zig_s3 <= zig_s2;
-    end
-    if (beat_s3.valid && beat_s3.first) begin
-      zig_s4 <= zig_s3;
-    end
-  end
+  assign beat_s1  = stage_beat[1];
+  assign beat_s2  = stage_beat[2];
+  assign beat_s3  = stage_beat[3];
+  assign beat_s4  = stage_beat[4];
+  assign beat_out = stage_beat[5];
+  assign zig_s1   = stage_zig[1];
+  assign zig_s2   = stage_zig[2];
+  assign zig_s4   = stage_zig[4];
+  assign zig_out  = stage_zig[5];
+
+  // The zigzag of stage 3 only feeds stage 4
+  logic unused_zig_s3;
+
+  assign unused_zig_s3 = ^stage_zig[3];
 
   // ---------------------------------------------------------------------------
-  // Presented beat and its per-zigzag fields
+  // Per-zigzag fields of the presented beat
   // ---------------------------------------------------------------------------
   logic start_s4;
 
   assign start_s4 = beat_s4.valid && beat_s4.first;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      beat_out.valid <= 1'b0;
-    end else begin
-      beat_out.valid <= beat_s4.valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    beat_out[$bits(np_beat_t)-2:0] <= beat_s4[$bits(np_beat_t)-2:0];
-    if (start_s4) begin
-      zig_out <= zig_s4;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (start_s4) begin
@@ -587,52 +568,32 @@ module dgv_np_seq
   // ---------------------------------------------------------------------------
   // Norm sample point and the beat seen again at the message write-back
   // ---------------------------------------------------------------------------
-  logic [PeNormSkew:0] sample_line;
+  logic     [PeNormSkew+1:1] sample_line;
+  np_beat_t [PeMsgLatency:1] write_line;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sample_line[0] <= 1'b0;
-    end else begin
-      sample_line[0] <= start_s4;
-    end
-  end
+  dgv_np_delay #(
+      .Depth     (PeNormSkew + 1),
+      .ResetWidth(1)
+  ) u_sample_line (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (start_s4),
+      .tap  (sample_line)
+  );
 
-  for (genvar k = 1; k <= PeNormSkew; k++) begin : g_sample
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        sample_line[k] <= 1'b0;
-      end else begin
-        sample_line[k] <= sample_line[k-1];
-      end
-    end
-  end
+  assign sample = sample_line[PeNormSkew+1];
 
-  assign sample = sample_line[PeNormSkew];
-
-  // Entry k holds the presented beat k cycles later
-  np_beat_t write_line[1:PeMsgLatency];
-
-  for (genvar k = 1; k <= PeMsgLatency; k++) begin : g_write_line
-    np_beat_t previous;
-
-    if (k == 1) begin : g_first
-      assign previous = beat_out;
-    end else begin : g_later
-      assign previous = write_line[k-1];
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        write_line[k].valid <= 1'b0;
-      end else begin
-        write_line[k].valid <= previous.valid;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      write_line[k][$bits(np_beat_t)-2:0] <= previous[$bits(np_beat_t)-2:0];
-    end
-  end
+  // Tap k holds the presented beat k cycles later
+  dgv_np_delay #(
+      .Width     ($bits(np_beat_t)),
+      .Depth     (PeMsgLatency),
+      .ResetWidth(1)
+  ) u_write_line (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (beat_out),
+      .tap  (write_line)
+  );
 
   assign beat_write = write_line[PeMsgLatency];
 

@@ -23,6 +23,8 @@ rtl/dgv_np_hexp.sv
 rtl/dgv_np_export.sv
 rtl/dgv_np_seed.sv
 rtl/dgv_np_group_seed.sv
+rtl/dgv_np_delay.sv
+rtl/dgv_np_stage_line.sv
 rtl/dgv_np_seq.sv
 rtl/dgv_np_prefetch.sv
 rtl/dgv_np_chain.sv

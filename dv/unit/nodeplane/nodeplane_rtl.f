@@ -8,6 +8,8 @@ rtl/dgv_belief_if.sv
 rtl/dgv_ram_1r1w.sv
 rtl/dgv_ram_1rw.sv
 rtl/dgv_np_addr.sv
+rtl/dgv_np_delay.sv
+rtl/dgv_np_stage_line.sv
 rtl/dgv_np_seq.sv
 rtl/dgv_np_cost.sv
 rtl/dgv_np_group_cost.sv

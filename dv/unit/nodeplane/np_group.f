@@ -4,6 +4,8 @@ rtl/dgv_ram_1r1w.sv
 rtl/dgv_pe.sv
 rtl/dgv_np_lanes.sv
 rtl/dgv_np_prefetch.sv
+rtl/dgv_np_delay.sv
+rtl/dgv_np_stage_line.sv
 rtl/dgv_np_msgmem.sv
 rtl/dgv_np_norm.sv
 rtl/dgv_np_group_cost.sv
