@@ -776,6 +776,13 @@ W              8      message write-back (S5 + PeMsgLatency)
 N              10     norms of the last beat (S5 + PeNormLatency), registered in the capture register
 =============  =====  ==============================================================================
 
+The beat stages of the sequencer (S1 to S5) and of a group (S3 to S5) are built from one module,
+dgv_np_stage_line. Each stage registers the beat, resets only its valid bit and takes the zigzag fields with
+the zigzag's first beat. The delay lines of the sequencer, the core and the groups (the write-back beat, the
+norm sample point, the norm point N, and the beat, first-beat and belief fields of the returning results)
+are instances of dgv_np_delay, a line with a tap at every register in which only the upper bits, the valid
+and flag bits, are reset.
+
 4.8.2 Group ports
 ~~~~~~~~~~~~~~~~~
 
