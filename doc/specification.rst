@@ -725,10 +725,10 @@ group                                    cells       registers   area, µm²
 =======================================  ==========  ==========  ==========
 row 0, first row as a parameter          102,024     19,300      30,617
 rows 8 on, first row as a parameter      94,904      17,202      29,523
-every group, index as a port             102,678     19,304      30,683
+every group, index as a port             102,854     19,304      30,671
 =======================================  ==========  ==========  ==========
 
-An engine therefore holds 55,072 more cells and 14,718 more registers in its groups (8,189 µm²), most of
+An engine therefore holds 56,480 more cells and 14,718 more registers in its groups (8,095 µm²), most of
 them the seven north copies of 2,048 flops that only group 0 uses.
 
 4.8.1 Chain and group time
@@ -829,11 +829,11 @@ FILELIST=dv/unit/nodeplane/np_group.f).
 ==================================  ===========
 figure                              value
 ==================================  ===========
-cells                               102,678
+cells                               102,854
 registers                           19,304
 register files                      58
-worst slack                         +197 ps
-worst slack in the layout estimate  +114 ps
+worst slack                         +100 ps
+worst slack in the layout estimate  +65 ps
 ==================================  ===========
 
 4.8.3 Macros
