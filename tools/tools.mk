@@ -53,6 +53,11 @@ SYNTH_THREADS ?= 3
 # The whole design does not fit in memory flat, so each engine is built once
 SYNTH_KEEP_dgv_top := dgv_engine
 
+# Each lane group has its own chains, which synthesis would otherwise join into
+# one chain that drives every group
+SYNTH_KEEP_dgv_np_array_flat   := dgv_np_chain
+SYNTH_KEEP_dgv_np_array16_flat := dgv_np_chain
+
 # Hard blocks of a unit stay black boxes, timed by the slow corner model of
 # their own layout where one exists
 SYNTH_BLOCKS ?=
