@@ -154,50 +154,65 @@ endif
 # Node-plane store and message array
 # -----------------------------------------------------------------------------
 
-# The store and the array share about 17,500 nets, so they are laid out as one
-# unit: 64 dgv_pe layouts as hard blocks in stripes of eight lanes, each beside
-# the register files of its rows (np_array_macros.tcl). Rows are cut 4 um
-# clear of every macro, because a register-file pin edge carries 210 pins.
+# The unit places the layout of the lane group as a hard block, in one column
+# at the east of the die with group 0 at the top, and its core in a strip to
+# the west, with the core's register files and every port at the middle height
+# of the column (np_array_macros.tcl, np_array_pins.tcl). A group stands
+# 460.8 um above the next, its height rounded up to a common multiple of the
+# routing pitches, so the pins of every group lie on the unit's tracks.
 ifeq ($(DESIGN_NAME),dgv_np_array_flat)
-export DIE_AREA             = 0 0 1282 492
-export CORE_AREA            = 10 10 1272 482
+export DIE_AREA             = 0 0 425 3730
+export CORE_AREA            = 10 10 415 3720
 endif
 
-# The same stripes for the reduced unit of 16 rows
+# The same column of two groups for the unit of 16 rows
 ifeq ($(DESIGN_NAME),dgv_np_array16_flat)
-export DIE_AREA             = 0 0 392 492
-export CORE_AREA            = 10 10 382 482
+export DIE_AREA             = 0 0 365 960
+export CORE_AREA            = 10 10 355 950
 endif
 
-# Both sizes place the PE layout as a hard block, and their supply grid serves
-# register files and blocks together (np_array_pdn.tcl)
+# Both sizes take the abstract, timing models and GDS of the group layout, and
+# the GDS of the PE layout that the group's GDS places
 ifneq ($(filter dgv_np_array_flat dgv_np_array16_flat,$(DESIGN_NAME)),)
-PE_RESULTS = $(PROJECT_ROOT)/build/pnr/dgv_pe/results/$(PLATFORM)/dgv_pe/base
+GROUP_RESULTS = $(PROJECT_ROOT)/build/pnr/dgv_np_group/results/$(PLATFORM)/dgv_np_group/base
+PE_RESULTS    = $(PROJECT_ROOT)/build/pnr/dgv_pe/results/$(PLATFORM)/dgv_pe/base
 
-export ADDITIONAL_LEFS     += $(PE_RESULTS)/dgv_pe.lef
-export ADDITIONAL_GDS       = $(PE_RESULTS)/6_final.gds
-export WC_LIB_FILES        += $(PE_RESULTS)/dgv_pe_WC.lib
-export BC_LIB_FILES        += $(PE_RESULTS)/dgv_pe_BC.lib
+export ADDITIONAL_LEFS     += $(GROUP_RESULTS)/dgv_np_group.lef
+export ADDITIONAL_GDS       = $(GROUP_RESULTS)/6_final.gds $(PE_RESULTS)/6_final.gds
+export WC_LIB_FILES        += $(GROUP_RESULTS)/dgv_np_group_WC.lib
+export BC_LIB_FILES        += $(GROUP_RESULTS)/dgv_np_group_BC.lib
 export PDN_TCL              = $(PROJECT_ROOT)/syn/np_array_pdn.tcl
 export MACRO_PLACEMENT_TCL  = $(PROJECT_ROOT)/syn/np_array_macros.tcl
+export IO_CONSTRAINTS       = $(PROJECT_ROOT)/syn/np_array_pins.tcl
+export PRE_DETAIL_ROUTE_TCL = $(PROJECT_ROOT)/syn/macro_pin_keepout.tcl
+export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
 export MACRO_ROWS_HALO_X    = 4
 export MACRO_ROWS_HALO_Y    = 2
 export CORE_UTILIZATION     =
-export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
-export IO_CONSTRAINTS       = $(PROJECT_ROOT)/syn/clock_pin.tcl
 endif
 
-# At 16 rows the tree reached the PE blocks at 207 to 352 ps and the last
-# registers at 382 to 542 ps, and the units across the ports have trees as deep
+# The group carries its supply on M7 and routes no higher, and the unit's
+# supply straps run on M8 over it. With M9 as the top layer, detailed routing
+# of 16 rows left two minimum-step faults on M8 wires, so the unit's signals
+# stay on M7 and below, which the strip beside the column has room for.
 ifneq ($(filter dgv_np_array_flat dgv_np_array16_flat,$(DESIGN_NAME)),)
-export PORT_CLOCK_LATENCY   = 450
+export MAX_ROUTING_LAYER    = M7
+export PRE_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/upper_layer_rc.tcl
 endif
 
-# Over the register files only M5 to M7 are free, and with M7 as the top
-# layer 16 rows left 15,454 tracks over the adjusted capacity after global
-# routing
+# The tree balances the core's registers against the group's own tree of
+# 446 to 504 ps at WC, and at 16 rows it reached them at up to 698 ps. With a
+# port latency of 450 ps the inputs missed hold at WC by up to 101 ps.
 ifneq ($(filter dgv_np_array_flat dgv_np_array16_flat,$(DESIGN_NAME)),)
-export MAX_ROUTING_LAYER    = M9
+export PORT_CLOCK_LATENCY   = 650
+endif
+
+# The same latency leaves the outputs 240 ps of hold to make up at BC, where
+# the tree reaches the registers at about 360 ps. Repair before routing met it
+# with no margin, and routed wires then left 25 ps of misses, so repair keeps
+# 60 ps in hand.
+ifneq ($(filter dgv_np_array_flat dgv_np_array16_flat,$(DESIGN_NAME)),)
+export HOLD_SLACK_MARGIN    = 60
 endif
 
 # -----------------------------------------------------------------------------

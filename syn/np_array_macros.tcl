@@ -1,21 +1,20 @@
 # =============================================================================
-# np_array_macros.tcl  Register files and PEs of the store and array
+# np_array_macros.tcl  Lane groups and core register files of the store
 # =============================================================================
 
-# Each stripe holds eight lanes: their PEs in one column, lane 0 at the
-# bottom, and the message, cost and vertical import banks of those rows in
-# four columns to the right, ordered by row pair so that a pair's banks sit
-# level with its PEs. Bank columns stand back to back, so every pin edge
-# faces a channel. The banks that serve every row fill a group of columns
-# without PEs in the middle of the core.
+# The lane groups stand in one column at the east edge of the core, group 0 at
+# the top, each on the group below it, so that south_out of one group meets
+# north_in of the next. Their chain pins face the strip to the west, which
+# holds the core's logic, its chains and its register files. The register
+# files stand in back-to-back column pairs at the middle height of the column,
+# so that every pin edge faces a channel.
 
-set lanes_per_stripe 8
-set channel          19.0
-set pe_gap           4.0
+set channel    19.0
+set column_gap 1.0
 
-# The alignment moves each bank column by up to half a track, so columns that
-# stand back to back keep a gap in which they cannot meet
-set column_gap       1.0
+# Group origins sit on a common multiple of every routing pitch, so the pins
+# of each group lie on the tracks of the unit
+set track_step 2.88
 
 set block [ord::get_db_block]
 set dbu   [$block getDbUnitsPerMicron]
@@ -25,153 +24,134 @@ proc to_um {value} {
   return [expr {double($value) / $::dbu}]
 }
 
+proc on_step {value} {
+  return [expr {ceil($value / $::track_step - 1e-9) * $::track_step}]
+}
+
+proc place_fixed {inst x y orientation args} {
+  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation {*}$args
+  $inst setPlacementStatus FIRM
+}
+
 # -----------------------------------------------------------------------------
-# PEs and banks by lane
+# Groups and register files
 # -----------------------------------------------------------------------------
 
-set pes    [dict create]
-set banks  [dict create]
-set shared {}
+set groups [dict create]
+set rams   {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {![$master isBlock]} {
     continue
   }
   set name [$inst getName]
-  if {[$master getName] eq "dgv_pe"} {
-    if {![regexp {g_lane\\?\[([0-9]+)\\?\]} $name -> lane]} {
-      error "np_array_macros: no lane in $name"
+  if {[$master getName] eq "dgv_np_group"} {
+    if {![regexp {g_group\\?\[([0-9]+)\\?\]} $name -> group]} {
+      error "np_array_macros: no group index in $name"
     }
-    dict set pes $lane $inst
-  } elseif {[regexp {u_msgmem\.g_bank\\?\[([0-9]+)\\?\]} $name -> bank]} {
-    dict lappend banks [expr {$bank / 4}] $inst
-  } elseif {[regexp {g_group\\?\[([0-9]+)\\?\]\.u_group\.u_cost\.g_ram\\?\[([0-9]+)\\?\]} $name -> group pair]} {
-    dict lappend banks [expr {4 * $group + $pair}] $inst
-  } elseif {[regexp {g_group\\?\[([0-9]+)\\?\]\.u_group\.u_records\.g_pair\\?\[([0-9]+)\\?\]} $name -> group pair]} {
-    dict lappend banks [expr {4 * $group + $pair}] $inst
+    dict set groups $group $inst
   } else {
-    lappend shared $inst
+    lappend rams $inst
   }
 }
 
-set lane_count [dict size $pes]
-set stripes    [expr {$lane_count / $lanes_per_stripe}]
-if {$lane_count == 0 || $lane_count % $lanes_per_stripe != 0} {
-  error "np_array_macros: $lane_count PEs, expected a multiple of $lanes_per_stripe"
+set group_count [dict size $groups]
+if {$group_count == 0} {
+  error "np_array_macros: no dgv_np_group block"
 }
-if {[dict size $banks] != $lane_count / 2} {
-  error "np_array_macros: banks for [dict size $banks] row pairs, expected [expr {$lane_count / 2}]"
-}
-
-# -----------------------------------------------------------------------------
-# Geometry
-# -----------------------------------------------------------------------------
-
-set pe_master   [[dict get $pes 0] getMaster]
-set pe_width    [to_um [$pe_master getWidth]]
-set pe_height   [to_um [$pe_master getHeight]]
-set bank_master [[lindex [dict get $banks 0] 0] getMaster]
-set bank_width  [to_um [$bank_master getWidth]]
-set core_x      [to_um [$core xMin]]
-set core_y      [to_um [$core yMin]]
-set core_height [to_um [$core dy]]
-
-set stripe_width [expr {$pe_width + 4 * $bank_width + 3 * $channel + 2 * $column_gap}]
-set shared_width [expr {4 * $bank_width + 2 * $channel + 2 * $column_gap}]
-set needed_width [expr {$stripes * $stripe_width + $shared_width}]
-set needed_height [expr {$lanes_per_stripe * ($pe_height + $pe_gap)}]
-if {$needed_width > [to_um [$core dx]] || $needed_height > $core_height} {
-  error [format "np_array_macros: the core is too small, %.1f x %.1f um needed" $needed_width $needed_height]
-}
-
-# Bank column offsets from the left edge of their group and the orientation
-# that turns the pin edge towards the nearest channel
-proc bank_columns {left} {
-  set width [expr {$::bank_width + $::column_gap}]
-  set right [expr {$left + $width + $::bank_width + $::channel}]
-  return [list \
-    [list $left R0] \
-    [list [expr {$left + $width}] MY] \
-    [list $right R0] \
-    [list [expr {$right + $width}] MY]]
-}
-
-proc place_fixed {inst x y orientation} {
-  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation
-  $inst setPlacementStatus FIRM
-}
-
-# Stacks macros from the bottom of each column in turn, spreading the spare
-# height of a column as equal gaps
-proc fill_columns {insts columns} {
-  set column_count [llength $columns]
-  set per_column   [expr {([llength $insts] + $column_count - 1) / $column_count}]
-  for {set column 0} {$column < $column_count} {incr column} {
-    lassign [lindex $columns $column] x orientation
-    set stack [lrange $insts [expr {$column * $per_column}] [expr {($column + 1) * $per_column - 1}]]
-    if {[llength $stack] == 0} {
-      continue
-    }
-    set used 0.0
-    foreach inst $stack {
-      set used [expr {$used + [to_um [[$inst getMaster] getHeight]]}]
-    }
-    if {$used > $::core_height} {
-      error [format "np_array_macros: column of %.1f um in a core of %.1f um" $used $::core_height]
-    }
-    set gap [expr {($::core_height - $used) / [llength $stack]}]
-    set y   [expr {$::core_y + $gap / 2}]
-    foreach inst $stack {
-      place_fixed $inst $x $y $orientation
-      set y [expr {$y + [to_um [[$inst getMaster] getHeight]] + $gap}]
-    }
+for {set group 0} {$group < $group_count} {incr group} {
+  if {![dict exists $groups $group]} {
+    error "np_array_macros: group $group missing"
   }
 }
 
 # -----------------------------------------------------------------------------
-# Stripes
+# Column of groups
 # -----------------------------------------------------------------------------
 
-set middle [expr {$stripes / 2}]
-for {set stripe 0} {$stripe < $stripes} {incr stripe} {
-  set left [expr {$core_x + $stripe * $stripe_width}]
-  if {$stripe >= $middle} {
-    set left [expr {$left + $shared_width}]
-  }
+set group_master [[dict get $groups 0] getMaster]
+set group_width  [to_um [$group_master getWidth]]
+set group_height [to_um [$group_master getHeight]]
+set group_pitch  [on_step $group_height]
+set core_x       [to_um [$core xMin]]
+set core_y       [to_um [$core yMin]]
+set core_right   [to_um [$core xMax]]
+set core_height  [to_um [$core dy]]
 
-  # PEs mirrored, so the edge that carries most of their pins faces the banks
-  for {set slot 0} {$slot < $lanes_per_stripe} {incr slot} {
-    set lane [expr {$stripe * $lanes_per_stripe + $slot}]
-    set y    [expr {$core_y + $pe_gap / 2 + $slot * ($pe_height + $pe_gap)}]
-    place_fixed [dict get $pes $lane] $left $y MY
-  }
+set column_height [expr {($group_count - 1) * $group_pitch + $group_height}]
+if {$column_height > $core_height} {
+  error [format "np_array_macros: column of %.2f um in a core of %.2f um" $column_height $core_height]
+}
 
-  # Dealt out over the four columns in row order, so each row pair spans all
-  # of them at the height of its PEs
-  set dealt [dict create 0 {} 1 {} 2 {} 3 {}]
-  set index 0
-  for {set pair 0} {$pair < $lanes_per_stripe / 2} {incr pair} {
-    foreach inst [lsort [dict get $banks [expr {$stripe * $lanes_per_stripe / 2 + $pair}]]] {
-      dict lappend dealt [expr {$index % 4}] $inst
-      incr index
-    }
-  }
-  set column 0
-  foreach offset [bank_columns [expr {$left + $pe_width + $channel}]] {
-    fill_columns [dict get $dealt $column] [list $offset]
-    incr column
-  }
+set column_x [expr {floor(($core_right - $group_width) / $track_step) * $track_step}]
+set column_y [on_step [expr {$core_y + ($core_height - $column_height) / 2}]]
+for {set group 0} {$group < $group_count} {incr group} {
+  set y [expr {$column_y + ($group_count - 1 - $group) * $group_pitch}]
+  place_fixed [dict get $groups $group] $column_x $y R0 -exact
 }
 
 # -----------------------------------------------------------------------------
-# Shared banks
+# Core register files
 # -----------------------------------------------------------------------------
 
-set shared_left [expr {$core_x + $middle * $stripe_width}]
-set by_height   [lsort -decreasing -integer -index 0 [lmap inst $shared {
+# Tallest first, dealt out over the columns so that each column holds about
+# the same height
+set by_height [lsort -decreasing -integer -index 0 [lmap inst $rams {
   list [[$inst getMaster] getHeight] $inst
 }]]
-fill_columns [lmap entry $by_height {lindex $entry 1}] [bank_columns $shared_left]
 
-puts [format "np_array_macros: %d PEs in %d stripes of %.2f um, %d row-pair banks, %d shared banks" \
-  $lane_count $stripes $stripe_width [llength [concat {*}[dict values $banks]]] [llength $shared]]
+set column_count 4
+set stacks       [dict create 0 {} 1 {} 2 {} 3 {}]
+set heights      [dict create 0 0.0 1 0.0 2 0.0 3 0.0]
+set widest       0.0
+foreach entry $by_height {
+  set inst   [lindex $entry 1]
+  set lowest 0
+  for {set column 1} {$column < $column_count} {incr column} {
+    if {[dict get $heights $column] < [dict get $heights $lowest]} {
+      set lowest $column
+    }
+  }
+  dict lappend stacks $lowest $inst
+  dict set heights $lowest [expr {[dict get $heights $lowest] + [to_um [[$inst getMaster] getHeight]]}]
+  set widest [expr {max($widest, [to_um [[$inst getMaster] getWidth]])}]
+}
+
+# Pins of R0 lie on the west edge, so each pair stands back to back with its
+# pin edges towards the channels on either side
+set left    [expr {$core_x + $channel}]
+set right   [expr {$left + $widest + $column_gap + $widest + $channel}]
+set columns [list \
+  [list $left R0] \
+  [list [expr {$left + $widest + $column_gap}] MY] \
+  [list $right R0] \
+  [list [expr {$right + $widest + $column_gap}] MY]]
+
+set stack_gap 2.0
+set middle    [expr {$column_y + $column_height / 2}]
+set ram_count 0
+for {set column 0} {$column < $column_count} {incr column} {
+  lassign [lindex $columns $column] x orientation
+  set stack [dict get $stacks $column]
+  set used  [expr {[dict get $heights $column] + $stack_gap * max(0, [llength $stack] - 1)}]
+  set y     [expr {$middle - $used / 2}]
+  foreach inst $stack {
+    set master [$inst getMaster]
+    set ram_x  $x
+    if {$orientation eq "MY"} {
+      set ram_x [expr {$x + $widest - [to_um [$master getWidth]]}]
+    }
+    place_fixed $inst $ram_x $y $orientation
+    set y [expr {$y + [to_um [$master getHeight]] + $stack_gap}]
+    incr ram_count
+  }
+}
+
+set ram_right [expr {$right + 2 * $widest + $column_gap + $channel}]
+if {$ram_count > 0 && $ram_right > $column_x} {
+  error [format "np_array_macros: register files reach %.2f um, the column starts at %.2f um" \
+    $ram_right $column_x]
+}
+
+puts [format "np_array_macros: %d groups of %.2f x %.2f um at x %.2f, pitch %.2f um, %d register files" \
+  $group_count $group_width $group_height $column_x $group_pitch $ram_count]
