@@ -154,18 +154,20 @@ endif
 # Node-plane store and message array
 # -----------------------------------------------------------------------------
 
-# The unit places the layout of the lane group as a hard block, in one column
-# at the east of the die with group 0 at the top, and its core in a strip to
-# the west, with the core's register files and every port at the middle height
-# of the column (np_array_macros.tcl, np_array_pins.tcl). A group stands
-# 460.8 um above the next, its height rounded up to a common multiple of the
-# routing pitches, so the pins of every group lie on the unit's tracks.
+# The unit places the layout of the lane group as a hard block, and the
+# columns of groups, the core's strip and its register files stand as
+# np_array_geometry.tcl and np_array_macros.tcl give them. Two groups stand in
+# one column east of the strip, with the ports on the west edge. Beside a
+# single column of eight groups, 3.7 mm tall, the reset and the clock tree
+# had to cross 1.9 mm from the port, so eight groups fold into two
+# half-columns on either side of the strip, with the ports as M7 pins over the
+# middle of the strip (np_array_pins.tcl).
 ifeq ($(DESIGN_NAME),dgv_np_array_flat)
-export DIE_AREA             = 0 0 425 3730
-export CORE_AREA            = 10 10 415 3720
+export DIE_AREA             = 0 0 634 1895
+export CORE_AREA            = 10 10 624 1885
 endif
 
-# The same column of two groups for the unit of 16 rows
+# The two-group column for the unit of 16 rows
 ifeq ($(DESIGN_NAME),dgv_np_array16_flat)
 export DIE_AREA             = 0 0 365 960
 export CORE_AREA            = 10 10 355 950
@@ -194,25 +196,22 @@ endif
 # The group carries its supply on M7 and routes no higher, and the unit's
 # supply straps run on M8 over it. With M9 as the top layer, detailed routing
 # of 16 rows left two minimum-step faults on M8 wires, so the unit's signals
-# stay on M7 and below, which the strip beside the column has room for.
+# stay on M7 and below, which the core strip has room for.
 ifneq ($(filter dgv_np_array_flat dgv_np_array16_flat,$(DESIGN_NAME)),)
 export MAX_ROUTING_LAYER    = M7
 export PRE_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/upper_layer_rc.tcl
 endif
 
 # The tree balances the core's registers against the group's own tree of
-# 446 to 504 ps at WC, and at 16 rows it reached them at up to 698 ps. With a
-# port latency of 450 ps the inputs missed hold at WC by up to 101 ps.
+# 446 to 504 ps at WC. It reached them at up to 698 ps at 16 rows, and at 505
+# to 967 ps at 64 rows, but at about 460 ps at BC. One port latency of 600 ps
+# splits the hold that the ports make up between the inputs at WC and the
+# outputs at BC. Repair met hold with 60 ps in hand before routing, and the
+# routed wires then took up to 93 ps of it at the outputs at BC, so repair
+# keeps 100 ps in hand.
 ifneq ($(filter dgv_np_array_flat dgv_np_array16_flat,$(DESIGN_NAME)),)
-export PORT_CLOCK_LATENCY   = 650
-endif
-
-# The same latency leaves the outputs 240 ps of hold to make up at BC, where
-# the tree reaches the registers at about 360 ps. Repair before routing met it
-# with no margin, and routed wires then left 25 ps of misses, so repair keeps
-# 60 ps in hand.
-ifneq ($(filter dgv_np_array_flat dgv_np_array16_flat,$(DESIGN_NAME)),)
-export HOLD_SLACK_MARGIN    = 60
+export PORT_CLOCK_LATENCY   = 600
+export HOLD_SLACK_MARGIN    = 100
 endif
 
 # -----------------------------------------------------------------------------

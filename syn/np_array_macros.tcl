@@ -2,30 +2,20 @@
 # np_array_macros.tcl  Lane groups and core register files of the store
 # =============================================================================
 
-# The lane groups stand in one column at the east edge of the core, group 0 at
-# the top, each on the group below it, so that south_out of one group meets
-# north_in of the next. Their chain pins face the strip to the west, which
-# holds the core's logic, its chains and its register files. The register
-# files stand in back-to-back column pairs at the middle height of the column,
-# so that every pin edge faces a channel.
+# The groups stand in the columns of np_array_geometry.tcl. The core's
+# register files stand in back-to-back column pairs in the strip between or
+# beside them, at the middle height of the column, so that every pin edge
+# faces a channel.
+
+source [file join [file dirname [info script]] np_array_geometry.tcl]
 
 set channel    19.0
 set column_gap 1.0
 
-# Group origins sit on a common multiple of every routing pitch, so the pins
-# of each group lie on the tracks of the unit
-set track_step 2.88
-
 set block [ord::get_db_block]
-set dbu   [$block getDbUnitsPerMicron]
-set core  [$block getCoreArea]
 
 proc to_um {value} {
-  return [expr {double($value) / $::dbu}]
-}
-
-proc on_step {value} {
-  return [expr {ceil($value / $::track_step - 1e-9) * $::track_step}]
+  return [np_to_um $value]
 }
 
 proc place_fixed {inst x y orientation args} {
@@ -66,28 +56,25 @@ for {set group 0} {$group < $group_count} {incr group} {
 }
 
 # -----------------------------------------------------------------------------
-# Column of groups
+# Columns of groups
 # -----------------------------------------------------------------------------
 
-set group_master [[dict get $groups 0] getMaster]
-set group_width  [to_um [$group_master getWidth]]
-set group_height [to_um [$group_master getHeight]]
-set group_pitch  [on_step $group_height]
-set core_x       [to_um [$core xMin]]
-set core_y       [to_um [$core yMin]]
-set core_right   [to_um [$core xMax]]
-set core_height  [to_um [$core dy]]
-
-set column_height [expr {($group_count - 1) * $group_pitch + $group_height}]
-if {$column_height > $core_height} {
-  error [format "np_array_macros: column of %.2f um in a core of %.2f um" $column_height $core_height]
+lassign [np_group_places $group_count] places strip group_width group_height group_pitch
+lassign $strip strip_left strip_bottom strip_right strip_top
+if {$strip_right - $strip_left < 2 * $channel} {
+  error [format "np_array_macros: strip of %.2f um between the groups" [expr {$strip_right - $strip_left}]]
 }
 
-set column_x [expr {floor(($core_right - $group_width) / $track_step) * $track_step}]
-set column_y [on_step [expr {$core_y + ($core_height - $column_height) / 2}]]
-for {set group 0} {$group < $group_count} {incr group} {
-  set y [expr {$column_y + ($group_count - 1 - $group) * $group_pitch}]
-  place_fixed [dict get $groups $group] $column_x $y R0 -exact
+set column_low  1e9
+set column_high -1e9
+dict for {group place} $places {
+  lassign $place x y orientation
+  if {$y < $strip_bottom || $y + $group_height > $strip_top} {
+    error [format "np_array_macros: group %d at y %.2f leaves the core" $group $y]
+  }
+  place_fixed [dict get $groups $group] $x $y $orientation -exact
+  set column_low  [expr {min($column_low, $y)}]
+  set column_high [expr {max($column_high, $y + $group_height)}]
 }
 
 # -----------------------------------------------------------------------------
@@ -118,8 +105,10 @@ foreach entry $by_height {
 }
 
 # Pins of R0 lie on the west edge, so each pair stands back to back with its
-# pin edges towards the channels on either side
-set left    [expr {$core_x + $channel}]
+# pin edges towards the channels on either side. The block is centred in the
+# strip, which leaves the chain pins of the groups room on both sides.
+set block_width [expr {4 * $widest + 2 * $column_gap + $channel}]
+set left        [expr {($strip_left + $strip_right - $block_width) / 2}]
 set right   [expr {$left + $widest + $column_gap + $widest + $channel}]
 set columns [list \
   [list $left R0] \
@@ -128,7 +117,7 @@ set columns [list \
   [list [expr {$right + $widest + $column_gap}] MY]]
 
 set stack_gap 2.0
-set middle    [expr {$column_y + $column_height / 2}]
+set middle    [expr {($column_low + $column_high) / 2}]
 set ram_count 0
 for {set column 0} {$column < $column_count} {incr column} {
   lassign [lindex $columns $column] x orientation
@@ -148,10 +137,10 @@ for {set column 0} {$column < $column_count} {incr column} {
 }
 
 set ram_right [expr {$right + 2 * $widest + $column_gap + $channel}]
-if {$ram_count > 0 && $ram_right > $column_x} {
-  error [format "np_array_macros: register files reach %.2f um, the column starts at %.2f um" \
-    $ram_right $column_x]
+if {$ram_count > 0 && ($left < $strip_left + $channel || $ram_right > $strip_right)} {
+  error [format "np_array_macros: register files reach %.2f um, the strip ends at %.2f um" \
+    $ram_right $strip_right]
 }
 
-puts [format "np_array_macros: %d groups of %.2f x %.2f um at x %.2f, pitch %.2f um, %d register files" \
-  $group_count $group_width $group_height $column_x $group_pitch $ram_count]
+puts [format "np_array_macros: %d groups of %.2f x %.2f um, pitch %.2f um, strip %.2f to %.2f um, %d register files" \
+  $group_count $group_width $group_height $group_pitch $strip_left $strip_right $ram_count]

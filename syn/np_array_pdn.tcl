@@ -3,12 +3,12 @@
 # =============================================================================
 
 # The core strip takes the grid of the register-file strategy (rails, M5 and
-# M6 straps) with M8 straps on top. The M8 straps run on over the column and
-# tie into the M7 supply straps that are the pins of each lane group.
-# Below M8 no strap is drawn over the column: M5 and M6 are kept out there
-# while the grid is built, because the gaps between groups carry the M5 pins
-# that join a group to its neighbours. The keep-outs join those of
-# pdn_keepout.tcl, so pdn_release.tcl removes them with the rest.
+# M6 straps) with M7 and M8 straps on top. The M8 straps run on over the
+# columns of groups and tie into the M7 supply straps that are the pins of
+# each lane group. Below M8 no strap is drawn over a column: M5 to M7 are
+# kept out there while the grid is built, because the gaps between groups
+# carry the M5 pins that join a group to its neighbours. The keep-outs join
+# those of pdn_keepout.tcl, so pdn_release.tcl removes them with the rest.
 
 add_global_connection -net VDD -inst_pattern {.*} -pin_pattern {^VDD$} -power
 add_global_connection -net VSS -inst_pattern {.*} -pin_pattern {^VSS$} -ground
@@ -31,22 +31,26 @@ if {[llength $groups] == 0} {
   error "np_array_pdn: no dgv_np_group block"
 }
 
-set first [[lindex $groups 0] getBBox]
-lassign [list [$first xMin] [$first yMin] [$first xMax] [$first yMax]] x_low y_low x_high y_high
+# One keep-out over each column of groups, which covers the gaps between them
+set columns [dict create]
 foreach inst $groups {
-  set box    [$inst getBBox]
-  set x_low  [expr {min($x_low, [$box xMin])}]
-  set y_low  [expr {min($y_low, [$box yMin])}]
-  set x_high [expr {max($x_high, [$box xMax])}]
-  set y_high [expr {max($y_high, [$box yMax])}]
+  set box [$inst getBBox]
+  set key [$box xMin]
+  if {![dict exists $columns $key]} {
+    dict set columns $key [list [$box xMin] [$box yMin] [$box xMax] [$box yMax]]
+  }
+  lassign [dict get $columns $key] x_low y_low x_high y_high
+  dict set columns $key [list $x_low [expr {min($y_low, [$box yMin])}] $x_high [expr {max($y_high, [$box yMax])}]]
 }
 
 if {![info exists ::pdn_keepouts]} {
   error "np_array_pdn: no keep-out list, pdn_keepout.tcl has not run"
 }
-foreach layer_name {M5 M6 M7} {
-  set layer [[ord::get_db_tech] findLayer $layer_name]
-  lappend ::pdn_keepouts [odb::dbObstruction_create $block $layer $x_low $y_low $x_high $y_high]
+dict for {key area} $columns {
+  foreach layer_name {M5 M6 M7} {
+    set layer [[ord::get_db_tech] findLayer $layer_name]
+    lappend ::pdn_keepouts [odb::dbObstruction_create $block $layer {*}$area]
+  }
 }
 
 # -----------------------------------------------------------------------------
