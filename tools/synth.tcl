@@ -20,7 +20,11 @@ read_lef {*}$lefs
 foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
   set_dont_use $pattern
 }
-set_design_rules -same_polarity
+set design_rules [list -same_polarity]
+if {[info exists env(SYNTH_KEEP_MACROS)] && $env(SYNTH_KEEP_MACROS) ne ""} {
+  lappend design_rules -keep_macros
+}
+set_design_rules {*}$design_rules
 
 # Large repeated units are built once, which keeps the whole design in memory
 if {[info exists env(SYNTH_KEEP)] && $env(SYNTH_KEEP) ne ""} {

@@ -58,6 +58,11 @@ SYNTH_KEEP_dgv_top := dgv_engine
 SYNTH_KEEP_dgv_np_array_flat   := dgv_np_chain
 SYNTH_KEEP_dgv_np_array16_flat := dgv_np_chain
 
+# At 16 rows eight register files of the seed window hold rows that the unit
+# lacks. Synthesis would drop them while the reference of the equivalence
+# check keeps them, and the check then finds them without a partner.
+SYNTH_KEEP_MACROS_dgv_np_array16_flat := yes
+
 # Hard blocks of a unit stay black boxes, timed by the slow corner model of
 # their own layout where one exists
 SYNTH_BLOCKS ?=
@@ -65,6 +70,7 @@ BLOCK_RESULTS = $(CURDIR)/build/pnr/$(1)/results/asap7/$(1)/base
 
 synth:
 	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_KEEP="$(SYNTH_KEEP_$(TOP))" SYNTH_BLOCKS="$(SYNTH_BLOCKS)" \
+	  SYNTH_KEEP_MACROS="$(SYNTH_KEEP_MACROS_$(TOP))" \
 	  SYNTH_BLOCK_LIBS="$(wildcard $(foreach block,$(SYNTH_BLOCKS),$(call BLOCK_RESULTS,$(block))/$(block)_WC.lib))" \
 	  tools/synth.sh $(TOP) $(FILELIST) build/synth/$(TOP) $(SYNTH_PARAMS)
 
