@@ -100,7 +100,10 @@ table gives the failing case, its severity, the fix, and the test or run that co
        layout needs goes on every lane, and the specification then states the new period.
      - engine tests bit-exact on all 64 rows at hop counts 1 and 2, with the zigzag period measured
        (engine_t8_l64, engine_t4_l128, engine_t32_l16 and those of Verification, section 4.6);
-       assertion in the store's checker that each north and south port carries the receiving lane's beat
+       assertion in the store's checker that each north and south port carries the receiving lane's beat;
+       in the layout the ports between groups meet setup at WC with 525 ps and hold at BC with
+       226 ps in the two-group column, and with 266 ps and 216 ps at 64 rows, where the two
+       half-columns join under the core (make pnr UNIT=dgv_np_array16_flat and UNIT=dgv_np_array_flat)
    * - R13
      - levels 2 to 4: the upper bits of row r's cost are kept in the RAM of row r + 32, 16 or 8. With
        groups of eight rows, lane 3 at level 2 reads row 35 in group 4, either over a one-cycle path
@@ -136,7 +139,9 @@ table gives the failing case, its severity, the fix, and the test or run that co
        the chain
      - engine tests at hop counts 1 and 2, among them engine_costbound_l128_t4_r21 and engine_heights_ns,
        whose store takes each tile command while the tile before drains; top_last_zigzag_abort;
-       assertion in the store's checker that no group output arrives while the store is idle
+       assertion in the store's checker that no group output arrives while the store is idle; synthesis
+       keeps each group's chains apart, and at ChainHops = 2 every chain input of every group meets setup
+       at WC with 650 ps or more at 64 rows (make pnr UNIT=dgv_np_array_flat)
    * - R16
      - seed expansion in the core forms 1,632 bits of initial messages on every beat, and each group
        needs its share on every beat of a seeded zigzag. An addressed bus cannot serve that, and a
@@ -146,7 +151,10 @@ table gives the failing case, its severity, the fix, and the test or run that co
        initial messages. A group has a budget of about 1,000 to 1,400 signal pins, and one group and then
        a column of two groups with the core are laid out before the full column.
      - make pnr of one lane group and of a two-group column; engine_tile_seeded, engine_seeded_hier,
-       top_hier_k2, top_half_res_hier and top_hier_max_cost, bit-exact
+       top_hier_k2, top_half_res_hier and top_hier_max_cost, bit-exact; the two-group column (make pnr
+       UNIT=dgv_np_array16_flat) routes with no DRC violation and no unrouted net, misses setup only at
+       the groups' rst_n pins and hold at two outputs (Known Issues, section 1), and make equiv
+       UNIT=dgv_np_array16_flat passes
    * - S1
      - L = 128, T = 4, front F = 7, even row: positions 2 and 6 share the odd parity bank and are both
        live, needing 256 words in a bank of 192

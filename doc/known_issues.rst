@@ -15,25 +15,31 @@ there at present.
 
    * - issue
      - reason
-   * - The node-plane store and message array do not route, alone or as one unit.
-     - Laid out alone, each stopped at global routing after two attempts in the release before (make pnr
-       UNIT=dgv_msg_array_flat and UNIT=dgv_nodeplane_flat), bound by the 17,500 nets that they share. They
-       are now also laid out as one unit, dgv_np_array_flat, with the 64 dgv_pe layouts as hard blocks in
-       eight stripes of eight lanes, each beside four columns that hold the 52 register files of its rows,
-       and the 34 register files that serve every row in the middle of a 1,282 by 492 µm die
-       (syn/np_array_macros.tcl). Synthesis gives 220,860 cells, 45,207 of them registers, and 450
-       register files, with +25 ps in the layout estimate. With M9 as the top layer the full unit missed
-       setup after clock tree synthesis at 16,506 endpoints (worst −3,762 ps, in the message banks'
-       lane_msg registers, which the stripes spread over 1.28 mm), and repair left −1,790 ps at 7,694
-       endpoints. That run did not end within this release. The same stripes at 16 rows
-       (dgv_np_array16_flat, 81,762 cells, 124 register files) were laid out twice. With M7 as the top
-       layer, global routing ended 15,454 tracks over the adjusted capacity, 12,507 of them on M6. With M9,
-       global routing left 1,333 tracks and detailed routing ended with 8,527 violations, 7,818 of them
-       minimum-step faults on M8, and unrouted nets, which is the best figure. No routed netlist exists
-       for make equiv, so the store's and array's own logic (banks, sequencer, beat decode, dgv_recip_rom)
-       is in no routed unit. The store and array are now rebuilt as eight lane groups beside a core
-       (design specification, section 4.8). The units named above were organized by function and have
-       been retired, and neither the lane group nor the unit in its new form has been laid out yet.
+   * - The node-plane store and message array miss setup at the reset pins of the lane groups, as a column
+       of two groups and at 64 rows.
+     - The unit places the layout of the lane group (make pnr UNIT=dgv_np_group) as a hard block beside a
+       strip that holds the core. Two groups stand in one column with the ports on the west edge
+       (dgv_np_array16_flat, 365 by 960 µm). Eight groups fold into two half-columns of four on either side
+       of the strip, with the ports as M7 pins over the middle of the strip (dgv_np_array_flat, 634 by
+       1,895 µm). Both route with no DRC violation and no unrouted net (make pnr UNIT=dgv_np_array16_flat
+       and UNIT=dgv_np_array_flat). rst_n runs unregistered from the unit's port to every group. It arrives
+       1,100 ps after the clock edge (port latency 600 ps and input delay 500 ps), and the group's timing
+       model asks for it 1,200 to 1,400 ps before the group's clock edge for its own reset fan-out, which
+       leaves the unit about 220 ps for its wires. At 16 rows the rst_n pins of the two groups miss setup
+       at WC by 211 and 207 ps, two outputs miss hold at BC by up to 13 ps against the single port latency,
+       and every other path meets. At 64 rows the rst_n pins of groups 0, 7 and 3 miss by 79, 52 and 21 ps,
+       two groups of registers in the core (the horizontal import's written counts and the cost write word)
+       miss by up to 56 ps, and eight outputs of the update count miss hold at BC by up to 20 ps. Every
+       chain input of every group meets setup with 650 ps or more at ChainHops = 2. make equiv
+       UNIT=dgv_np_array16_flat and UNIT=dgv_np_array_flat pass. The reset needs a register at the edge of each group, as every chain stream has. A
+       trial layout of the group made before it took its index as a port asked for rst_n 732 ps before its
+       clock, and the folded unit built from it met setup with 146 ps to spare and missed hold at BC by
+       33 ps (make pnr UNIT=dgv_np_array_flat on that trial layout). The first layout at 64 rows, with
+       eight groups in a single column 3.7 mm tall and the ports on its west edge, was stopped after clock
+       tree synthesis. There rst_n missed setup by 805 ps at the farthest group, and the clock tree reached its
+       sinks at 1,047 to 1,504 ps, so the inputs missed hold at 16,542 endpoints. That run also placed the
+       trial layout of the group. The store and array organized by function, which the lane groups replace,
+       did not route in the release before.
    * - The export stream holds 1,792 data flops at ChainHops = 2, 1,536 more than with a one-cycle read.
      - A drain word comes back 2 · ChainHops + 3 cycles after its grant, so the output buffer of the export
        stream holds 2 · ChainHops + 4 beats of 128 bits, and the north and south words, which are read in

@@ -138,13 +138,16 @@ with those constraints, and each routed netlist was proved equal to its RTL (`ma
 | dgv_engine_ctrl_flat | 14,023 | 0 | 1,702 | 13.2 % | +1,271 | +35 | +1,384 | +37 | 0 | 0 |
 | dgv_cost_flat | 146,849 | 96 | 44,429 | 37.4 % | +686 | +67 | +1,335 | +14 | 0 | 0 |
 
-The node-plane store and the message array do not route. Laid out alone (as two units, the store and
+The node-plane store and the message array do not meet timing. Laid out alone (as two units, the store and
 the array around 64 copies of the dgv_pe layout) each stopped at global routing in the release before.
 Laid out together as one unit, at full size (dgv_np_array_flat) and at a reduced 16 rows
 (dgv_np_array16_flat), they missed setup after clock tree synthesis at full size and ended detailed routing
 with 8,527 violations at 16 rows. Both were organized by function across all 64 rows. The store and array
-are now built as eight lane groups beside a core (doc/specification.rst, section 4.8), and neither the
-group nor the unit in that form has been laid out yet. The engine control's row is from its layout before
+are now built as eight lane groups beside a core (doc/specification.rst, section 4.8). In that form the
+unit routes with no DRC violation as a column of two groups and at 64 rows (`make pnr
+UNIT=dgv_np_array16_flat`, `UNIT=dgv_np_array_flat`), and its routed netlists pass `make equiv`, but both
+miss setup at the reset pins of the groups and hold at a few outputs. The engine control's row is from its
+layout before
 its command store was reduced to one copy, and that change has not been laid out. doc/known_issues.rst
 gives the figures of each attempt.
 
@@ -155,8 +158,8 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 ## Release status
 
 This is not release 1.0. The store and the message array are now built as lane groups beside a core, and
-every test of the store, the PEs, the engine and the top level passes bit-exact on that RTL, but neither a
-lane group nor the unit has been laid out, so their logic is in no routed layout. A lane group has 1,303
+every test of the store, the PEs, the engine and the top level passes bit-exact on that RTL, but the
+unit's layouts miss setup at the reset pins of the lane groups. A lane group has 1,303
 signal pins, within the budget of about 1,000 to 1,400 of the design specification. Nine mutant rows of the
 new unit are not killed. The cost channel routes clean again with this release's port timing. The whole
 design has not been synthesized again since the lane groups. doc/known_issues.rst lists each item with its
