@@ -203,8 +203,8 @@ export PRE_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/upper_layer_rc.tcl
 endif
 
 # The tree balances the core's registers against the group's own tree of
-# 446 to 504 ps at WC. It reached them at up to 698 ps at 16 rows, and at 505
-# to 967 ps at 64 rows, but at about 460 ps at BC. One port latency of 600 ps
+# 446 to 504 ps at WC. It reached them at up to 698 ps at 16 rows, and at 470
+# to 976 ps at 64 rows, but at about 460 ps at BC. One port latency of 600 ps
 # splits the hold that the ports make up between the inputs at WC and the
 # outputs at BC. Repair met hold with 60 ps in hand before routing, and the
 # routed wires then took up to 93 ps of it at the outputs at BC, so repair
