@@ -139,15 +139,22 @@ with those constraints, and each routed netlist was proved equal to its RTL (`ma
 | dgv_engine_ctrl_flat | 8,893 | 0 | 1,033 | 14.1 % | +1,221 | +54 | +1,361 | +21 | 0 | 0 |
 | dgv_cost_flat | 146,849 | 96 | 44,429 | 37.4 % | +686 | +67 | +1,335 | +14 | 0 | 0 |
 
-The node-plane store and the message array do not route. Laid out alone (as two units, the store and
-the array around 64 copies of the dgv_pe layout) each stopped at global routing in the release before.
-Laid out together as one unit, at full size (dgv_np_array_flat) and at a reduced 16 rows
-(dgv_np_array16_flat), they missed setup after clock tree synthesis at full size and ended detailed routing
-with 8,527 violations at 16 rows. Both were organized by function across all 64 rows. The store and array
-are now built as eight lane groups beside a core (doc/specification.rst, section 4.8). A lane group routes
-clean as a unit of its own (dgv_np_group above, with its eight dgv_pe layouts and 58 register files as
-macros on a die of 206 by 458.6 µm), but the unit in that form has not been laid out yet.
-doc/known_issues.rst gives the figures of each attempt.
+The store and the message array of an engine are built as eight lane groups beside a core
+(doc/specification.rst, section 4.8). A lane group routes clean as a unit of its own (dgv_np_group above,
+with its eight dgv_pe layouts and 58 register files as macros on a die of 206 by 458.6 µm). The unit of
+groups and core, with copies of that one group layout as hard blocks, routes with no DRC violation and no
+unrouted net as a column of two groups (`make pnr UNIT=dgv_np_array16_flat`) and at the full 64 rows in two
+half-columns of four groups around the core (`make pnr UNIT=dgv_np_array_flat`), and both routed netlists
+pass `make equiv`. Both miss timing, so they are not in the table. The table below gives their figures.
+
+| unit | cells | macros | area, µm² | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
+|---|---|---|---|---|---|---|---|---|---|
+| dgv_np_array16_flat (365 × 960 µm) | 89,888 | 26 | 203,347 | −210 | +56 | +696 | −13 | 0 | 0 |
+| dgv_np_array_flat (634 × 1,895 µm) | 157,373 | 32 | 777,963 | −79 | +29 | +750 | −20 | 0 | 0 |
+
+Setup misses at the reset pins of the groups, which the reset reaches unregistered from the unit's port,
+and hold at BC at a few outputs. Earlier layouts of the store and array, organized by function across all
+64 rows, did not route. doc/known_issues.rst gives the figures of each attempt.
 
 The table is printed by `make pnr-table` after `make pnr UNIT=<unit>`. The synthesized netlist of dgv_top
 runs a 64x32 block job bit-exact to the model (`make gate-sim`), and, started from unknown values, leaves
@@ -157,8 +164,8 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 
 This is not release 1.0. The store and the message array are now built as lane groups beside a core, and
 every test of the store, the PEs, the engine and the top level passes bit-exact on that RTL. A lane group
-routes clean as a unit of its own, but the unit has not been laid out, so the logic of the store's core is
-in no routed layout. A lane group has 1,303
+routes clean, and the unit of groups and core routes at 16 and 64 rows and is proved equal to its RTL, but
+its layouts miss setup at the reset pins of the lane groups and hold at a few outputs. A lane group has 1,303
 signal pins, within the budget of about 1,000 to 1,400 of the design specification. Nine mutant rows of the
 new unit are not killed. The cost channel routes clean again with this release's port timing. The whole
 design, synthesized on the lane groups, meets 400 MHz with 7 ps to spare. doc/known_issues.rst lists
