@@ -85,19 +85,21 @@ there at present.
        195 ps). Every unit met with that figure, but it is below their own trees. The cost channel's tree
        reaches its registers after 422 to 453 ps, and hold repair added 5,009 buffers to its layout (make
        pnr UNIT=dgv_cost_flat).
-   * - The whole design meets 400 MHz in synthesis with 7 ps to spare, and its latest paths join registers
-       of different lane groups.
-     - make synth (2,441,526 cells, 502,020 registers, 688,753 µm², 1,240 macros) meets the clock with +7 ps
-       before buffering and +8 ps in its layout estimate. The worst endpoint before buffering is the
-       scheduler's scratch layout sum total_pages_q[27], at the end of a 32-bit carry chain from its state
-       register. The latest path of the estimate (+8 ps) starts at the PE's sum_start register of lane 7 in
-       group 5, which synthesis has joined with the sum_start registers of other lanes, so that one register
-       drives 476 pins through two inverters in groups 2, 4 and 5. Likewise the seed unit's ramp_s3 register
-       of group 7 drives value_s4 in group 0 (+12 ps). A lane group laid out as a hard block keeps its own
-       registers, so these two paths do not exist in the unit's layout, but the whole-design figure rests on
-       them. The PE's norm sum register part_q, which missed by 11 ps in the release before, meets with 79 ps.
-       The PE's own layout meets with +635 ps at WC (make pnr UNIT=dgv_pe). No layout of the whole design
-       has been made, so the estimate is the only whole-design figure.
+   * - The whole design misses 400 MHz in synthesis before buffering by 29 ps, and its latest paths join
+       registers of different lane groups.
+     - make synth on the final RTL of this release (2,438,792 cells, 498,614 registers, 687,861 µm², 1,240
+       macros) meets the clock with +26 ps in its layout estimate, and misses it before buffering at four
+       endpoints of the register block's descriptor check (add_value[22] to [25], worst −29 ps), which
+       meets with +746 ps in the register block's own layout (make pnr UNIT=dgv_regs_flat). Runs of the
+       same design differ by some tens of ps. A run on the RTL before the shared stage and delay modules
+       missed by 93 ps before buffering at the store core's export-order count (export_current, from the
+       export buffer's tags through a 20-bit carry chain) with +19 ps in the estimate, and a run before
+       the lane group's shared exit bus met with +7 ps. The latest path of the estimate starts at the seed
+       unit's ramp_s3 register of group 7 and ends at value_s4 in group 5, because synthesis joins equal
+       registers of different groups, as it does with the PE's sum_start registers of several lanes. A
+       lane group laid out as a hard block keeps its own registers, so these paths do not exist in the
+       unit's layout, but the whole-design figure rests on them. No layout of the whole design has been
+       made, so the estimate is the only whole-design figure.
    * - The cost channel misses its rate at L = 16 on levels 1 and 2.
      - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
        each need a fresh fill bound by read latency (cost_rate_l16). At T = 32 it costs no utilization

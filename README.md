@@ -109,7 +109,7 @@ synthesis is unchanged.
 
 | unit | worst slack | measured by |
 |---|---|---|
-| whole design (2,441,526 cells, 502,020 registers, 688,753 µm², 1,240 macros) | +7 ps, +8 ps in the layout estimate (see doc/known_issues.rst) | `make synth` |
+| whole design (2,438,792 cells, 498,614 registers, 687,861 µm², 1,240 macros) | −29 ps before buffering at four endpoints of the register block, +26 ps in the layout estimate (see doc/known_issues.rst) | `make synth` |
 | register block / scheduler | +256 ps / +210 ps, +323 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` / `TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
 | engine control (5,033 cells) | +971 ps, +1,018 ps in the layout estimate | `make synth TOP=dgv_engine_ctrl_flat FILELIST=dv/unit/engine/engine_ctrl_flat.f` |
 | both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
@@ -168,5 +168,5 @@ routes clean, and the unit of groups and core routes at 16 and 64 rows and is pr
 its layouts miss setup at the reset pins of the lane groups and hold at a few outputs. A lane group has 1,303
 signal pins, within the budget of about 1,000 to 1,400 of the design specification. Nine mutant rows of the
 new unit are not killed. The cost channel routes clean again with this release's port timing. The whole
-design, synthesized on the lane groups, meets 400 MHz with 7 ps to spare. doc/known_issues.rst lists
+design, synthesized on the lane groups, meets 400 MHz in the layout estimate with 26 ps to spare. doc/known_issues.rst lists
 each item with its figures. No data corruption or hang is known.
