@@ -18,7 +18,7 @@ jobs=${FORMAL_JOBS:-$(nproc)}
 limit=${FORMAL_TIMEOUT:-1200}
 
 # A proof that cannot run fails
-for tool in sby yosys yosys-smtbmc bitwuzla yosys-abc timeout; do
+for tool in sby yosys yosys-smtbmc bitwuzla yices-smt2 yosys-abc timeout; do
   if ! command -v "$tool" > /dev/null; then
     echo "formal: FAILED, $tool not found"
     exit 1
