@@ -133,14 +133,16 @@ there at present.
        714 s when run again on the same commit at a load average of about 5 (make formal), and all 19 runs
        passed in 1,395 s in a second CI run at a load average of 10 to 13, whose later steps had not ended
        when this release was landed.
-   * - The write DMA's W stream and beat buffer rules are proved only 12 cycles from reset.
-     - Its AW and table rules, response order, B routing and response accounting are unbounded by
-       k-induction (dma_write_proof, dma_write_order, dma_write_routing, dma_write_response). The W stream
-       rules with their invariants (a_w_state, a_w_open, a_w_token_place, a_beat_count), which the write
-       DMA checker also states in simulation, did not close by k-induction at a depth of 2 in runs of 12
-       to 21 minutes at a load average of about 20, so dma_write_stream stays a bounded proof at a depth of
-       12 (make formal). The invariants that only the harness states (i_write_open, i_write_lengths,
-       i_write_beats) describe the harness's own environment and are not checked in simulation.
+   * - The write DMA's beat buffer accounting and no-gap rule are proved only 12 cycles from reset.
+     - Its AW and table rules, response order, B routing, response accounting and W stream rules are
+       unbounded by k-induction (dma_write_proof, dma_write_order, dma_write_routing, dma_write_response,
+       dma_write_bursts). The rules a_beat_count, i_write_beats and a_w_no_gap are checked only by
+       dma_write_stream, a bounded proof at a depth of 12 (make formal). ABC's PDR and k-induction at
+       depths of 2 and 3, with harness lemmas on the beats of each client's unstarted table entries, did not
+       decide dma_write_stream in five runs of up to 20 minutes at a load average of 8 to 23
+       (doc/verification.rst, section 7.1).
+       The invariants that only the harness states (i_write_open, i_write_lengths, i_write_beats) describe
+       the harness's own environment and are not checked in simulation.
    * - The scheduler proofs are bounded at 32 to 64 cycles.
      - Two attempts at an unbounded job-length proof did not close (doc/verification.rst, section 7.3). A
        k-induction of sched_timing at a depth of 52 with walk, tag and idle lemmas was stopped after 10

@@ -994,8 +994,9 @@ The runs and their last results are listed below, and dv/formal/proofs.list give
 proof has a cover run beside it, which must reach each cover statement of the unit's checkers within its
 depth, so that a proof cannot pass because its assumptions exclude the interesting behaviour. A bounded proof
 covers every behaviour of the given number of cycles after reset. Every run uses SymbiYosys's smtbmc engine
-with the Bitwuzla solver, except arb_rr_proof, which uses ABC's PDR. The times are wall-clock and processor
-seconds on an eight-core machine shared with other jobs, so the processor time is the figure to plan with.
+with the Bitwuzla solver, except arb_rr_proof, which uses ABC's PDR, and dma_write_bursts, which uses the
+Yices solver. The times are wall-clock and processor seconds on an eight-core machine shared with other jobs,
+so the processor time is the figure to plan with.
 The last column names the make command that measured them:
 
 - A: make formal FORMAL_JOBS=2, the whole list as it stood before the write DMA invariants;
@@ -1003,7 +1004,8 @@ The last column names the make command that measured them:
   average of about 20;
 - C: make formal PROOF="dma_write_proof dma_write_response dma_write_cover" FORMAL_JOBS=2, at a load
   average of about 20, whose dma_write_proof was stopped when the run was split as below;
-- D: make formal PROOF="dma_write_stream dma_write_proof" FORMAL_JOBS=2, at a load average of about 20.
+- D: make formal PROOF="dma_write_stream dma_write_proof" FORMAL_JOBS=2, at a load average of about 20;
+- E: make formal PROOF=dma_write_bursts, at a load average of about 12.
 
 ==================  =============  ======================  ================  =====  ======  =======  ======  ========
 run                 unit           mode                    engine            depth  result  wall, s  cpu, s  measured
@@ -1016,6 +1018,7 @@ sched_timing        dgv_sched      bounded                 smtbmc bitwuzla   52 
 sched_faults        dgv_sched      bounded                 smtbmc bitwuzla   32     pass    196      92      A
 sched_cover         dgv_sched      cover, no trace         smtbmc bitwuzla   70     pass    215      106     A
 dma_write_stream    dgv_wdma       bounded                 smtbmc bitwuzla   12     pass    615      226     D
+dma_write_bursts    dgv_wdma       unbounded, k-induction  smtbmc yices      2      pass    201      199     E
 dma_write_proof     dgv_wdma       unbounded, k-induction  smtbmc bitwuzla   2      pass    80       21      D
 dma_write_order     dgv_wdma       unbounded, k-induction  smtbmc bitwuzla   2      pass    840      250     B
 dma_write_response  dgv_wdma       unbounded, k-induction  smtbmc bitwuzla   2      pass    32       10      C
@@ -1034,21 +1037,60 @@ fifo_cover          dgv_fifo       cover                   smtbmc bitwuzla   12 
 
 Run A passed all 19 runs of its list in 16 min 48 s of wall-clock time and 1,281 s of processor time. The
 longest run, sched_tiles, took 327 s of processor time, and regs_cover, which spends most of its time writing
-the traces of its reached covers, took 299 s. Runs B and C, on the present tree, took 486 s of processor
-time for their nine finished runs, and run D 247 s for its two. Of these the longest, dma_write_order, took
-250 s. Run A was not repeated on the present tree, whose list holds 22 runs, so the whole step has no figure
-of its own. The DMA proofs changed since run A in their harness and checkers, and run A's figures for them
-(dma_read_proof 54 s, dma_hazard_proof 24 s, dma_write_cover 10 s of processor time) were taken at a lower
-load than runs B to D.
+the traces of its reached covers, took 299 s. Runs B and C, on the present tree, took 486 s of processor time
+for their nine finished runs, run D 247 s for its two, and run E 199 s for its one. Of these the longest,
+dma_write_order, took 250 s. Run A was not repeated on the present tree, whose list holds 23 runs, so the
+whole step has no figure of its own. The DMA proofs changed since run A in their harness and checkers, and run
+A's figures for them (dma_read_proof 54 s, dma_hazard_proof 24 s, dma_write_cover 10 s of processor time) were
+taken at a lower load than runs B to D.
 
 The FIFO, arbiter, register, read DMA and hazard proofs cover every reachable state, and so do the write
-DMA's AW and table rules, response order, B routing and response accounting (dma_write_proof,
-dma_write_order, dma_write_routing and dma_write_response). The register and DMA proofs close by k-induction
-at depths of 2 to 4, with the invariants of section 7.7. The write DMA's W stream and beat buffer rules (dma_write_stream) and the
-scheduler proofs are bounded at the depths given, and a bounded proof covers only the behaviours of that many
-cycles after reset. The W stream rules with their invariants did not close by k-induction at a depth of 2,
-alone or with the AW and table rules, in runs of 12 to 21 minutes at a load average of about 20, so
-dma_write_stream checks them within 12 cycles. The scheduler's attempts are described in section 7.3.
+DMA's AW and table rules, response order, B routing, response accounting and W stream rules (dma_write_proof,
+dma_write_order, dma_write_routing, dma_write_response and dma_write_bursts). The register and DMA proofs
+close by k-induction at depths of 2 to 4, with the invariants of section 7.7. dma_write_bursts proves every
+rule of dma_write_stream except the beat buffer accounting (a_beat_count and i_write_beats) and a_w_no_gap,
+whose induction step needs that accounting. Those three and the scheduler proofs are bounded at the depths
+given, and a bounded proof covers only the behaviours of that many cycles after reset. dma_write_stream checks
+all of the W stream and beat buffer rules together within 12 cycles. The scheduler's attempts are described
+in section 7.3.
+
+The attempts at an unbounded proof of the whole of dma_write_stream are listed below. Two earlier runs by
+k-induction at a depth of 2 with Bitwuzla, of 12 to 21 minutes at a load average of about 20, did not close
+either. Each attempt below ran alone with make formal PROOF=dma_write_stream and the task changed as given, at
+a load average of 8 to 23, and every one ended at the limit of 1,200 s or was stopped before it, undecided.
+From the second attempt on, the read DMA is cut from the model, which only frees the hazard inputs of the
+write DMA.
+
+=======  ============  =====  ================================================  =======  =============================
+attempt  engine        depth  lemmas added                                      wall, s  where it stopped
+=======  ============  =====  ================================================  =======  =============================
+1        abc pdr       -      none                                              1,200    43 of the 67 assertions
+                                                                                         proved, among them the FIFO
+                                                                                         flag, count and handshake
+                                                                                         rules and the reset rules,
+                                                                                         with every table, W stream,
+                                                                                         beat and harness invariant
+                                                                                         open
+2        smtbmc yices  2      none                                              1,200    base case passed, induction
+                                                                                         step undecided
+3        smtbmc yices  2      the beats of each client's unstarted table        840      stopped, induction step
+                              entries are its burst length times their number            undecided
+4        smtbmc yices  2      running sums of each client's unstarted table     1,200    induction step undecided
+                              beats below every slot, the beat count against
+                              them, and bounds of 16 on the beat counts
+5        smtbmc yices  3      those of attempt 4                                900      stopped, induction step
+                                                                                         undecided
+=======  ============  =====  ================================================  =======  =============================
+
+The lemmas of attempts 3 to 5 were harness assertions about its own environment, in which every request of a
+client has the client's length, and they are not kept. Runs of the same task with rules taken out, started
+with sby alone under limits of 5 to 15 minutes, show where the difficulty lies. Without a_beat_count,
+i_write_beats and a_w_no_gap the task closes at a depth of 2 in 237 s of wall-clock time and 209 s of
+processor time, and this is dma_write_bursts. With a_beat_count and i_write_beats put back it was undecided
+after 6 minutes. The beat rules alone, without the tracked-burst rules, were undecided after 10 minutes both
+with the lemma of attempt 3 and one for the whole beat count, and with the running sums of attempt 4. Without
+a_beat_count the induction step fails within seconds, because the count of complete requests in a beat buffer
+(complete_q) can then wrap, so i_write_beats needs the bound that a_beat_count gives.
 
 7.2 Properties
 --------------
@@ -1086,6 +1128,8 @@ dma_write       AW held and stable, AW fields and page, no AW over a waiting rea
                 and the table, range and buffer invariants of section 7.7
 dma_write       W held and stable, W beats of each burst matching AWLEN, no W gap within a burst, idle, and
 (stream)        the W stream and beat invariants of section 7.7
+dma_write       the rules of dma_write (stream) except a_beat_count, i_write_beats and a_w_no_gap
+(bursts)
 dma_write       responses to each client in its request order and one for each request (a_done_expected,
 (order)         a_token_open, a_token_done), with the write table invariants as lemmas
 dma_write       B routing and error (a_done_delivered, a_done_source, a_error_raised, a_error_source), whose
