@@ -1073,12 +1073,12 @@ attempt  engine        depth  lemmas added                                      
                                                                                          open
 2        smtbmc yices  2      none                                              1,200    base case passed, induction
                                                                                          step undecided
-3        smtbmc yices  2      the beats of each client's unstarted table        840      stopped, induction step
+3        smtbmc yices  2      the beats of each client's unstarted table        823      stopped, induction step
                               entries are its burst length times their number            undecided
 4        smtbmc yices  2      running sums of each client's unstarted table     1,200    induction step undecided
                               beats below every slot, the beat count against
                               them, and bounds of 16 on the beat counts
-5        smtbmc yices  3      those of attempt 4                                900      stopped, induction step
+5        smtbmc yices  3      those of attempt 4                                909      stopped, induction step
                                                                                          undecided
 =======  ============  =====  ================================================  =======  =============================
 
