@@ -1916,6 +1916,13 @@ make framerate-team-sim                 passed, 12,458,604 cycles,    1 h 21 min
                                         maps bit-exact
 ======================================  ============================  ============  =======  ==========
 
+The runs above were made on the RTL before the lane group's shared exit bus, its index port and the
+store's shared stage and delay modules. On the final RTL of this release make synth (three threads, 539 s
+wall, 924 s of processor time, 13.3 GB) gives 2,438,792 cells and misses the clock before buffering by
+29 ps at four endpoints of the register block, with +26 ps in the layout estimate, and make gate-sim
+(bit-exact in 5,473 cycles) and make gate-reset pass on its netlist. make framerate-team-sim was not run
+again on the final RTL. top_util_hier gives 87.94 % on it.
+
 The memory of the 1280x800 job was read from the process list while it ran. make gate-sim and make
 gate-reset read the netlist of make synth, so a change of the RTL needs all three, about 18 minutes in all
 at this load.
