@@ -812,6 +812,87 @@ module tb_nodeplane;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Idle bit of one group held low
+  // ---------------------------------------------------------------------------
+  // With +idle_hold the exit idle bit of group HeldGroup is forced low at
+  // every tile end and flush, and released once the sequencer has waited on
+  // it for idle_hold cycles with its drain count run out. The store ANDs the
+  // idle bits of all groups, so it must neither report done nor return to
+  // idle while the bit is held. The force starts only after the store has
+  // been busy for a round trip, because the array checker sees the groups'
+  // idle bits against the store's idle flag delayed by that much.
+  localparam int HeldGroup = 5;
+  localparam int HoldSettle = 2 * Lag + 2;
+
+  int idle_hold;
+  bit idle_held;
+  int idle_held_cycle;
+  int idle_holds;
+  int idle_holds_ended;
+
+  function automatic bit store_draining();
+    return (u_dut.u_core.u_seq.state.name() == "StateWait"
+            || u_dut.u_core.u_seq.state.name() == "StateFlush")
+        && (u_dut.u_core.u_seq.drain == '0);
+  endfunction
+
+  initial begin
+    int busy;
+    int waited;
+    int since;
+    if (!$value$plusargs("idle_hold=%d", idle_hold)) begin
+      idle_hold = 0;
+    end
+    idle_held = 0;
+    if (idle_hold > 0) begin
+      busy = 0;
+      forever begin
+        @(negedge clk);
+        busy = (rst_n && !tile_if.idle) ? busy + 1 : 0;
+        if (busy < HoldSettle) begin
+          continue;
+        end
+
+        force u_dut.group_idle[HeldGroup] = 1'b0;
+        idle_held       = 1;
+        idle_held_cycle = now_cycle;
+        waited          = 0;
+        while (waited < idle_hold && rst_n) begin
+          @(negedge clk);
+          waited = store_draining() ? waited + 1 : 0;
+        end
+        release u_dut.group_idle[HeldGroup];
+        idle_held = 0;
+        idle_holds++;
+
+        // The held end follows once the released bit has come back
+        since = 0;
+        while (store_draining() && since <= HoldSettle) begin
+          @(negedge clk);
+          since++;
+        end
+        if (!store_draining()) begin
+          idle_holds_ended++;
+        end
+        busy = 0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (idle_held && rst_n && now_cycle >= idle_held_cycle + HoldSettle) begin
+      if (tile_if.done) begin
+        fail($sformatf("cycle %0d: done while group %0d holds its idle bit low", now_cycle,
+                       HeldGroup));
+      end
+      if (tile_if.idle) begin
+        fail($sformatf("cycle %0d: store idle while group %0d holds its idle bit low", now_cycle,
+                       HeldGroup));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
   initial begin
@@ -902,6 +983,13 @@ module tb_nodeplane;
 
     $display("macros: %0d message, %0d cost, %0d norm, %0d other", message_macros, cost_macros,
              norm_macros, other_macros);
+    if (idle_hold > 0) begin
+      $display("idle holds: %0d of group %0d, %0d ended by the release", idle_holds, HeldGroup,
+               idle_holds_ended);
+      if (idle_holds_ended == 0) begin
+        fail("no tile end or flush waited on the held idle bit");
+      end
+    end
     repeat (20) @(negedge clk);
     if (errors != 0 || tiles_run < expected_tiles) begin
       $display("TEST FAILED");
@@ -911,11 +999,15 @@ module tb_nodeplane;
     $finish;
   end
 
-  // Cycle watchdog
+  // Cycle watchdog, WatchdogCycles unless +watchdog gives a count
   initial begin
-    repeat (WatchdogCycles) @(posedge clk);
+    int watchdog_cycles;
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) begin
+      watchdog_cycles = WatchdogCycles;
+    end
+    repeat (watchdog_cycles) @(posedge clk);
     $display("TEST FAILED");
-    $fatal(1, "watchdog expired after %0d cycles", WatchdogCycles);
+    $fatal(1, "watchdog expired after %0d cycles", watchdog_cycles);
   end
 
 endmodule
