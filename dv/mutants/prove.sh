@@ -73,11 +73,12 @@ write_list "$root/$work/gate" > "$work/gate.f"
 # Proof
 # -----------------------------------------------------------------------------
 
-# Anything but a proof of every partition fails, an unknown result included
+# Anything but a proof of every partition fails, an unknown result included.
+# PROVE_JOBS partitions of a setup are proved at once, one when it is unset.
 status=0
 for config in "${configs[@]}"; do
   name=$(basename "$config" .eqy | tr -c 'A-Za-z0-9_\n' '_')
-  if (cd "$work" && eqy -f -d "$name" "$root/$config" > "$name.log" 2>&1) \
+  if (cd "$work" && eqy ${PROVE_JOBS:+-j "$PROVE_JOBS"} -f -d "$name" "$root/$config" > "$name.log" 2>&1) \
       && [ -f "$work/$name/PASS" ]; then
     echo "prove: row $id, $config proved ($(grep -c 'Proved equivalence' "$work/$name.log") partitions)"
   else
