@@ -814,15 +814,23 @@ module tb_nodeplane;
   // ---------------------------------------------------------------------------
   // Idle bit of one group held low
   // ---------------------------------------------------------------------------
-  // With +idle_hold the exit idle bit of group HeldGroup is forced low at
-  // every tile end and flush, and released once the sequencer has waited on
-  // it for idle_hold cycles with its drain count run out. The store ANDs the
-  // idle bits of all groups, so it must neither report done nor return to
-  // idle while the bit is held. The force starts only after the store has
-  // been busy for a round trip, because the array checker sees the groups'
-  // idle bits against the store's idle flag delayed by that much.
+  // With +idle_hold the idle bit of group HeldGroup is forced low where it
+  // reaches the core, once the store has been busy for HoldSettle cycles, and
+  // released when the sequencer has waited on it for idle_hold cycles in its
+  // wait or flush state with the drain count run out. The core ANDs the idle
+  // bits of all groups, so the store must neither report done nor return to
+  // idle while the bit is held.
   localparam int HeldGroup = 5;
   localparam int HoldSettle = 2 * Lag + 2;
+  localparam logic [dgv_np_pkg::NumGroups-1:0] HeldMask = 1 << HeldGroup;
+
+  // The force takes the whole vector, because a bit of a variable cannot be
+  // forced alone
+  logic [dgv_np_pkg::NumGroups-1:0] returned_idle;
+
+  for (genvar g = 0; g < dgv_np_pkg::NumGroups; g++) begin : g_returned_idle
+    assign returned_idle[g] = u_dut.flags_back[g].idle;
+  end
 
   int idle_hold;
   bit idle_held;
@@ -853,7 +861,7 @@ module tb_nodeplane;
           continue;
         end
 
-        force u_dut.group_idle[HeldGroup] = 1'b0;
+        force u_dut.group_idle = returned_idle & ~HeldMask;
         idle_held       = 1;
         idle_held_cycle = now_cycle;
         waited          = 0;
@@ -861,7 +869,7 @@ module tb_nodeplane;
           @(negedge clk);
           waited = store_draining() ? waited + 1 : 0;
         end
-        release u_dut.group_idle[HeldGroup];
+        release u_dut.group_idle;
         idle_held = 0;
         idle_holds++;
 
