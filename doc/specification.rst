@@ -422,6 +422,9 @@ the two neighbours of the winner in either pass direction. Finished nodes are qu
 cycle by the pipelined divider. Nodes finish two columns at a time, so results are gathered in a
 double-buffered transpose store and written as row chunks with byte strobes.
 
+Every belief beat of a zigzag carries the zigzag fields (info on dgv_belief_if) of its first beat.
+dgv_np_array_checker asserts it (a_belief_info_held).
+
 Beliefs are never held back, so a queue slot must be free whenever the beliefs of a zigzag with final nodes
 end. The queue has four slots, and selection lends each one to the store's sequencer as a credit on
 dgv_belief_if. The sequencer launches a zigzag whose final_node flags are not all clear only while it holds a

@@ -53,7 +53,13 @@ module dgv_np_array_checker
 
     // Results returning from the groups
     input logic [Groups-1:0] result_norm_valid,
-    input logic [Groups-1:0] belief_valid
+    input logic [Groups-1:0] belief_valid,
+
+    // Belief stream to selection
+    input logic       out_belief_valid,
+    input logic       out_belief_first,
+    input logic       out_belief_last,
+    input node_info_t out_belief_info
 );
 
   localparam int Lag = ChainHops + 1;
@@ -309,6 +315,35 @@ module dgv_np_array_checker
   assert property (idle |-> group_busy == '0)
   else $error("a group was busy while the store was idle");
 
+  // ---------------------------------------------------------------------------
+  // Zigzag fields of the beliefs
+  // ---------------------------------------------------------------------------
+  // The fields belong to the zigzag, so every belief beat carries those of
+  // the zigzag's first beat
+  node_info_t zigzag_info;
+  logic       zigzag_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zigzag_open <= 1'b0;
+    end else if (out_belief_valid && out_belief_first) begin
+      zigzag_open <= !out_belief_last;
+    end else if (out_belief_valid && out_belief_last) begin
+      zigzag_open <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_belief_valid && out_belief_first) begin
+      zigzag_info <= out_belief_info;
+    end
+  end
+
+  a_belief_info_held :
+  assert property (out_belief_valid && !out_belief_first && zigzag_open
+                   |-> out_belief_info == zigzag_info)
+  else $error("belief zigzag fields changed within a zigzag");
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
@@ -350,5 +385,9 @@ bind dgv_np_array dgv_np_array_checker #(
     .exp_data         (bnd.exp_data),
     .exp_last         (bnd.exp_last),
     .result_norm_valid(flags_result_norm_valid),
-    .belief_valid     (flags_belief_valid)
+    .belief_valid     (flags_belief_valid),
+    .out_belief_valid (belief.valid),
+    .out_belief_first (belief.first),
+    .out_belief_last  (belief.last),
+    .out_belief_info  (belief.info)
 );
