@@ -51,15 +51,18 @@ there at present.
    * - The norm ring takes 16 register files per engine, two in each group.
      - Each group keeps the ring of its own four row pairs, two words of 128 bits for each of the 33
        diagonals, which fills two register files of 128 words but holds only 66 of them.
-   * - Nine of the 16 mutant rows of the lane group and the store's core are not killed, so they do not run in CI.
-     - Rows 75 to 90 of dv/mutants/mutants.tsv were drawn over dgv_np_group and dgv_np_core and committed
-       before they ran. Rows 76 to 80, 84 and 90 are killed. Rows 75, 81 and 82 change values that no lane
-       reads (copy writes after the last read, outer values of edges marked zero, the north copy of an inner
-       group), and their proofs with make prove were stopped undecided. Rows 83 and 88 survive every
-       nodeplane and engine test tried on them. Rows 85 to 87 and 89 stall the export order and reach the
-       runner's 300 s wall-clock limit before a testbench's cycle watchdog, which is no kill. The rows carry
-       the unit np_array, which is not in dv/mutants/ci_units.list until each of them is killed by a named
-       test or proved equivalent. The rows of the store's other modules (unit nodeplane) still run in CI.
+   * - Three of the 16 mutant rows of the lane group and the store's core are neither killed nor proved
+       equivalent, so the unit np_array does not run in CI.
+     - Rows 75, 81 and 82 of dv/mutants/mutants.tsv change values that no lane reads (copy writes in cycles
+       without a write-back beat, outer values of lane edges that carry zero, the north copy of an inner
+       group). Row 75 changes the contents of the border copy RAM at addresses that the next first pass
+       rewrites before they are read, and row 81 changes the second-pass inputs of PE edges whose results are
+       never stored or read and the belief word of beats with belief_valid low. Neither is equivalent at
+       the group's ports, so the equivalence setups of dv/mutants/eqy cannot prove them, and no test can
+       read values that the design specification leaves undefined. Row 82 was proved equivalent for the
+       group at first row 8 only (doc/verification.rst, section 6.2). The other 13 rows are killed by named
+       tests (make mutants MUTANT=id). np_array joins dv/mutants/ci_units.list once every row is killed or
+       proved. The rows of the store's other modules (unit nodeplane) run in CI.
    * - The port timing takes one clock latency at both corners.
      - syn/dgv_top.sdc times every port against a virtual clock whose source latency stands for the tree of
        the neighbouring unit, and gives the unit's own clock the same ideal latency before clock tree

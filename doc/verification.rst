@@ -213,6 +213,8 @@ and the behavioural PE sees the lanes of all groups through one dgv_pe_if. The s
 dgv_np_array through dgv_np_array_checker, which delays the core's signals by ChainHops + 1 cycles to the
 groups' time. The same checker asserts that adjacent groups hold the same beat at stage 4 and at the
 write-back, that no group result reaches the core while the store is idle, and that no group is busy then.
+It also asserts that every belief beat carries the zigzag fields of its zigzag's first beat
+(a_belief_info_held).
 
 The export scenario of the nodeplane testbench (+scenario=export) runs tiles of a tile-based job that have
 neighbours. It holds inner tiles, tiles on the edges and corners of their level, tiles of levels 0 to 4, last
@@ -258,6 +260,26 @@ nodeplane_export_flush_t4_l16  4     16    2     10 %    0          none        
 =============================  ====  ====  ====  ======  =========  ============  ============
 
 The scenario has no seeded tile. The engine suite checks seeded tiles against the model.
+
+The testbench's cycle watchdog ends a run after 4,000,000 cycles unless +watchdog=N gives another count.
+nodeplane_export_watchdog_t4_l16 is nodeplane_export_done_t4_l16 with a watchdog of 150,000 cycles, about
+2.4 times the 61,600 cycles of that test, so that a store whose export order stalls is stopped by the
+watchdog within seconds.
+
+The store reports idle, and a tile or a flush ends, only when every group has returned its idle bit
+(design specification, section 4.8.4). With +idle_hold=N the testbench forces the idle bit of group 5, as it
+reaches the core from the return chain, low once the store has been busy for 2 · ChainHops + 4 cycles. It
+releases the bit when the sequencer has waited on it for N cycles in its wait or flush state with the drain
+count run out. While the bit is held, the store must neither pulse done nor return to idle, and the run
+fails unless at least one held tile end or flush ends after the release. The tests are listed below.
+
+=================================  ==========================================  ==========  ==========
+test                               scenario                                    hold        held ends
+=================================  ==========================================  ==========  ==========
+nodeplane_idle_hold_t8_l32         flush, T = 8, L = 32, 10 % pauses           300 cycles  4
+nodeplane_idle_hold_export_t4_l16  export with +flush_export, T = 4, L = 16,   300 cycles  16
+                                   OV = 2
+=================================  ==========================================  ==========  ==========
 
 4.3 Errors and aborts with both engines holding tiles
 -----------------------------------------------------
@@ -405,6 +427,11 @@ when the define is absent, passes it to dgv_engine and prints it at the start. d
 is tb_engine.f with the define set to 1. The eight tests above and engine_t4_l128, engine_tile_seeded and
 engine_export_flush also run from that list, each under its own name with _hops1 added, so the store is
 checked bit-exact at one hop and at the layout's two hops between its core and its lane groups.
+dv/unit/engine/engine_hops16.f sets the define to 16, the specification's limit, and engine_t32_l16_hops16
+runs engine_t32_l16 from it. There the round trip of 34 cycles is longer than a zigzag's first pass at
+L = 16 plus the five-cycle gap, so the beliefs of a zigzag are still returning when the sequencer has
+taken the zigzag fields of the next one. Its build took 822 s of CPU time and the test 11 s, with the test
+run alone on two job slots (make test SUITE=engine TEST=engine_t32_l16_hops16 JOBS=2).
 
 The top-level test is listed below.
 
@@ -892,12 +919,12 @@ selection files. The constant operator passes over constants inside brackets and
 changed part-select bound or cast width fails the width check.
 
 make mutants [MUTANT=id] runs rows and records their results, and make prove MUTANT=id (dv/mutants/prove.sh,
-an equivalence proof by eqy with one setup per module in dv/mutants/eqy) marks a survivor equivalent. Where a
-later test of the unit kills a survivor of its drawn test, a comment line of the table names that test, and
-the row runs it. A build error or a wall-clock time-out is never a kill, but the testbench's cycle watchdog
-is. A unit's rows join CI (dv/mutants/ci_units.list) once every one of them that builds is killed or proved
-equivalent, and make mutants-ci then runs the killed rows of those units and fails unless each is killed
-again.
+an equivalence proof by eqy with one setup per module or parameter set in dv/mutants/eqy) marks a survivor
+equivalent. PROVE_JOBS=N lets the proof run N partitions at once. Where a later test of the unit kills a
+survivor of its drawn test, a comment line of the table names that test, and the row runs it. A build error
+or a wall-clock time-out is never a kill, but the testbench's cycle watchdog is. A unit's rows join CI
+(dv/mutants/ci_units.list) once every one of them that builds is killed or proved equivalent, and make
+mutants-ci then runs the killed rows of those units and fails unless each is killed again.
 
 The table below gives the state of each unit after make mutants and make prove. Rows 15 and 33 are waived as
 equivalent without a proof. In row 15, update_count is cleared in the idle state before any job can start.
@@ -917,7 +944,7 @@ nodeplane  dgv_np_*                                    4     3       0       1  
 pe         dgv_pe                                      10    8       0       0       0         2      yes
 select     dgv_select*                                 20    13      1       0       0         6      yes
 boundary   dgv_boundary*                               5     4       0       0       0         1      yes
-np_array   dgv_np_group, dgv_np_core                   16    7       0       0       9         0      no
+np_array   dgv_np_group, dgv_np_core                   16    13      0       0       3         0      no
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 
 Rows 32 and 33 change the launch gate and the normalization capture of the north and south exports of the
@@ -960,9 +987,64 @@ step inward. pe_norm_clamp_l23, pe_norm_clamp_l67 and pe_norm_clamp_l126, in whi
 passes both limits, each kill the row that names them.
 
 Rows 75 to 82 were drawn over the lane group (dgv_np_group, seed 7203) and rows 83 to 90 over the store's
-core (dgv_np_core, seed 7305), and committed before they ran. Seven are killed. The survivors and the rows
-that reach the runner's wall-clock limit are described in the table's comment lines and listed in
-doc/known_issues.rst, so the unit np_array has not joined CI.
+core (dgv_np_core, seed 7305), and committed before they ran. The table below gives the result of each row
+with make mutants MUTANT=id, the test that ran and the CPU time of its build and test in the runner's
+summary. Rows 76 to 80, 84 and 90 were killed by the drawn test or by engine_edge before this table, and
+their times were not measured.
+
+===  ====================================================  ========  ================================  ======
+row  fault                                                 result    test                              CPU, s
+===  ====================================================  ========  ================================  ======
+75   copy written in every cycle without a second-pass     survived  nodeplane_export_t8_l64
+     write-back beat
+76   lane edges marked zero when they leave the tile or    killed    nodeplane_export_t8_l64
+     when their side carries zero
+77   lane edges decoded for row FirstRow − r               killed    nodeplane_export_t8_l64
+78   zigzag start seen on every valid beat                 killed    nodeplane_export_t8_l64
+79   north copy in no group                                killed    nodeplane_export_t8_l64
+80   copy read enable cleared outside reset                killed    nodeplane_export_t8_l64
+81   outer values of edges marked zero set to ones         survived  nodeplane_export_t8_l64
+82   north copy of an inner group set to ones              survived  nodeplane_export_done_t4_l16
+83   belief fields taken in every cycle but the one a      killed    engine_t32_l16_hops16             50
+     round trip after a first beat
+84   belief round-trip line cleared outside reset          killed    engine_edge
+85   export records counted on zero sides                  killed    nodeplane_export_watchdog_t4_l16  266
+86   merge subtracts the current export beats              killed    nodeplane_export_watchdog_t4_l16  37
+87   export counters cleared only by a reset in a flush    killed    nodeplane_export_watchdog_t4_l16  45
+88   groups idle when any group is idle                    killed    nodeplane_idle_hold_t8_l32        32
+89   north and south records counted by rows               killed    nodeplane_export_watchdog_t4_l16  42
+90   merge only when a start and a promotion meet          killed    nodeplane_export_t8_l64
+===  ====================================================  ========  ================================  ======
+
+Rows 85 to 87 and 89 stall the export order, so no tile ends. With the default watchdog of 4,000,000 cycles
+their runs reached the runner's 300 s limit first, at about 10,000 cycles per second on the loaded machine.
+nodeplane_export_watchdog_t4_l16 stops each of them at 150,000 cycles in 6 to 7 s of CPU time. Row 88
+ORs the groups' idle bits. Every group returns its bit in the same cycle in normal runs, so only the held bit
+of nodeplane_idle_hold_t8_l32 shows it, where the first flush ends while group 5 still holds its bit low.
+Row 83 changes belief_info in every cycle but the one at which the beliefs of a zigzag begin to return.
+Selection takes the zigzag fields at the first belief beat only, so the change shows only where the next
+zigzag's fields arrive while beliefs are still returning, which needs a round trip longer than L + 5 cycles.
+At 16 register hops and L = 16 a_belief_info_held of dgv_np_array_checker catches it. The copy of row 85
+compiles most of the testbench's generated code again, which takes 260 s of its CPU time.
+
+Rows 75, 81 and 82 change values that no lane reads. In row 75 the copy of the border edges is also written
+in cycles without a write-back beat, at the address of the last beat. The first pass of every zigzag writes
+each disparity before its second pass reads it, so no read returns such a value, but the copy RAM holds
+other contents, so the row is not equivalent at the group's ports. In row 81 the outer values of lane edges
+that leave the tile and carry zero are ones in the second pass. The PE takes them into the second-pass
+recursion of those edges, whose results are never stored or read (design specification, section 2.3), and
+into the belief word of second-pass beats, for which belief_valid is low. The row is therefore equivalent
+only at selection, and no setup of dv/mutants/eqy can prove it. In row 82 the north copy of an inner group
+reads ones, where no lane of an inner group has a north edge outside the tile.
+
+The setups dv/mutants/eqy/dgv_np_group.row0.eqy to row56.eqy prove one group each, for the first rows 0 to
+56, with the lanes, norms, cost, record and seed parts and the register file macros as black boxes. For row
+82 the setup of the group at first row 8 proved equivalence in 191 s of processor time (414 s wall-clock time
+at a load average of about 20), and make prove MUTANT=82 PROVE_JOBS=2 proved the setups of the first rows 0,
+16, 24 and 32 in about 4.5 min each before it was stopped, so the row is not marked equivalent.
+
+The unit np_array stays out of dv/mutants/ci_units.list while rows 75 and 81 are neither killed nor proved,
+and doc/known_issues.rst lists them.
 
 make mutants-ci MUTANT_JOBS=3 killed all 37 rows of the eight units in CI in 801 s on a shared eight-core
 machine. Rows 66 to 74 were added later and run one at a time with make mutants MUTANT=id. The 17 rows of the post, pe, select and boundary units alone took 200 s, measured with
