@@ -48,15 +48,16 @@ there at present.
    * - Three of the 16 mutant rows of the lane group and the store's core are neither killed nor proved
        equivalent, so the unit np_array does not run in CI.
      - Rows 75, 81 and 82 of dv/mutants/mutants.tsv change values that no lane reads (copy writes in cycles
-       without a write-back beat, outer values of lane edges that carry zero, the north copy of an inner
-       group). Row 75 changes the contents of the border copy RAM at addresses that the next first pass
+       without a write-back beat, outer values of lane edges that carry zero, the north copy of the groups
+       other than group 0). Row 75 changes the contents of the border copy RAM at addresses that the next first pass
        rewrites before they are read, and row 81 changes the second-pass inputs of PE edges whose results are
        never stored or read and the belief word of beats with belief_valid low. Neither is equivalent at
        the group's ports, so the equivalence setups of dv/mutants/eqy cannot prove them, and no test can
-       read values that the design specification leaves undefined. Row 82 was proved equivalent for the
-       group at first row 8 only (doc/verification.rst, section 6.2). The other 13 rows are killed by named
-       tests (make mutants MUTANT=id). np_array joins dv/mutants/ci_units.list once every row is killed or
-       proved. The rows of the store's other modules (unit nodeplane) run in CI.
+       read values that the design specification leaves undefined. Row 82 was proved for five of the eight
+       groups with one setup per first row before the group took its index as a port, and the setup with
+       the index as a free input has not been run (doc/verification.rst, section 6.2). The other 13 rows
+       are killed by named tests (make mutants MUTANT=id). np_array joins dv/mutants/ci_units.list once
+       every row is killed or proved. The rows of the store's other modules (unit nodeplane) run in CI.
    * - The port timing takes one clock latency at both corners.
      - syn/dgv_top.sdc times every port against a virtual clock whose source latency stands for the tree of
        the neighbouring unit, and gives the unit's own clock the same ideal latency before clock tree

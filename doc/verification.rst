@@ -989,33 +989,36 @@ step inward. pe_norm_clamp_l23, pe_norm_clamp_l67 and pe_norm_clamp_l126, in whi
 passes both limits, each kill the row that names them.
 
 Rows 75 to 82 were drawn over the lane group (dgv_np_group, seed 7203) and rows 83 to 90 over the store's
-core (dgv_np_core, seed 7305), and committed before they ran. The table below gives the result of each row
-with make mutants MUTANT=id, the test that ran and the CPU time of its build and test in the runner's
-summary. Rows 76 to 80, 84 and 90 were killed by the drawn test or by engine_edge before this table, and
-their times were not measured.
+core (dgv_np_core, seed 7305), and committed before they ran. When the group took its index as a port in
+place of the parameter FirstRow, the rows were mended to their new lines. Rows 77, 79 and 82 name lines
+whose text changed. Row 79 gave the north copy to no group (FirstRow == 1) and now gives it to group 7,
+which leaves group 0 without it as before. The table below gives the result of each row with make mutants
+MUTANT=id on the RTL with the index port, the test that ran and the CPU time of its build and test in the
+runner's summary. Rows 83 and 84 were not run again after the change, and their results are those of the
+RTL before it.
 
 ===  ====================================================  ========  ================================  ======
 row  fault                                                 result    test                              CPU, s
 ===  ====================================================  ========  ================================  ======
-75   copy written in every cycle without a second-pass     survived  nodeplane_export_t8_l64
+75   copy written in every cycle without a second-pass     survived  nodeplane_export_t8_l64           154
      write-back beat
-76   lane edges marked zero when they leave the tile or    killed    nodeplane_export_t8_l64
+76   lane edges marked zero when they leave the tile or    killed    nodeplane_export_t8_l64           63
      when their side carries zero
-77   lane edges decoded for row FirstRow − r               killed    nodeplane_export_t8_l64
-78   zigzag start seen on every valid beat                 killed    nodeplane_export_t8_l64
-79   north copy in no group                                killed    nodeplane_export_t8_l64
-80   copy read enable cleared outside reset                killed    nodeplane_export_t8_l64
-81   outer values of edges marked zero set to ones         survived  nodeplane_export_t8_l64
-82   north copy of an inner group set to ones              survived  nodeplane_export_done_t4_l16
+77   lane edges decoded for row first_row − r              killed    nodeplane_export_t8_l64           59
+78   zigzag start seen on every valid beat                 killed    nodeplane_export_t8_l64           65
+79   north copy in group 7 instead of group 0              killed    nodeplane_export_t8_l64           334
+80   copy read enable cleared outside reset                killed    nodeplane_export_t8_l64           66
+81   outer values of edges marked zero set to ones         survived  nodeplane_export_t8_l64           86
+82   north copy of the groups but group 0 set to ones      survived  nodeplane_export_done_t4_l16      335
 83   belief fields taken in every cycle but the one a      killed    engine_t32_l16_hops16             50
      round trip after a first beat
 84   belief round-trip line cleared outside reset          killed    engine_edge
-85   export records counted on zero sides                  killed    nodeplane_export_watchdog_t4_l16  266
-86   merge subtracts the current export beats              killed    nodeplane_export_watchdog_t4_l16  37
-87   export counters cleared only by a reset in a flush    killed    nodeplane_export_watchdog_t4_l16  45
-88   groups idle when any group is idle                    killed    nodeplane_idle_hold_t8_l32        32
-89   north and south records counted by rows               killed    nodeplane_export_watchdog_t4_l16  42
-90   merge only when a start and a promotion meet          killed    nodeplane_export_t8_l64
+85   export records counted on zero sides                  killed    nodeplane_export_watchdog_t4_l16  319
+86   merge subtracts the current export beats              killed    nodeplane_export_watchdog_t4_l16  35
+87   export counters cleared only by a reset in a flush    killed    nodeplane_export_watchdog_t4_l16  42
+88   groups idle when any group is idle                    killed    nodeplane_idle_hold_t8_l32        31
+89   north and south records counted by rows               killed    nodeplane_export_watchdog_t4_l16  36
+90   merge only when a start and a promotion meet          killed    nodeplane_export_t8_l64           36
 ===  ====================================================  ========  ================================  ======
 
 Rows 85 to 87 and 89 stall the export order, so no tile ends. With the default watchdog of 4,000,000 cycles
@@ -1026,8 +1029,8 @@ of nodeplane_idle_hold_t8_l32 shows it, where the first flush ends while group 5
 Row 83 changes belief_info in every cycle but the one at which the beliefs of a zigzag begin to return.
 Selection takes the zigzag fields at the first belief beat only, so the change shows only where the next
 zigzag's fields arrive while beliefs are still returning, which needs a round trip longer than L + 5 cycles.
-At 16 register hops and L = 16 a_belief_info_held of dgv_np_array_checker catches it. The copy of row 85
-compiles most of the testbench's generated code again, which takes 260 s of its CPU time.
+At 16 register hops and L = 16 a_belief_info_held of dgv_np_array_checker catches it. The copies of rows 79
+and 85 compile most of the testbench's generated code again, which takes 334 s and 315 s of their CPU time.
 
 Rows 75, 81 and 82 change values that no lane reads. In row 75 the copy of the border edges is also written
 in cycles without a write-back beat, at the address of the last beat. The first pass of every zigzag writes
@@ -1036,14 +1039,15 @@ other contents, so the row is not equivalent at the group's ports. In row 81 the
 that leave the tile and carry zero are ones in the second pass. The PE takes them into the second-pass
 recursion of those edges, whose results are never stored or read (design specification, section 2.3), and
 into the belief word of second-pass beats, for which belief_valid is low. The row is therefore equivalent
-only at selection, and no setup of dv/mutants/eqy can prove it. In row 82 the north copy of an inner group
-reads ones, where no lane of an inner group has a north edge outside the tile.
+only at selection, and no setup of dv/mutants/eqy can prove it. In row 82 the north copy of every group but
+group 0 reads ones, where no lane of those groups has a north edge outside the tile.
 
-The setups dv/mutants/eqy/dgv_np_group.row0.eqy to row56.eqy prove one group each, for the first rows 0 to
-56, with the lanes, norms, cost, record and seed parts and the register file macros as black boxes. For row
-82 the setup of the group at first row 8 proved equivalence in 191 s of processor time (414 s wall-clock time
-at a load average of about 20), and make prove MUTANT=82 PROVE_JOBS=2 proved the setups of the first rows 0,
-16, 24 and 32 in about 4.5 min each before it was stopped, so the row is not marked equivalent.
+The setup dv/mutants/eqy/dgv_np_group.eqy proves the group with its index as a free input, so one proof
+covers every group of the array. The lanes, norms, cost, record and seed parts and the register file macros
+are black boxes, whose ports are matched. Before the index port, one setup per first row proved row 82 for
+the first rows 0, 16, 24 and 32 in about 4.5 min each (make prove MUTANT=82 PROVE_JOBS=2, stopped for the
+change) and for row 8 in 191 s of processor time. The setup with the free index has not been run yet, so the
+row is not marked equivalent.
 
 The unit np_array stays out of dv/mutants/ci_units.list while rows 75 and 81 are neither killed nor proved,
 and doc/known_issues.rst lists them.

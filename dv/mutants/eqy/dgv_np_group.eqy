@@ -1,0 +1,34 @@
+# =============================================================================
+# dgv_np_group.eqy  Lane group against a mutant, for every group index
+# =============================================================================
+
+# gold.f and gate.f are written by prove.sh into the folder it runs in. The
+# group index is a free input, so the proof covers every group of the array.
+# The lanes, norms, cost, record and seed parts and the register file macros
+# are read as black boxes, so their ports are matched and the proof covers the
+# group's own logic and its message memory. The RAM wrappers are not boxed,
+# because a box takes the widths of the default parameters.
+[gold]
+read_slang -f gold.f --top dgv_np_group --blackboxed-module dgv_np_lanes --blackboxed-module dgv_np_norm --blackboxed-module dgv_np_group_cost --blackboxed-module dgv_np_group_records --blackboxed-module dgv_np_group_seed --blackboxed-module fakeregfile_128x64
+prep -top dgv_np_group
+
+[gate]
+read_slang -f gate.f --top dgv_np_group --blackboxed-module dgv_np_lanes --blackboxed-module dgv_np_norm --blackboxed-module dgv_np_group_cost --blackboxed-module dgv_np_group_records --blackboxed-module dgv_np_group_seed --blackboxed-module fakeregfile_128x64
+prep -top dgv_np_group
+
+# The outer values and the border copies are left unmatched, so they are
+# proved through the lane message registers that read them
+[match dgv_np_group]
+gold-nomatch copy_out*
+gold-nomatch outer_msg*
+gold-nomatch u_msgmem.outer_msg*
+gate-nomatch copy_out*
+gate-nomatch outer_msg*
+gate-nomatch u_msgmem.outer_msg*
+
+[collect *]
+join *
+
+[strategy sat]
+use sat
+depth 5
