@@ -930,7 +930,7 @@ mutants-ci then runs the killed rows of those units and fails unless each is kil
 
 The table below gives the state of each unit after make mutants and make prove. Rows 15 and 33 are waived as
 equivalent without a proof. In row 15, update_count is cleared in the idle state before any job can start.
-Row 33 is described below.
+Row 33 is described below. Row 84 of np_array names a new line and has not run on it, so no column counts it.
 
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 unit       RTL files                                   rows  killed  proved  waived  survived  no     in CI
@@ -946,7 +946,7 @@ nodeplane  dgv_np_*                                    4     3       0       1  
 pe         dgv_pe                                      10    8       0       0       0         2      yes
 select     dgv_select*                                 20    13      1       0       0         6      yes
 boundary   dgv_boundary*                               5     4       0       0       0         1      yes
-np_array   dgv_np_group, dgv_np_core                   16    13      0       0       3         0      no
+np_array   dgv_np_group, dgv_np_core                   16    12      0       0       3         0      no
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 
 Rows 32 and 33 change the launch gate and the normalization capture of the north and south exports of the
@@ -992,45 +992,48 @@ Rows 75 to 82 were drawn over the lane group (dgv_np_group, seed 7203) and rows 
 core (dgv_np_core, seed 7305), and committed before they ran. When the group took its index as a port in
 place of the parameter FirstRow, the rows were mended to their new lines. Rows 77, 79 and 82 name lines
 whose text changed. Row 79 gave the north copy to no group (FirstRow == 1) and now gives it to group 7,
-which leaves group 0 without it as before. The table below gives the result of each row with make mutants
-MUTANT=id on the RTL with the index port, the test that ran and the CPU time of its build and test in the
-runner's summary. Rows 83 and 84 were not run again after the change, and their results are those of the
-RTL before it.
+which leaves group 0 without it as before. The rows were mended again when the store's beat stages and
+delay lines came from shared modules (dgv_np_stage_line, dgv_np_delay). Row 84 cleared the belief round-trip
+line outside reset, and that reset moved into dgv_np_delay, so the row now names the core's own reset line,
+that of the groups' idle register. The table below gives the result of each row with make mutants
+MUTANT=id, the test that ran and the CPU time of its build and test in the runner's summary. Rows 76 to 78, 80 and 85 to 90 were run after the shared modules came in. Rows 75, 79,
+81 and 82 were last run on the RTL with the index port before them, and row 83 on the RTL before the index
+port.
 
 ===  ====================================================  ========  ================================  ======
 row  fault                                                 result    test                              CPU, s
 ===  ====================================================  ========  ================================  ======
 75   copy written in every cycle without a second-pass     survived  nodeplane_export_t8_l64           154
      write-back beat
-76   lane edges marked zero when they leave the tile or    killed    nodeplane_export_t8_l64           63
+76   lane edges marked zero when they leave the tile or    killed    nodeplane_export_t8_l64           105
      when their side carries zero
-77   lane edges decoded for row first_row − r              killed    nodeplane_export_t8_l64           59
-78   zigzag start seen on every valid beat                 killed    nodeplane_export_t8_l64           65
+77   lane edges decoded for row first_row − r              killed    nodeplane_export_t8_l64           110
+78   zigzag start seen on every valid beat                 killed    nodeplane_export_t8_l64           149
 79   north copy in group 7 instead of group 0              killed    nodeplane_export_t8_l64           334
-80   copy read enable cleared outside reset                killed    nodeplane_export_t8_l64           66
+80   copy read enable cleared outside reset                killed    nodeplane_export_t8_l64           64
 81   outer values of edges marked zero set to ones         survived  nodeplane_export_t8_l64           86
 82   north copy of the groups but group 0 set to ones      survived  nodeplane_export_done_t4_l16      335
 83   belief fields taken in every cycle but the one a      killed    engine_t32_l16_hops16             50
      round trip after a first beat
-84   belief round-trip line cleared outside reset          killed    engine_edge
-85   export records counted on zero sides                  killed    nodeplane_export_watchdog_t4_l16  319
-86   merge subtracts the current export beats              killed    nodeplane_export_watchdog_t4_l16  35
-87   export counters cleared only by a reset in a flush    killed    nodeplane_export_watchdog_t4_l16  42
-88   groups idle when any group is idle                    killed    nodeplane_idle_hold_t8_l32        31
-89   north and south records counted by rows               killed    nodeplane_export_watchdog_t4_l16  36
-90   merge only when a start and a promotion meet          killed    nodeplane_export_t8_l64           36
+84   groups' idle register held set outside reset          not run   engine_edge
+85   export records counted on zero sides                  killed    nodeplane_export_watchdog_t4_l16  357
+86   merge subtracts the current export beats              killed    nodeplane_export_watchdog_t4_l16  43
+87   export counters cleared only by a reset in a flush    killed    nodeplane_export_watchdog_t4_l16  49
+88   groups idle when any group is idle                    killed    nodeplane_idle_hold_t8_l32        40
+89   north and south records counted by rows               killed    nodeplane_export_watchdog_t4_l16  41
+90   merge only when a start and a promotion meet          killed    nodeplane_export_t8_l64           44
 ===  ====================================================  ========  ================================  ======
 
 Rows 85 to 87 and 89 stall the export order, so no tile ends. With the default watchdog of 4,000,000 cycles
 their runs reached the runner's 300 s limit first, at about 10,000 cycles per second on the loaded machine.
-nodeplane_export_watchdog_t4_l16 stops each of them at 150,000 cycles in 6 to 7 s of CPU time. Row 88
+nodeplane_export_watchdog_t4_l16 stops each of them at 150,000 cycles in 4 to 7 s of CPU time. Row 88
 ORs the groups' idle bits. Every group returns its bit in the same cycle in normal runs, so only the held bit
 of nodeplane_idle_hold_t8_l32 shows it, where the first flush ends while group 5 still holds its bit low.
 Row 83 changes belief_info in every cycle but the one at which the beliefs of a zigzag begin to return.
 Selection takes the zigzag fields at the first belief beat only, so the change shows only where the next
 zigzag's fields arrive while beliefs are still returning, which needs a round trip longer than L + 5 cycles.
 At 16 register hops and L = 16 a_belief_info_held of dgv_np_array_checker catches it. The copies of rows 79
-and 85 compile most of the testbench's generated code again, which takes 334 s and 315 s of their CPU time.
+and 85 compile most of the testbench's generated code again, which takes 334 s and 352 s of their CPU time.
 
 Rows 75, 81 and 82 change values that no lane reads. In row 75 the copy of the border edges is also written
 in cycles without a write-back beat, at the address of the last beat. The first pass of every zigzag writes
