@@ -996,9 +996,8 @@ which leaves group 0 without it as before. The rows were mended again when the s
 delay lines came from shared modules (dgv_np_stage_line, dgv_np_delay). Row 84 cleared the belief round-trip
 line outside reset, and that reset moved into dgv_np_delay, so the row now names the core's own reset line,
 that of the groups' idle register. The table below gives the result of each row with make mutants
-MUTANT=id, the test that ran and the CPU time of its build and test in the runner's summary. Rows 76 to 78, 80 and 85 to 90 were run after the shared modules came in. Rows 75, 79,
-81 and 82 were last run on the RTL with the index port before them, and row 83 on the RTL before the index
-port.
+MUTANT=id, the test that ran and the CPU time of its build and test in the runner's summary. Rows 76 to 80 and 85 to 90 were run after the shared modules came in. Rows 75, 81 and 82
+were last run on the RTL with the index port before them, and row 83 on the RTL before the index port.
 
 ===  ====================================================  ========  ================================  ======
 row  fault                                                 result    test                              CPU, s
@@ -1009,7 +1008,7 @@ row  fault                                                 result    test       
      when their side carries zero
 77   lane edges decoded for row first_row − r              killed    nodeplane_export_t8_l64           110
 78   zigzag start seen on every valid beat                 killed    nodeplane_export_t8_l64           149
-79   north copy in group 7 instead of group 0              killed    nodeplane_export_t8_l64           334
+79   north copy in group 7 instead of group 0              killed    nodeplane_export_t8_l64           357
 80   copy read enable cleared outside reset                killed    nodeplane_export_t8_l64           64
 81   outer values of edges marked zero set to ones         survived  nodeplane_export_t8_l64           86
 82   north copy of the groups but group 0 set to ones      survived  nodeplane_export_done_t4_l16      335
@@ -1033,7 +1032,7 @@ Row 83 changes belief_info in every cycle but the one at which the beliefs of a 
 Selection takes the zigzag fields at the first belief beat only, so the change shows only where the next
 zigzag's fields arrive while beliefs are still returning, which needs a round trip longer than L + 5 cycles.
 At 16 register hops and L = 16 a_belief_info_held of dgv_np_array_checker catches it. The copies of rows 79
-and 85 compile most of the testbench's generated code again, which takes 334 s and 352 s of their CPU time.
+and 85 compile most of the testbench's generated code again, which takes 357 s and 352 s of their CPU time.
 
 Rows 75, 81 and 82 change values that no lane reads. In row 75 the copy of the border edges is also written
 in cycles without a write-back beat, at the address of the last beat. The first pass of every zigzag writes
