@@ -51,13 +51,14 @@ module dgv_np_array_checker
     input logic  [AxiDataWidth-1:0] exp_data,
     input logic                     exp_last,
 
-    // Results returning from the groups, and the beliefs' beat fields
-    input logic [      Groups-1:0] result_norm_valid,
-    input logic                    belief_valid,
-    input logic                    belief_first,
-    input logic                    belief_last,
-    input logic                    belief_descending,
-    input logic [DispIdxWidth-1:0] belief_d
+    // Results returning from the groups, and the beliefs' beat and zigzag fields
+    input logic       [      Groups-1:0] result_norm_valid,
+    input logic                          belief_valid,
+    input logic                          belief_first,
+    input logic                          belief_last,
+    input logic                          belief_descending,
+    input logic       [DispIdxWidth-1:0] belief_d,
+    input node_info_t                    belief_info
 );
 
   localparam int Lag = ChainHops + 1;
@@ -397,6 +398,35 @@ module dgv_np_array_checker
   assert property (idle |-> group_busy == '0)
   else $error("a group was busy while the store was idle");
 
+  // ---------------------------------------------------------------------------
+  // Zigzag fields of the beliefs
+  // ---------------------------------------------------------------------------
+  // The fields belong to the zigzag, so every belief beat carries those of
+  // the zigzag's first beat
+  node_info_t zigzag_info;
+  logic       zigzag_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zigzag_open <= 1'b0;
+    end else if (belief_valid && belief_first) begin
+      zigzag_open <= !belief_last;
+    end else if (belief_valid && belief_last) begin
+      zigzag_open <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (belief_valid && belief_first) begin
+      zigzag_info <= belief_info;
+    end
+  end
+
+  a_belief_info_held :
+  assert property (belief_valid && !belief_first && zigzag_open
+                   |-> belief_info == zigzag_info)
+  else $error("belief zigzag fields changed within a zigzag");
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
@@ -442,5 +472,6 @@ bind dgv_np_array dgv_np_array_checker #(
     .belief_first     (belief.first),
     .belief_last      (belief.last),
     .belief_descending(belief.descending),
-    .belief_d         (belief.d)
+    .belief_d         (belief.d),
+    .belief_info      (belief.info)
 );
