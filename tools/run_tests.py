@@ -46,6 +46,13 @@ COVERAGE_OPT = {
     "tb_top": "-O1",
 }
 
+# Verilator cannot split a coroutine, and a testbench process that waits on
+# clock edges becomes one, with every task it calls inlined. The engine
+# testbench's test sequence is a single function of about 180,000 lines, which
+# takes the compiler six minutes at -O1 and half a minute at -O0. A generated
+# file that holds such a function is therefore compiled with OPT_SLOW.
+LONG_COROUTINE_LINES = 20000
+
 # The generated C++ is compiled through ccache when it is installed. Paths in
 # the tree are hashed relative to the object folder, which lies at the same
 # depth in a mutant's copy of the tree, so the copy's unchanged files reuse
@@ -186,6 +193,23 @@ def design_modules(root, filelist):
     return modules
 
 
+def longest_coroutine(path):
+    """Lines of the longest coroutine defined in a generated C++ file."""
+    longest = 0
+    start = None
+    try:
+        with open(path, errors="replace") as source:
+            for number, line in enumerate(source):
+                if line.startswith("VlCoroutine ") and line.rstrip().endswith("{"):
+                    start = number
+                elif start is not None and line.startswith("}"):
+                    longest = max(longest, number - start)
+                    start = None
+    except FileNotFoundError:
+        return 0
+    return longest
+
+
 def flatten_quiet(root, filelist):
     try:
         return flatten(root, filelist)
@@ -302,6 +326,27 @@ class Build:
             command += ["--c-include", include]
         return [command]
 
+    def class_lists(self):
+        """Make arguments that move files holding a long coroutine to the slow list."""
+        obj = self.folder / "obj"
+        lists = {"VM_CLASSES_FAST": [], "VM_CLASSES_SLOW": []}
+        current = None
+        for line in (obj / f"V{self.top}_classes.mk").read_text().splitlines():
+            words = line.split()
+            if len(words) >= 2 and words[1] == "+=":
+                current = lists.get(words[0])
+            elif not line.startswith("  "):
+                current = None
+            elif current is not None:
+                current += [w for w in words if w != "\\"]
+        slow = [name for name in lists["VM_CLASSES_FAST"] if longest_coroutine(obj / f"{name}.cpp")
+                >= LONG_COROUTINE_LINES]
+        if not slow:
+            return []
+        fast = [name for name in lists["VM_CLASSES_FAST"] if name not in slow]
+        return [f"VM_CLASSES_FAST={' '.join(fast)}",
+                f"VM_CLASSES_SLOW={' '.join(lists['VM_CLASSES_SLOW'] + slow)}"]
+
     def c_object(self, source):
         return self.folder / "c" / (Path(source).stem + ".o")
 
@@ -333,6 +378,8 @@ class Build:
             commands = self.c_commands() + self.commands(threads)
             with open(self.log, "w") as log:
                 for command in commands:
+                    if self.sim == "verilator" and command[0] == "make":
+                        command = command + self.class_lists()
                     log.write(" ".join(command) + "\n")
                     log.flush()
                     code, cpu = run_counted(command, self.root, log, self.environment(slots))
