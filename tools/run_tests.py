@@ -50,9 +50,10 @@ COVERAGE_OPT = {
 # Verilator cannot split a coroutine, and a testbench process that waits on
 # clock edges becomes one, with every task it calls inlined. The engine
 # testbench's test sequence is a single function of about 180,000 lines, which
-# takes the compiler six minutes at -O1 and half a minute at -O0. A generated
-# file that holds such a function is therefore compiled with OPT_SLOW.
-LONG_COROUTINE_LINES = 20000
+# takes the compiler six minutes at -O1 and half a minute at -O0, and the PE
+# testbench's of 29,000 lines 52 s at -O2 and 8 s at -O0. A generated file
+# that holds such a function is therefore compiled with OPT_SLOW.
+LONG_COROUTINE_LINES = 5000
 
 # The generated C++ is compiled through ccache when it is installed. Paths in
 # the tree are hashed relative to the object folder, which lies at the same
