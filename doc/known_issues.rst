@@ -115,18 +115,14 @@ there at present.
        which no longer draws constants inside brackets or cast widths. Rows 37, 44, 45, 46, 61 and 63 change
        the sign inside a cast width through the add and subtract operators, which still can. The simulator's
        width check refuses all ten, and every unit has killed rows besides them (make mutants).
-   * - CI from a clean checkout takes more than 8,000 s of processor time, and no two-core run was made.
-     - On 2026-12-21, at a load average of 11 to 24, make test from an empty build folder took 8,199 s
-       (builds 3,273 s, of which tb_top 1,110 s, and tests 4,910 s, of which the top level 3,711 s), and
-       make coverage 3,749 s. The top-level coverage build now runs at -O1, which saves 917 s, and
-       top_random_all runs its first queued group only, which saves about 145 s (doc/verification.rst,
-       sections 8.4 to 8.6). With the other steps' earlier figures a clean run is estimated at about
-       13,300 s at that load. A single coverage build of each unit
-       testbench for both steps (estimated at 800 to 1,000 s) and shorter top-level tests other than the
-       six target measurements are the next steps. No run restricted to two cores was made.
-       A clean clone of this release's tree took 17,293 s of processor time and 40 min 3 s on eight cores
-       with no other work running (2026-12-21), with the lane-group tests and the hop-count-1 engine build
-       added.
+   * - CI from a clean checkout takes more than 8,000 s of processor time.
+     - A clean clone of this release's tree took 17,293 s of processor time and 40 min 3 s on eight idle
+       cores (2026-12-21). Since then, generated files that hold a long testbench coroutine compile at -O0
+       (about 670 s off the two engine builds and 72 s off the PE build), the selection coverage build runs
+       at -O1 (181 s), and four top-level tests are shorter (about 130 s). A clean eight-core run of this tree is
+       estimated at about 16,300 s, and it was not measured (doc/verification.rst, section 8.7). The
+       top level's builds and tests in both simulators and the proofs alone take about 8,400 s, so the
+       limit cannot be met without fewer or shorter top-level tests or proofs.
    * - The formal step runs past its limits on a heavily loaded machine.
      - In the CI run of section 8.2, at a load average of 15 to 60, sched_tiles and regs_cover passed the
        2,400 s limit of .ci/run with a small share of a core, so that run failed. Both passed in 725 s and

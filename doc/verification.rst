@@ -1369,8 +1369,11 @@ OPT_FAST (generated code)                 -O1 for tb_engine, -O2 for the other  
                                           testbenches
 OPT_SLOW (constructors, initial values)   -O0                                    runs once
 OPT_GLOBAL (simulator run-time library)   -O2                                    small, runs all the time
-coverage builds                           -O1 for tb_top, -O0 for the other      measured build plus run time
-                                          testbenches                            (section 8.5)
+files with a coroutine of 5,000 lines     OPT_SLOW (-O0)                         a testbench process that waits
+or more                                                                          on clock edges compiles for
+                                                                                 minutes at -O1 (section 8.7)
+coverage builds                           -O1 for tb_top and tb_select, -O0 for  measured build plus run time
+                                          the other testbenches                  (sections 8.5 and 8.7)
 OBJCACHE                                  ccache, cache in build/ccache          a mutant's copy compiles only the
                                                                                  files that its fault changes
 ========================================  =====================================  ===================================
@@ -1790,3 +1793,118 @@ was not measured, a clean run of this tree is estimated at about 13,300 s at thi
 8,000 s, and the test step alone takes about as much. Getting below it also needs shorter top-level tests
 besides the target measurements, the shared unit builds of section 8.5, or both. The whole of .ci/run was not
 run.
+
+8.7 Processor time of a clean run
+---------------------------------
+
+The clean clone of this release's tree that .ci/run took 40 min 3 s and 17,293 s of processor time on eight
+idle cores (2026-12-21) spent it as listed below. The builds and tests are the sums that tools/run_tests.py
+prints, and the proofs the process time of their 22 runs. The rest was not measured step by step.
+
+==================================================  ========
+part                                                CPU, s
+==================================================  ========
+test step, 15 builds                                3,830
+test step, 236 tests                                4,131
+second simulator, builds and 29 tests               1,206
+coverage step, 13 builds                            2,184
+coverage step, 39 tests                             777
+formal, 22 runs                                     2,434
+mutants, lint, synthesis lint, model and the rest   2,731
+total                                               17,293
+==================================================  ========
+
+The top level alone took 985 s to build, 3,022 s for its 68 tests, 951 s for its coverage build and about
+973 s for its twelve tests in the second simulator. Each of the two engine builds (ChainHops 2 and 1) took
+about 829 s.
+
+Each engine build spent 367 s of processor time on one generated file. The test sequence of tb_engine is a
+single process that waits on clock edges, and Verilator turns it, with every task it calls inlined, into one
+coroutine of about 180,000 lines, which it cannot split. The PE testbench has four such functions of 6,600 to
+29,000 lines. tools/run_tests.py now compiles every generated file that holds a coroutine of 5,000 lines or
+more at the slow level (-O0), as it does the constructors. The figures below were measured on 2026-12-21 on
+the shared machine at a load average of 4 to 20, in seconds of processor time for one compile.
+
+========================================  ======  ======
+file                                      before  after
+========================================  ======  ======
+tb_engine test sequence (-O1 before)      371.0   35.6
+tb_pe, 29,199-line coroutine (-O2)        52.5    7.5
+tb_pe, 9,904-line coroutine (-O2)         18.6    4.0
+tb_pe, 9,723-line coroutine (-O2)         15.3    3.1
+========================================  ======  ======
+
+A build of tb_engine from an empty object cache took 821 s before the change (tools/run_tests.py --suite
+engine --test engine_tile_long --jobs 3, at a load average of about 20), against 829 s in the clean run, so
+the change takes about 335 s off each engine build and about 670 s off the test step. A build of tb_pe from
+an empty cache took 235 s, and the three files measured above take about 72 s off it. The coverage builds
+already compile at -O0. The tests run the slower process code. Each pair of simulators below was run one
+after the other at a load average of about 18, in seconds of processor time.
+
+=====================  ======  ======
+test                   before  after
+=====================  ======  ======
+engine_tile_long       51.8    52.4
+engine_t8_l64          23.4    24.1
+engine_random_1        30.9    36.4
+pe_random_long         5.9     8.0
+=====================  ======  ======
+
+The coverage build of tb_select now runs at -O1, like that of tb_top. Its build and its two coverage tests
+were run for both levels with make coverage's runner at a load average of about 18. The merged coverage data
+of the two runs were identical.
+
+=====================  ============  ============
+build or test          -O0, CPU, s   -O1, CPU, s
+=====================  ============  ============
+tb_select build        84.2          127.9
+select_slow_writes     84.7          10.4
+select_buffer_wait     174.4         24.2
+total                  343.3         162.5
+=====================  ============  ============
+
+Four more top-level tests were shortened, as listed below. Each keeps its frame, tiles, levels and memory
+settings and every check. The second outer iteration of a job already imports the exports of the first, and
+top_slow_export_responses still changes level with every scratch write response held for 3000 cycles. In the random sequence of top_random_post, the queued groups are now of one, one, one,
+two and one job, so five jobs keep its only queued pair. The group of four that section 8.4 names is no
+longer drawn. Each old and new line was run on the same tb_top build at a load average of about 20, and all
+eight runs passed. The simulated time is given at the $finish of each run.
+
+=========================  ==============================  ===========  ===========  ========  ========
+test                       change                          time before  time after   CPU, s    CPU, s
+                                                                                     before    after
+=========================  ==============================  ===========  ===========  ========  ========
+top_tile_t32_l16           K = 2 instead of 3              627 us       427 us       113.9     82.4
+top_behind_tile            K = 2 instead of 3 for its      755 us       636 us       146.1     115.3
+                           first tile-based job
+top_random_post            5 jobs instead of 6             631 us       529 us       114.8     96.0
+top_slow_export_responses  K = 2 instead of 3              1,097 us     822 us       189.1     141.0
+total                                                                                563.9     434.7
+=========================  ==============================  ===========  ===========  ========  ========
+
+The other tests named for shortening keep their lines. top_tile_t4_l128 needs its three tile columns for a
+tile with neighbours on both sides. The middle level of top_hier_k2_three_levels needs a frame of more than 128
+rows for its second tile row, so its frame can shrink by little. The target measurements (top_util_hier, top_util_hier_l16_t32,
+top_util_hier_l16_t4, top_util_block and the accuracy tests) keep their sizes.
+
+With these changes a clean run of this tree is estimated at about 16,300 s of processor time on eight idle
+cores: about 3,090 s for the test step's builds, 4,050 s for its tests, 2,230 s for the coverage builds,
+550 s for the coverage tests, and the other parts as above. The estimate takes the savings measured under load
+as they are. No clean eight-core run of this tree was made. The top level alone (its two builds, its tests
+in both simulators and its coverage tests, about 5,960 s) and the proofs (2,434 s) come to about 8,400 s,
+so the figure of 8,000 s cannot be reached without fewer or shorter top-level tests or proofs. On two cores
+the estimate is at least 8,150 s of wall-clock time, even if no core is ever idle.
+
+The following were considered and not made.
+
+* One coverage build of each of the ten small unit testbenches (all but tb_top, tb_engine, tb_nodeplane
+  and tb_model), serving both the test and the coverage step. In the clean run their test builds took
+  869 s and their coverage builds 633 s, their test-step runs 210 s and their coverage runs 387 s. A build
+  with counters at the test step's level is expected to cost somewhat more than the test build, and the
+  counters add about a quarter to each run (section 8.2). The saving is estimated at 500 to 800 s. It was not
+  made, because the coverage step could not be run whole on the changed runner in the time available.
+* Single-threaded runs in the second simulator. top_tile_k2_ov0 took 63.4 s of processor time (62 s
+  wall-clock) with the simulator's default and 81.4 s (66 s) with one thread, so the default is kept.
+* The proofs start longest first and each takes one core, so they do not wait for one another. Their
+  processor time is set by what they prove, and it was not changed.
+* The mutant step, lint and synthesis lint were not measured apart.
