@@ -37,14 +37,15 @@ COMPILE_OPT = {
 COMPILE_OPT_DEFAULT = "-O2"
 # Line coverage also records if, else, case and ?: branches; user coverage
 # counts the cover properties. Coverage builds compile without optimization,
-# which suits the short unit tests. The top-level and selection coverage tests
-# run seven to ten times longer at -O0 than at -O1, far more than the build
-# saves, so those testbenches are built at -O1.
+# which suits the short unit tests. The top-level, selection and node-plane
+# coverage tests run seven to ten times longer at -O0 than at -O1, far more
+# than the build saves, so those testbenches are built at -O1.
 VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user"]
 COVERAGE_UNOPTIMIZED = ["-CFLAGS", "-O0"]
 COVERAGE_OPT = {
     "tb_top": "-O1",
     "tb_select": "-O1",
+    "tb_nodeplane": "-O1",
 }
 
 # Verilator cannot split a coroutine, and a testbench process that waits on
