@@ -1372,8 +1372,8 @@ OPT_GLOBAL (simulator run-time library)   -O2                                   
 files with a coroutine of 5,000 lines     OPT_SLOW (-O0)                         a testbench process that waits
 or more                                                                          on clock edges compiles for
                                                                                  minutes at -O1 (section 8.7)
-coverage builds                           -O1 for tb_top and tb_select, -O0 for  measured build plus run time
-                                          the other testbenches                  (sections 8.5 and 8.7)
+coverage builds                           -O1 for tb_top, tb_select and          measured build plus run time
+                                          tb_nodeplane, -O0 for the others       (sections 8.5 and 8.7)
 OBJCACHE                                  ccache, cache in build/ccache          a mutant's copy compiles only the
                                                                                  files that its fault changes
 ========================================  =====================================  ===================================
@@ -1850,9 +1850,11 @@ engine_random_1        30.9    36.4
 pe_random_long         5.9     8.0
 =====================  ======  ======
 
-The coverage build of tb_select now runs at -O1, like that of tb_top. Its build and its two coverage tests
-were run for both levels with make coverage's runner at a load average of about 18. The merged coverage data
-of the two runs were identical.
+The coverage builds of tb_select and tb_nodeplane now run at -O1, like that of tb_top. The build of
+tb_select and its two coverage tests were run at both levels with the runner of make coverage at a load
+average of about 18, and the merged coverage data of the two runs were identical. The build of tb_nodeplane
+and its three coverage tests were run at -O1 only, at a load average of about 18, and are compared below with
+the -O0 figures of the clean run on idle cores, which favour -O0.
 
 =====================  ============  ============
 build or test          -O0, CPU, s   -O1, CPU, s
@@ -1861,6 +1863,9 @@ tb_select build        84.2          127.9
 select_slow_writes     84.7          10.4
 select_buffer_wait     174.4         24.2
 total                  343.3         162.5
+tb_nodeplane build     199.2         256.2
+its three tests        101.5         12.1
+total                  300.7         268.3
 =====================  ============  ============
 
 Four more top-level tests were shortened, as listed below. Each keeps its frame, tiles, levels and memory
@@ -1887,13 +1892,13 @@ tile with neighbours on both sides. The middle level of top_hier_k2_three_levels
 rows for its second tile row, so its frame can shrink by little. The target measurements (top_util_hier, top_util_hier_l16_t32,
 top_util_hier_l16_t4, top_util_block and the accuracy tests) keep their sizes.
 
-With these changes a clean run of this tree is estimated at about 16,300 s of processor time on eight idle
-cores: about 3,090 s for the test step's builds, 4,050 s for its tests, 2,230 s for the coverage builds,
-550 s for the coverage tests, and the other parts as above. The estimate takes the savings measured under load
+With these changes a clean run of this tree is estimated at about 16,250 s of processor time on eight idle
+cores: about 3,090 s for the test step's builds, 4,050 s for its tests, 2,290 s for the coverage builds,
+460 s for the coverage tests, and the other parts as above. The estimate takes the savings measured under load
 as they are. No clean eight-core run of this tree was made. The top level alone (its two builds, its tests
 in both simulators and its coverage tests, about 5,960 s) and the proofs (2,434 s) come to about 8,400 s,
 so the figure of 8,000 s cannot be reached without fewer or shorter top-level tests or proofs. On two cores
-the estimate is at least 8,150 s of wall-clock time, even if no core is ever idle.
+the estimate is at least 8,100 s of wall-clock time, even if no core is ever idle.
 
 The following were considered and not made.
 
@@ -1907,4 +1912,5 @@ The following were considered and not made.
   wall-clock) with the simulator's default and 81.4 s (66 s) with one thread, so the default is kept.
 * The proofs start longest first and each takes one core, so they do not wait for one another. Their
   processor time is set by what they prove, and it was not changed.
-* The mutant step, lint and synthesis lint were not measured apart.
+* make lint took 117 s of processor time (123 s wall-clock) on its own at a load average of about 18. The
+  mutant step and synthesis lint were not measured apart.
