@@ -1797,8 +1797,8 @@ run.
 8.7 Processor time of a clean run
 ---------------------------------
 
-The clean clone of this release's tree that .ci/run took 40 min 3 s and 17,293 s of processor time on eight
-idle cores (2026-12-21) spent it as listed below. The builds and tests are the sums that tools/run_tests.py
+The clean run of .ci/run on a clone of this release's tree took 40 min 3 s and 17,293 s of processor time on
+eight idle cores (2026-12-21), spent as listed below. The builds and tests are the sums that tools/run_tests.py
 prints, and the proofs the process time of their 22 runs. The rest was not measured step by step.
 
 ==================================================  ========
@@ -1821,7 +1821,8 @@ about 829 s.
 Each engine build spent 367 s of processor time on one generated file. The test sequence of tb_engine is a
 single process that waits on clock edges, and Verilator turns it, with every task it calls inlined, into one
 coroutine of about 180,000 lines, which it cannot split. The PE testbench has four such functions of 6,600 to
-29,000 lines. tools/run_tests.py now compiles every generated file that holds a coroutine of 5,000 lines or
+29,000 lines, and the register, scheduler and post testbenches one each of 6,600 to 19,000 lines.
+tools/run_tests.py now compiles every generated file that holds a coroutine of 5,000 lines or
 more at the slow level (-O0), as it does the constructors. The figures below were measured on 2026-12-21 on
 the shared machine at a load average of 4 to 20, in seconds of processor time for one compile.
 
@@ -1870,10 +1871,11 @@ total                  300.7         268.3
 
 Four more top-level tests were shortened, as listed below. Each keeps its frame, tiles, levels and memory
 settings and every check. The second outer iteration of a job already imports the exports of the first, and
-top_slow_export_responses still changes level with every scratch write response held for 3000 cycles. In the random sequence of top_random_post, the queued groups are now of one, one, one,
-two and one job, so five jobs keep its only queued pair. The group of four that section 8.4 names is no
-longer drawn. Each old and new line was run on the same tb_top build at a load average of about 20, and all
-eight runs passed. The simulated time is given at the $finish of each run.
+top_slow_export_responses still changes level with every scratch write response held for 3000 cycles. In the
+random sequence of top_random_post, the queued groups are now of one, one, one, two and one job, so five jobs
+keep its only queued pair. The group of four that section 8.4 names is no longer drawn. Each old and new line
+was run on the same tb_top build at a load average of about 20, and all eight runs passed. The simulated time
+is given at the $finish of each run.
 
 =========================  ==============================  ===========  ===========  ========  ========
 test                       change                          time before  time after   CPU, s    CPU, s
@@ -1888,9 +1890,9 @@ total                                                                           
 =========================  ==============================  ===========  ===========  ========  ========
 
 The other tests named for shortening keep their lines. top_tile_t4_l128 needs its three tile columns for a
-tile with neighbours on both sides. The middle level of top_hier_k2_three_levels needs a frame of more than 128
-rows for its second tile row, so its frame can shrink by little. The target measurements (top_util_hier, top_util_hier_l16_t32,
-top_util_hier_l16_t4, top_util_block and the accuracy tests) keep their sizes.
+tile with neighbours on both sides. The middle level of top_hier_k2_three_levels needs a frame of more than
+128 rows for its second tile row, so its frame can shrink by little. The target measurements (top_util_hier,
+top_util_hier_l16_t32, top_util_hier_l16_t4, top_util_block and the accuracy tests) keep their sizes.
 
 With these changes a clean run of this tree is estimated at about 16,250 s of processor time on eight idle
 cores: about 3,090 s for the test step's builds, 4,050 s for its tests, 2,290 s for the coverage builds,
