@@ -1851,6 +1851,18 @@ engine_random_1        30.9    36.4
 pe_random_long         5.9     8.0
 =====================  ======  ======
 
+The register, scheduler and post suites were run whole after the change (tools/run_tests.py --suite regs,
+sched and post --jobs 3, from an empty object cache, at a load average of about 15), and every test passed.
+Their builds and tests are compared below with the clean run, in seconds of processor time.
+
+==========  ============  ============  ============  ============
+testbench   build, clean  build, after  tests, clean  tests, after
+==========  ============  ============  ============  ============
+tb_regs     72.0          65.7          3.8           4
+tb_sched    56.3          43.4          0.4           1
+tb_post     95.9          59.9          2.3           5
+==========  ============  ============  ============  ============
+
 The coverage builds of tb_select and tb_nodeplane now run at -O1, like that of tb_top. The build of
 tb_select and its two coverage tests were run at both levels with the runner of make coverage at a load
 average of about 18, and the merged coverage data of the two runs were identical. The build of tb_nodeplane
@@ -1894,8 +1906,8 @@ tile with neighbours on both sides. The middle level of top_hier_k2_three_levels
 128 rows for its second tile row, so its frame can shrink by little. The target measurements (top_util_hier,
 top_util_hier_l16_t32, top_util_hier_l16_t4, top_util_block and the accuracy tests) keep their sizes.
 
-With these changes a clean run of this tree is estimated at about 16,250 s of processor time on eight idle
-cores: about 3,090 s for the test step's builds, 4,050 s for its tests, 2,290 s for the coverage builds,
+With these changes a clean run of this tree is estimated at about 16,200 s of processor time on eight idle
+cores: about 3,030 s for the test step's builds, 4,050 s for its tests, 2,290 s for the coverage builds,
 460 s for the coverage tests, and the other parts as above. The estimate takes the savings measured under load
 as they are. No clean eight-core run of this tree was made. The top level alone (its two builds, its tests
 in both simulators and its coverage tests, about 5,960 s) and the proofs (2,434 s) come to about 8,400 s,
