@@ -1851,6 +1851,11 @@ engine_random_1        30.9    36.4
 pe_random_long         5.9     8.0
 =====================  ======  ======
 
+The whole engine suite passed after the change (tools/run_tests.py --suite engine --jobs 3 --prune, at a load
+average of about 15). Its 36 tests took 516 s of processor time, against 559 s in the clean run, and the
+ChainHops 1 build took 410 s through the shared object cache, which may have supplied some of its files. The
+whole PE suite also passed, its nine tests in 16 s against 12 s in the clean run.
+
 The register, scheduler and post suites were run whole after the change (tools/run_tests.py --suite regs,
 sched and post --jobs 3, from an empty object cache, at a load average of about 15), and every test passed.
 Their builds and tests are compared below with the clean run, in seconds of processor time.
