@@ -1818,13 +1818,16 @@ The top level alone took 985 s to build, 3,022 s for its 68 tests, 951 s for its
 973 s for its twelve tests in the second simulator. Each of the two engine builds (ChainHops 2 and 1) took
 about 829 s.
 
+The measurements below were all made on 2026-12-21 on the shared eight-core machine while other work ran on
+it, so the processor time is the figure to compare, and the load average is given with each.
+
 Each engine build spent 367 s of processor time on one generated file. The test sequence of tb_engine is a
 single process that waits on clock edges, and Verilator turns it, with every task it calls inlined, into one
 coroutine of about 180,000 lines, which it cannot split. The PE testbench has four such functions of 6,600 to
 29,000 lines, and the register, scheduler and post testbenches one each of 6,600 to 19,000 lines.
 tools/run_tests.py now compiles every generated file that holds a coroutine of 5,000 lines or
-more at the slow level (-O0), as it does the constructors. The figures below were measured on 2026-12-21 on
-the shared machine at a load average of 4 to 20, in seconds of processor time for one compile.
+more at the slow level (-O0), as it does the constructors. The figures below were measured at a load average
+of 4 to 20, in seconds of processor time for one compile.
 
 ========================================  ======  ======
 file                                      before  after
