@@ -1930,6 +1930,10 @@ The following were considered and not made.
   with counters at the test step's level is expected to cost somewhat more than the test build, and the
   counters add about a quarter to each run (section 8.2). The saving is estimated at 500 to 800 s. It was not
   made, because the coverage step could not be run whole on the changed runner in the time available.
+* Compiling without the object cache where no later build of the run can reuse the objects (tb_top,
+  tb_engine and every coverage build, about 900 compiles). Seven compiles of tb_top files through an empty
+  cache took between 0.1 s less and 0.7 s more each than without it (0.26 s more on average), so the saving
+  is estimated at about 230 s, but the measurement is too noisy to act on.
 * Single-threaded runs in the second simulator. top_tile_k2_ov0 took 63.4 s of processor time (62 s
   wall-clock) with the simulator's default and 81.4 s (66 s) with one thread, so the default is kept.
 * The proofs start longest first and each takes one core, so they do not wait for one another. Their
