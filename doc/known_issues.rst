@@ -118,9 +118,9 @@ there at present.
    * - CI from a clean checkout takes more than 8,000 s of processor time.
      - A clean clone of this release's tree took 17,293 s of processor time and 40 min 3 s on eight idle cores
        (2026-12-21). Since then, generated files that hold a long testbench coroutine compile at -O0 (about
-       670 s off the two engine builds and 130 s off four unit builds), the selection and node-plane coverage
+       700 s off the two engine builds and 130 s off four unit builds), the selection and node-plane coverage
        builds run at -O1 (about 210 s), and four top-level tests are shorter (about 130 s). A clean eight-core
-       run of this tree is estimated at about 16,200 s, and it was not measured (doc/verification.rst, section
+       run of this tree is estimated at about 16,100 s, and it was not measured (doc/verification.rst, section
        8.7). The top level's builds and tests in both simulators and the proofs alone take about 8,400 s, so
        8,000 s cannot be reached without fewer or shorter top-level tests or proofs.
    * - The formal step runs past its limits on a heavily loaded machine.

@@ -1839,8 +1839,9 @@ tb_pe, 9,723-line coroutine (-O2)         15.3    3.1
 ========================================  ======  ======
 
 A build of tb_engine from an empty object cache took 821 s before the change (tools/run_tests.py --suite
-engine --test engine_tile_long --jobs 3, at a load average of about 20), against 829 s in the clean run, so
-the change takes about 335 s off each engine build and about 670 s off the test step. A build of tb_pe from
+engine --test engine_tile_long --jobs 3, at a load average of about 20), against 829 s in the clean run, and
+468 s after it (the same with engine_t8_l64, at a load average of about 15). The change takes about 350 s off
+each engine build and about 700 s off the test step. A build of tb_pe from
 an empty cache took 235 s, and the three files measured above take about 72 s off it. The coverage builds
 already compile at -O0. The tests run the slower process code. Each pair of simulators below was run one
 after the other at a load average of about 18, in seconds of processor time.
@@ -1914,13 +1915,13 @@ tile with neighbours on both sides. The middle level of top_hier_k2_three_levels
 128 rows for its second tile row, so its frame can shrink by little. The target measurements (top_util_hier,
 top_util_hier_l16_t32, top_util_hier_l16_t4, top_util_block and the accuracy tests) keep their sizes.
 
-With these changes a clean run of this tree is estimated at about 16,200 s of processor time on eight idle
-cores: about 3,030 s for the test step's builds, 4,050 s for its tests, 2,290 s for the coverage builds,
+With these changes a clean run of this tree is estimated at about 16,100 s of processor time on eight idle
+cores: about 3,000 s for the test step's builds, 3,970 s for its tests, 2,290 s for the coverage builds,
 460 s for the coverage tests, and the other parts as above. The estimate takes the savings measured under load
 as they are. No clean eight-core run of this tree was made. The top level alone (its two builds, its tests
 in both simulators and its coverage tests, about 5,960 s) and the proofs (2,434 s) come to about 8,400 s,
 so the figure of 8,000 s cannot be reached without fewer or shorter top-level tests or proofs. On two cores
-the estimate is at least 8,100 s of wall-clock time, even if no core is ever idle.
+the estimate is at least 8,000 s of wall-clock time, even if no core is ever idle.
 
 The following were considered and not made.
 
