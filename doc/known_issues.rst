@@ -122,7 +122,9 @@ there at present.
        builds run at -O1 (about 210 s), and four top-level tests are shorter (about 130 s). A clean eight-core
        run of this tree is estimated at about 16,100 s, and it was not measured (doc/verification.rst, section
        8.7). The top level's builds and tests in both simulators and the proofs alone take about 8,400 s, so
-       8,000 s cannot be reached without fewer or shorter top-level tests or proofs.
+       8,000 s cannot be reached without fewer or shorter top-level tests or proofs. A two-core run of this
+       tree (2026-12-21) was stopped after 46 min with 5,401 s spent, lint, synthesis lint and formal passed and
+       10 of the 15 test builds done, so a whole two-core run is expected to take more than two hours.
    * - The formal step runs past its limits on a heavily loaded machine.
      - In the CI run of section 8.2, at a load average of 15 to 60, sched_tiles and regs_cover passed the
        2,400 s limit of .ci/run with a small share of a core, so that run failed. Both passed in 725 s and

@@ -1941,3 +1941,29 @@ The following were considered and not made.
   processor time is set by what they prove, and it was not changed.
 * make lint took 117 s of processor time (123 s wall-clock) on its own at a load average of about 18. The
   mutant step and synthesis lint were not measured apart.
+
+A run restricted to two cores was made on 2026-12-21 from a clean clone of commit 0d4935f (taskset -c 6,7,
+nice -n 5, empty HOME, no object cache, .ci/run itself), while other work ran on the other six cores. It
+started at 23:58 UTC at a load average of 8 and was stopped after 46 min 16 s, at a load average of 6 to 17
+during the run, with 5,401 s of processor time spent. By then lint (309 s), synthesis lint (15 s) and formal
+(all 22 runs passed, 2,617 s, 2,465 s of process time) had passed, and the test step had built 10 of its 15
+testbenches and finished none of its tests. The builds are listed below in seconds of processor time.
+
+==============  =========  ==========  ==========
+testbench       clean run  two cores   two cores,
+                before                 wall
+==============  =========  ==========  ==========
+tb_top          984.8      1,018.8     2,150
+tb_engine       829.1      445.4       1,006
+tb_engine, 1    828.4      470.0       1,963
+tb_nodeplane    291.4      274.0       2,713
+tb_rdma         88.8       58.5        2,089
+tb_post         95.9       63.2        2,253
+tb_boundary     81.8       51.6        2,288
+tb_sched        56.3       45.6        2,344
+tb_wdma         56.0       49.8        2,605
+tb_ram          6.2        5.6         2,719
+==============  =========  ==========  ==========
+
+The wall-clock column is the time from the start of the test step to the end of each build. At the rate of
+that run, the whole of .ci/run on two cores would take more than two hours.
