@@ -63,9 +63,8 @@ there at present.
        the group's ports, so the equivalence setups of dv/mutants/eqy cannot prove them, and no test can
        read values that the design specification leaves undefined. Row 82 was proved for five of the eight
        groups with one setup per first row before the group took its index as a port, and the setup with
-       the index as a free input has not been run (doc/verification.rst, section 6.2). Twelve of the other
-       13 rows are killed by named tests (make mutants MUTANT=id), and row 84, which names a new line since
-       the store's delay lines came from a shared module, has not run on it. np_array joins dv/mutants/ci_units.list once
+       the index as a free input has not been run (doc/verification.rst, section 6.2). The other 13 rows are
+       killed by named tests (make mutants MUTANT=id). np_array joins dv/mutants/ci_units.list once
        every row is killed or proved. The rows of the store's other modules (unit nodeplane) run in CI.
    * - The port timing takes one clock latency at both corners.
      - syn/dgv_top.sdc times every port against a virtual clock whose source latency stands for the tree of

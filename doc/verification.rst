@@ -978,7 +978,7 @@ mutants-ci then runs the killed rows of those units and fails unless each is kil
 
 The table below gives the state of each unit after make mutants and make prove. Rows 15 and 33 are waived as
 equivalent without a proof. In row 15, update_count is cleared in the idle state before any job can start.
-Row 33 is described below. Row 84 of np_array names a new line and has not run on it, so no column counts it.
+Row 33 is described below.
 
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 unit       RTL files                                   rows  killed  proved  waived  survived  no     in CI
@@ -994,7 +994,7 @@ nodeplane  dgv_np_*                                    4     3       0       1  
 pe         dgv_pe                                      10    8       0       0       0         2      yes
 select     dgv_select*                                 20    13      1       0       0         6      yes
 boundary   dgv_boundary*                               5     4       0       0       0         1      yes
-np_array   dgv_np_group, dgv_np_core                   16    12      0       0       3         0      no
+np_array   dgv_np_group, dgv_np_core                   16    13      0       0       3         0      no
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 
 Rows 32 and 33 change the launch gate and the normalization capture of the north and south exports of the
@@ -1044,7 +1044,7 @@ which leaves group 0 without it as before. The rows were mended again when the s
 delay lines came from shared modules (dgv_np_stage_line, dgv_np_delay). Row 84 cleared the belief round-trip
 line outside reset, and that reset moved into dgv_np_delay, so the row now names the core's own reset line,
 that of the groups' idle register. The table below gives the result of each row with make mutants
-MUTANT=id, the test that ran and the CPU time of its build and test in the runner's summary. Rows 76 to 80 and 85 to 90 were run after the shared modules came in. Rows 75, 81 and 82
+MUTANT=id, the test that ran and the CPU time of its build and test in the runner's summary. Rows 76 to 80 and 84 to 90 were run after the shared modules came in. Rows 75, 81 and 82
 were last run on the RTL with the index port before them, and row 83 on the RTL before the index port.
 
 ===  ====================================================  ========  ================================  ======
@@ -1062,7 +1062,7 @@ row  fault                                                 result    test       
 82   north copy of the groups but group 0 set to ones      survived  nodeplane_export_done_t4_l16      335
 83   belief fields taken in every cycle but the one a      killed    engine_t32_l16_hops16             50
      round trip after a first beat
-84   groups' idle register held set outside reset          not run   engine_edge
+84   groups' idle register held set outside reset          killed    engine_edge                       854
 85   export records counted on zero sides                  killed    nodeplane_export_watchdog_t4_l16  357
 86   merge subtracts the current export beats              killed    nodeplane_export_watchdog_t4_l16  43
 87   export counters cleared only by a reset in a flush    killed    nodeplane_export_watchdog_t4_l16  49

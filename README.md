@@ -97,7 +97,7 @@ design were measured before that rebuild and have not been measured since.
 | read DMA, 16-beat bursts at 200 cycles latency | 1 beat per cycle | | `make test SUITE=dma` |
 | line / branch coverage of every file of rtl/dgv_top.f, after written exclusions | 99.8 % / 99.6 % overall, every unit at 99.4 % / 98.1 % or more, 130 of 131 cover points hit and 1 waived | 90 % overall and per unit | `make coverage` |
 | formal proofs (doc/verification.rst, section 7) | 19 runs pass in the second CI run (two had timed out in the first, under load): the FIFO, arbiter, register, read DMA and hazard proofs unbounded. The list now holds 23 runs, with the write DMA's AW, table, response order, routing, accounting and W stream rules also unbounded, and its beat buffer accounting and no-gap rule and the scheduler proofs bounded at 12 to 64 cycles | every run decided | `make formal` |
-| mutants (dv/mutants/mutants.tsv) | 88 rows over ten units: 62 killed, 5 proved equivalent, 2 waived, 10 that do not build, 9 of the lane group and the store's core not killed (see doc/known_issues.rst); 55 rows of nine units run in CI | 30 rows, at most two waived | `make mutants`, `make mutants-ci` |
+| mutants (dv/mutants/mutants.tsv) | 88 rows over ten units: 68 killed, 5 proved equivalent, 2 waived, 10 that do not build, 3 of the lane group not killed (see doc/known_issues.rst); 55 rows of nine units run in CI | 30 rows, at most two waived | `make mutants`, `make mutants-ci` |
 
 Synthesis runs at the slow corner with a 2.5 ns clock. Each unit figure is the worst setup slack of the timing
 report before buffering, with the layout estimate of synthesis where the two differ. The figures of the
