@@ -15,20 +15,27 @@ there at present.
 
    * - issue
      - reason
-   * - The node-plane store and message array miss setup at the reset pins of the lane groups, as a column
-       of two groups and at 64 rows, and hold at a few outputs at BC.
+   * - The node-plane store and message array miss setup at WC at the reset pins of the lane groups, as a
+       column of two groups and at 64 rows.
      - The unit places the layout of the lane group (make pnr UNIT=dgv_np_group, which routes clean and
        which make equiv proves equal to its RTL) as a hard block beside a strip that holds the core. Two
        groups stand in one column with the ports on the west edge (dgv_np_array16_flat, 365 by 960 µm).
        Eight groups fold into two half-columns of four on either side of the strip, with the ports as M7
        pins over the middle of the strip (dgv_np_array_flat, 634 by 1,895 µm). Both route with no DRC
        violation and no unrouted net (make pnr UNIT=dgv_np_array16_flat and UNIT=dgv_np_array_flat), and
-       make equiv passes for both. rst_n runs unregistered from the unit's port to every group. It arrives
+       make equiv passes for both. Both were laid out again on the final RTL of this release, after the
+       shared stage and delay modules, and proved equal to it (make equiv UNIT=dgv_np_array16_flat and
+       UNIT=dgv_np_array_flat). There the two-group column misses setup at WC by 206 ps (total −2,125 ps,
+       at the groups' rst_n pins) and meets hold with +58 ps at WC and +26 ps at BC, and the full unit,
+       the best figure, misses setup at WC by 78 ps (total −2,270 ps, worst from the input horiz_side to
+       the horizontal import's column count in the core, whose clock tree reaches it at about 870 ps) and
+       meets hold with +33 ps at WC and +4 ps at BC. The figures that follow are those of the first
+       layouts, on the RTL before the shared modules. rst_n runs unregistered from the unit's port to every group. It arrives
        1,100 ps after the clock edge (port latency 600 ps and input delay 500 ps), and the group's timing
        model asks for it 1,200 to 1,400 ps before the group's clock edge for its own reset fan-out, which
        leaves the unit about 220 ps for its wires. At 16 rows the rst_n pins of the two groups miss setup
        at WC by 211 and 207 ps, two outputs miss hold at BC by up to 13 ps against the single port latency,
-       and every other path meets. At 64 rows, the best figure, the rst_n pins of groups 0, 7 and 3 miss by
+       and every other path meets. At 64 rows the rst_n pins of groups 0, 7 and 3 miss by
        79, 52 and 21 ps, two groups of registers in the core (the horizontal import's written counts and
        the cost write word) miss by up to 56 ps, and eight outputs of the update count miss hold at BC by
        up to 20 ps, where hold repair reached its limit of buffers. Every chain input of every group meets

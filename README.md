@@ -149,11 +149,12 @@ pass `make equiv`. Both miss timing, so they are not in the table. The table bel
 
 | unit | cells | macros | area, µm² | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|
-| dgv_np_array16_flat (365 × 960 µm) | 89,888 | 26 | 203,347 | −210 | +56 | +696 | −13 | 0 | 0 |
-| dgv_np_array_flat (634 × 1,895 µm) | 157,373 | 32 | 777,963 | −79 | +29 | +750 | −20 | 0 | 0 |
+| dgv_np_array16_flat (365 × 960 µm) | 90,624 | 26 | 203,405 | −206 | +58 | +700 | +26 | 0 | 0 |
+| dgv_np_array_flat (634 × 1,895 µm) | 158,443 | 32 | 778,090 | −78 | +33 | +768 | +4 | 0 | 0 |
 
-Setup misses at the reset pins of the groups, which the reset reaches unregistered from the unit's port,
-and hold at BC at a few outputs. Earlier layouts of the store and array, organized by function across all
+Both were laid out again on the final RTL of this release and proved equal to it. Setup misses at WC at the
+reset pins of the groups, which the reset reaches unregistered from the unit's port, and at 64 rows also from
+the horizontal import's inputs to its column count in the core, where the core's clock tree is longest. Earlier layouts of the store and array, organized by function across all
 64 rows, did not route. doc/known_issues.rst gives the figures of each attempt.
 
 The table is printed by `make pnr-table` after `make pnr UNIT=<unit>`. The synthesized netlist of dgv_top
@@ -165,7 +166,8 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 This is not release 1.0. The store and the message array are now built as lane groups beside a core, and
 every test of the store, the PEs, the engine and the top level passes bit-exact on that RTL. A lane group
 routes clean, and the unit of groups and core routes at 16 and 64 rows and is proved equal to its RTL, but
-its layouts miss setup at the reset pins of the lane groups and hold at a few outputs. A lane group has 1,303
+its layouts miss setup at WC, by 78 ps at 64 rows, at the reset pins of the lane groups and a few inputs of
+the core. A lane group has 1,303
 signal pins, within the budget of about 1,000 to 1,400 of the design specification. Nine mutant rows of the
 new unit are not killed. The cost channel routes clean again with this release's port timing. The whole
 design, synthesized on the lane groups, meets 400 MHz in the layout estimate with 26 ps to spare. doc/known_issues.rst lists
