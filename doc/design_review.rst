@@ -158,8 +158,8 @@ severity, the fix, and the test or run that covers it.
        register files on a die of 206 by 458.6 µm routes with no DRC violation and no unrouted net, with
        setup slack of +455 ps at WC and +1,252 ps at BC and hold slack of +47 ps and +20 ps, and make
        equiv UNIT=dgv_np_group passes; the two-group column (make pnr UNIT=dgv_np_array16_flat) routes with
-       no DRC violation and no unrouted net, misses setup only at the groups' rst_n pins and hold at two
-       outputs (Known Issues, section 1), and make equiv UNIT=dgv_np_array16_flat passes;
+       no DRC violation and no unrouted net, misses setup at WC only at the groups' rst_n pins (Known
+       Issues, section 1), and make equiv UNIT=dgv_np_array16_flat passes;
        engine_tile_seeded, engine_seeded_hier, top_hier_k2, top_half_res_hier and top_hier_max_cost,
        bit-exact
    * - S1
