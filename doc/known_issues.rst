@@ -155,8 +155,8 @@ listed there at present, top_tile_edge_groups (the first entry below).
        (2026-12-21). Since then, generated files that hold a long testbench coroutine compile at -O0 (about
        700 s off the two engine builds and 130 s off four unit builds), the selection and node-plane coverage
        builds run at -O1 (about 210 s), and four top-level tests are shorter (about 130 s). A clean eight-core
-       run of this tree is estimated at about 16,100 s, and it was not measured (doc/verification.rst, section
-       8.8). The top level's builds and tests in both simulators and the proofs alone take about 8,400 s, so
+       run of this release's tree took 16,255 s and 37 min 51 s (2026-12-22, doc/verification.rst, section
+       8.8), with three engine testbench builds (ChainHops 1, 2 and 16) and seven more tests than before. The top level's builds and tests in both simulators and the proofs alone take about 8,400 s, so
        8,000 s cannot be reached without fewer or shorter top-level tests or proofs. A two-core run of this
        tree (2026-12-21) was stopped after 46 min with 5,401 s spent, lint, synthesis lint and formal passed and
        10 of the 15 test builds done, so a whole two-core run is expected to take more than two hours.
