@@ -73,9 +73,9 @@ tools behind each step are described in tools/README.rst. Synthesis and layout t
 From a clean clone of this release's tree, .ci/run took 37 min 51 s and 16,255 s of processor time on eight
 cores, on 2026-12-22. Lint, the second simulator (29 tests), elab, coverage, formal (23 runs) and the mutants
 (55 rows) passed. The test step ran 243 tests and failed on one, top_tile_edge_groups, which was then listed
-in dv/tests/known_fail.list (doc/known_issues.rst), so that step now passes, and .ci/run was not run again
-after that change. A two-core run of an earlier tree of this release was stopped after 46 minutes, and a whole one is expected to take more than two hours
-(doc/known_issues.rst). Finished builds delete their objects, so build/ stays under 4 GB.
+in dv/tests/known_fail.list (doc/known_issues.rst), so the test runner now reports it as a known failure.
+.ci/run was not run again after that change. A two-core run of an earlier tree of this release was stopped
+after 46 minutes, and a whole one is expected to take more than two hours (doc/known_issues.rst). Finished builds delete their objects, so build/ stays under 4 GB.
 
 ## Measured results
 
