@@ -7,49 +7,49 @@ interface dgv_axi_if;
   import dgv_pkg::*;
 
   // Write address
-  logic [AxiIdWidth-1:0]   awid;
-  addr_t                   awaddr;
-  logic [AxiLenWidth-1:0]  awlen;
-  logic [2:0]              awsize;
-  logic [1:0]              awburst;
-  logic                    awlock;
-  logic [3:0]              awcache;
-  logic [2:0]              awprot;
-  logic                    awvalid;
-  logic                    awready;
+  logic  [  AxiIdWidth-1:0] awid;
+  addr_t                    awaddr;
+  logic  [ AxiLenWidth-1:0] awlen;
+  logic  [             2:0] awsize;
+  logic  [             1:0] awburst;
+  logic                     awlock;
+  logic  [             3:0] awcache;
+  logic  [             2:0] awprot;
+  logic                     awvalid;
+  logic                     awready;
 
   // Write data
-  logic [AxiDataWidth-1:0] wdata;
-  logic [AxiStrbWidth-1:0] wstrb;
-  logic                    wlast;
-  logic                    wvalid;
-  logic                    wready;
+  logic  [AxiDataWidth-1:0] wdata;
+  logic  [AxiStrbWidth-1:0] wstrb;
+  logic                     wlast;
+  logic                     wvalid;
+  logic                     wready;
 
   // Write response
-  logic [AxiIdWidth-1:0]   bid;
-  logic [1:0]              bresp;
-  logic                    bvalid;
-  logic                    bready;
+  logic  [  AxiIdWidth-1:0] bid;
+  logic  [             1:0] bresp;
+  logic                     bvalid;
+  logic                     bready;
 
   // Read address
-  logic [AxiIdWidth-1:0]   arid;
-  addr_t                   araddr;
-  logic [AxiLenWidth-1:0]  arlen;
-  logic [2:0]              arsize;
-  logic [1:0]              arburst;
-  logic                    arlock;
-  logic [3:0]              arcache;
-  logic [2:0]              arprot;
-  logic                    arvalid;
-  logic                    arready;
+  logic  [  AxiIdWidth-1:0] arid;
+  addr_t                    araddr;
+  logic  [ AxiLenWidth-1:0] arlen;
+  logic  [             2:0] arsize;
+  logic  [             1:0] arburst;
+  logic                     arlock;
+  logic  [             3:0] arcache;
+  logic  [             2:0] arprot;
+  logic                     arvalid;
+  logic                     arready;
 
   // Read data
-  logic [AxiIdWidth-1:0]   rid;
-  logic [AxiDataWidth-1:0] rdata;
-  logic [1:0]              rresp;
-  logic                    rlast;
-  logic                    rvalid;
-  logic                    rready;
+  logic  [  AxiIdWidth-1:0] rid;
+  logic  [AxiDataWidth-1:0] rdata;
+  logic  [             1:0] rresp;
+  logic                     rlast;
+  logic                     rvalid;
+  logic                     rready;
 
   // Write side of the master (write DMA)
   modport write_master(

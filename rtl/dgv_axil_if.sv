@@ -6,23 +6,23 @@
 interface dgv_axil_if;
   import dgv_pkg::*;
 
-  logic [AxilAddrWidth-1:0]   awaddr;
-  logic [2:0]                 awprot;
+  logic [  AxilAddrWidth-1:0] awaddr;
+  logic [                2:0] awprot;
   logic                       awvalid;
   logic                       awready;
-  logic [AxilDataWidth-1:0]   wdata;
+  logic [  AxilDataWidth-1:0] wdata;
   logic [AxilDataWidth/8-1:0] wstrb;
   logic                       wvalid;
   logic                       wready;
-  logic [1:0]                 bresp;
+  logic [                1:0] bresp;
   logic                       bvalid;
   logic                       bready;
-  logic [AxilAddrWidth-1:0]   araddr;
-  logic [2:0]                 arprot;
+  logic [  AxilAddrWidth-1:0] araddr;
+  logic [                2:0] arprot;
   logic                       arvalid;
   logic                       arready;
-  logic [AxilDataWidth-1:0]   rdata;
-  logic [1:0]                 rresp;
+  logic [  AxilDataWidth-1:0] rdata;
+  logic [                1:0] rresp;
   logic                       rvalid;
   logic                       rready;
 

@@ -10,16 +10,16 @@ interface dgv_belief_if;
   localparam int Credits = 4;
 
   // One beat per first-pass beat; never back-pressured
-  logic                              valid;
-  logic                              first;
-  logic                              last;
-  logic                              descending;
-  logic [DispIdxWidth-1:0]           d;
-  logic [NumPe-1:0][MsgWidth-1:0]    belief;
-  node_info_t                        info;
+  logic                                        valid;
+  logic                                        first;
+  logic                                        last;
+  logic                                        descending;
+  logic       [DispIdxWidth-1:0]               d;
+  logic       [       NumPe-1:0][MsgWidth-1:0] belief;
+  node_info_t                                  info;
 
   // One credit back to the store's sequencer for every queue slot freed
-  logic                              credit;
+  logic                                        credit;
 
   modport source(
       output valid,
@@ -32,13 +32,13 @@ interface dgv_belief_if;
   );
 
   modport sink(
-      input  valid,
-      input  first,
-      input  last,
-      input  descending,
-      input  d,
-      input  belief,
-      input  info,
+      input valid,
+      input first,
+      input last,
+      input descending,
+      input d,
+      input belief,
+      input info,
       output credit
   );
 
@@ -52,6 +52,6 @@ interface dgv_belief_if;
       output d,
       output belief,
       output info,
-      input  credit
+      input credit
   );
 endinterface

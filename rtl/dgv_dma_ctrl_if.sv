@@ -19,17 +19,7 @@ interface dgv_dma_ctrl_if;
   // No burst outstanding and nothing buffered
   logic idle;
 
-  modport sched(
-      output stop,
-      output flush,
-      input error,
-      input idle
-  );
+  modport sched(output stop, output flush, input error, input idle);
 
-  modport dma(
-      input stop,
-      input flush,
-      output error,
-      output idle
-  );
+  modport dma(input stop, input flush, output error, output idle);
 endinterface

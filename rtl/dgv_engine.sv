@@ -8,11 +8,11 @@ module dgv_engine
 #(
     parameter int ChainHops = dgv_np_pkg::DefaultChainHops
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    dgv_tile_if.engine tile,
-    dgv_rd_if.client   img_rd,
-    dgv_wr_if.client   map_wr
+    input logic              clk,
+    input logic              rst_n,
+          dgv_tile_if.engine tile,
+          dgv_rd_if.client   img_rd,
+          dgv_wr_if.client   map_wr
 );
 
   // ---------------------------------------------------------------------------
@@ -28,16 +28,16 @@ module dgv_engine
   // Datapath
   // ---------------------------------------------------------------------------
   dgv_cost_if #(.Columns(CostLanes)) level0_cost ();
-  dgv_cost_if #(.Columns(2))         level_cost ();
-  dgv_belief_if                      node_belief ();
-  dgv_bnd_if                         bnd ();
+  dgv_cost_if #(.Columns(2)) level_cost ();
+  dgv_belief_if node_belief ();
+  dgv_bnd_if bnd ();
 
   // Each unit's client has one tag bit less than the engine's
-  localparam int ReadTagWidth  = img_rd.TagWidth;
+  localparam int ReadTagWidth = img_rd.TagWidth;
   localparam int WriteTagWidth = map_wr.TagWidth;
 
-  dgv_rd_if #(.TagWidth(ReadTagWidth - 1))  cost_rd ();
-  dgv_rd_if #(.TagWidth(ReadTagWidth - 1))  boundary_rd ();
+  dgv_rd_if #(.TagWidth(ReadTagWidth - 1)) cost_rd ();
+  dgv_rd_if #(.TagWidth(ReadTagWidth - 1)) boundary_rd ();
   dgv_wr_if #(.TagWidth(WriteTagWidth - 1)) select_wr ();
   dgv_wr_if #(.TagWidth(WriteTagWidth - 1)) boundary_wr ();
 

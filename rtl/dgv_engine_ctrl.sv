@@ -40,14 +40,14 @@ module dgv_engine_ctrl
   // run ahead into the next tile while the store drains the current one. A
   // command is taken only while the slowest unit has room, because its entry
   // would otherwise overwrite one that unit has still to read.
-  localparam int NumUnits      = 5;
-  localparam int UnitCost      = 0;
-  localparam int UnitPyramid   = 1;
-  localparam int UnitStore     = 2;
-  localparam int UnitSelect    = 3;
-  localparam int UnitBoundary  = 4;
-  localparam int CmdDepth      = 2;
-  localparam int CmdPtrWidth   = $clog2(CmdDepth);
+  localparam int NumUnits = 5;
+  localparam int UnitCost = 0;
+  localparam int UnitPyramid = 1;
+  localparam int UnitStore = 2;
+  localparam int UnitSelect = 3;
+  localparam int UnitBoundary = 4;
+  localparam int CmdDepth = 2;
+  localparam int CmdPtrWidth = $clog2(CmdDepth);
   localparam int CmdCountWidth = $clog2(CmdDepth + 1);
 
   tile_cmd_t                                cmd_store      [CmdDepth];
@@ -115,34 +115,34 @@ module dgv_engine_ctrl
   };
 
   assign cost_tile.cmd_valid = unit_valid[UnitCost];
-  assign cost_tile.cmd       = unit_cmd[UnitCost];
-  assign cost_tile.desc      = desc_q;
-  assign cost_tile.proceed   = 1'b0;
-  assign cost_tile.flush     = tile.flush;
+  assign cost_tile.cmd = unit_cmd[UnitCost];
+  assign cost_tile.desc = desc_q;
+  assign cost_tile.proceed = 1'b0;
+  assign cost_tile.flush = tile.flush;
 
   assign pyramid_tile.cmd_valid = unit_valid[UnitPyramid];
-  assign pyramid_tile.cmd       = unit_cmd[UnitPyramid];
-  assign pyramid_tile.desc      = desc_q;
-  assign pyramid_tile.proceed   = 1'b0;
-  assign pyramid_tile.flush     = tile.flush;
+  assign pyramid_tile.cmd = unit_cmd[UnitPyramid];
+  assign pyramid_tile.desc = desc_q;
+  assign pyramid_tile.proceed = 1'b0;
+  assign pyramid_tile.flush = tile.flush;
 
   assign store_tile.cmd_valid = unit_valid[UnitStore];
-  assign store_tile.cmd       = unit_cmd[UnitStore];
-  assign store_tile.desc      = desc_q;
-  assign store_tile.proceed   = 1'b0;
-  assign store_tile.flush     = tile.flush;
+  assign store_tile.cmd = unit_cmd[UnitStore];
+  assign store_tile.desc = desc_q;
+  assign store_tile.proceed = 1'b0;
+  assign store_tile.flush = tile.flush;
 
   assign select_tile.cmd_valid = unit_valid[UnitSelect];
-  assign select_tile.cmd       = unit_cmd[UnitSelect];
-  assign select_tile.desc      = desc_q;
-  assign select_tile.proceed   = 1'b0;
-  assign select_tile.flush     = tile.flush;
+  assign select_tile.cmd = unit_cmd[UnitSelect];
+  assign select_tile.desc = desc_q;
+  assign select_tile.proceed = 1'b0;
+  assign select_tile.flush = tile.flush;
 
   assign boundary_tile.cmd_valid = unit_valid[UnitBoundary];
-  assign boundary_tile.cmd       = unit_cmd[UnitBoundary];
-  assign boundary_tile.desc      = desc_q;
-  assign boundary_tile.proceed   = tile.proceed;
-  assign boundary_tile.flush     = tile.flush;
+  assign boundary_tile.cmd = unit_cmd[UnitBoundary];
+  assign boundary_tile.desc = desc_q;
+  assign boundary_tile.proceed = tile.proceed;
+  assign boundary_tile.flush = tile.flush;
 
   // ---------------------------------------------------------------------------
   // Read client
@@ -196,7 +196,7 @@ module dgv_engine_ctrl
   // the head unit until the request's last beat, so beats follow requests in
   // order. Responses return in request order and carry the unit in the top
   // tag bit.
-  localparam int WriteTagWidth   = map_wr.TagWidth;
+  localparam int WriteTagWidth = map_wr.TagWidth;
   localparam int WriteOrderDepth = 4;
 
   logic [1:0] write_ready;
@@ -248,19 +248,19 @@ module dgv_engine_ctrl
 
   assign map_wr.data_valid     = !order_empty && !tile.flush
                                && (order_boundary ? boundary_wr.data_valid : select_wr.data_valid);
-  assign map_wr.data           = order_boundary ? boundary_wr.data : select_wr.data;
-  assign map_wr.strb           = order_boundary ? boundary_wr.strb : select_wr.strb;
-  assign map_wr.data_last      = order_boundary ? boundary_wr.data_last : select_wr.data_last;
-  assign write_beat            = map_wr.data_valid && map_wr.data_ready;
-  assign select_wr.data_ready  = !order_empty && !order_boundary && map_wr.data_ready && !tile.flush;
+  assign map_wr.data = order_boundary ? boundary_wr.data : select_wr.data;
+  assign map_wr.strb = order_boundary ? boundary_wr.strb : select_wr.strb;
+  assign map_wr.data_last = order_boundary ? boundary_wr.data_last : select_wr.data_last;
+  assign write_beat = map_wr.data_valid && map_wr.data_ready;
+  assign select_wr.data_ready = !order_empty && !order_boundary && map_wr.data_ready && !tile.flush;
   assign boundary_wr.data_ready = !order_empty && order_boundary && map_wr.data_ready
                                && !tile.flush;
 
-  assign write_to_boundary      = map_wr.done_tag[WriteTagWidth-1];
-  assign select_wr.done_valid   = map_wr.done_valid && !write_to_boundary;
-  assign select_wr.done_tag     = map_wr.done_tag[WriteTagWidth-2:0];
+  assign write_to_boundary = map_wr.done_tag[WriteTagWidth-1];
+  assign select_wr.done_valid = map_wr.done_valid && !write_to_boundary;
+  assign select_wr.done_tag = map_wr.done_tag[WriteTagWidth-2:0];
   assign boundary_wr.done_valid = map_wr.done_valid && write_to_boundary;
-  assign boundary_wr.done_tag   = map_wr.done_tag[WriteTagWidth-2:0];
+  assign boundary_wr.done_tag = map_wr.done_tag[WriteTagWidth-2:0];
 
   // ---------------------------------------------------------------------------
   // Tile completion

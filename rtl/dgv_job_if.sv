@@ -7,18 +7,18 @@ interface dgv_job_if;
   import dgv_pkg::*;
 
   // Job start: desc is the shadow set, held stable until done_valid
-  logic                  start_valid;
-  logic                  start_ready;
-  job_desc_t             desc;
+  logic                       start_valid;
+  logic                       start_ready;
+  job_desc_t                  desc;
 
   // Completion, one cycle; the register block always has a record free
-  logic                  done_valid;
-  status_e               done_status;
-  logic [CountWidth-1:0] done_cycles;
-  logic [CountWidth-1:0] done_updates;
+  logic                       done_valid;
+  status_e                    done_status;
+  logic      [CountWidth-1:0] done_cycles;
+  logic      [CountWidth-1:0] done_updates;
 
   // Abort request, held until the running job has ended
-  logic                  abort;
+  logic                       abort;
 
   modport regs(
       output start_valid,

@@ -34,18 +34,18 @@ module dgv_np_array
   localparam int Parents = Pairs + 2;
   localparam int ProductWidth = SlopeWidth + DispIdxWidth;
 
-  np_control_t                                                control;
-  logic        [CostWordWidth-1:0]                            cost_word;
-  logic        [ AxiDataWidth-1:0]                            import_data;
-  logic        [       Groups-1:0][Parents-1:0][ProductWidth-1:0] terms;
-  logic        [              1:0][ MsgWidth-1:0]             horiz_value;
-  logic        [              1:0][NormWidth-1:0]             horiz_norm;
-  logic                                                       result_norm_valid;
-  logic        [              1:0][ MsgWidth-1:0]             sender_msg;
-  logic        [              1:0][NormWidth-1:0]             sender_norm;
-  logic        [ AxiDataWidth-1:0]                            drain_word;
-  logic        [    NormWidth-1:0]                            drain_norm;
-  logic        [       Groups-1:0]                            group_idle;
+  np_control_t                                                      control;
+  logic        [CostWordWidth-1:0]                                  cost_word;
+  logic        [ AxiDataWidth-1:0]                                  import_data;
+  logic        [       Groups-1:0][  Parents-1:0][ProductWidth-1:0] terms;
+  logic        [              1:0][ MsgWidth-1:0]                   horiz_value;
+  logic        [              1:0][NormWidth-1:0]                   horiz_norm;
+  logic                                                             result_norm_valid;
+  logic        [              1:0][ MsgWidth-1:0]                   sender_msg;
+  logic        [              1:0][NormWidth-1:0]                   sender_norm;
+  logic        [ AxiDataWidth-1:0]                                  drain_word;
+  logic        [    NormWidth-1:0]                                  drain_norm;
+  logic        [       Groups-1:0]                                  group_idle;
 
   dgv_np_core #(
       .Rows     (Rows),
@@ -82,11 +82,11 @@ module dgv_np_array
   // Groups, each with its own chains
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [CostWordWidth-1:0]                cost_word;
-    logic [AxiDataWidth-1:0]                 import_data;
-    logic [Parents-1:0][ProductWidth-1:0]    terms;
-    logic [1:0][MsgWidth-1:0]                horiz_value;
-    logic [1:0][NormWidth-1:0]               horiz_norm;
+    logic [CostWordWidth-1:0]             cost_word;
+    logic [AxiDataWidth-1:0]              import_data;
+    logic [Parents-1:0][ProductWidth-1:0] terms;
+    logic [1:0][MsgWidth-1:0]             horiz_value;
+    logic [1:0][NormWidth-1:0]            horiz_norm;
   } inbound_t;
 
   typedef struct packed {
@@ -95,10 +95,10 @@ module dgv_np_array
   } outbound_flags_t;
 
   typedef struct packed {
-    logic [1:0][MsgWidth-1:0]                          sender_msg;
-    logic [1:0][NormWidth-1:0]                         sender_norm;
-    logic [NormWidth-1:0]                              drain_norm;
-    logic [GroupRows-1:0][MsgWidth-1:0]                exit_word;
+    logic [1:0][MsgWidth-1:0]           sender_msg;
+    logic [1:0][NormWidth-1:0]          sender_norm;
+    logic [NormWidth-1:0]               drain_norm;
+    logic [GroupRows-1:0][MsgWidth-1:0] exit_word;
   } outbound_t;
 
   np_edge_t        [Groups-1:0] north_out;
@@ -202,8 +202,8 @@ module dgv_np_array
         .out  (data_back[g])
     );
 
-    assign group_idle[g]                    = flags_back[g].idle;
-    assign flags_result_norm_valid[g]       = flags_back[g].result_norm_valid;
+    assign group_idle[g]              = flags_back[g].idle;
+    assign flags_result_norm_valid[g] = flags_back[g].result_norm_valid;
   end
 
   // ---------------------------------------------------------------------------
@@ -233,10 +233,10 @@ module dgv_np_array
     drain_word  = '0;
     drain_norm  = '0;
     for (int g = 0; g < Groups; g++) begin
-      sender_msg  |= data_back[g].sender_msg;
+      sender_msg |= data_back[g].sender_msg;
       sender_norm |= data_back[g].sender_norm;
-      drain_word  |= data_back[g].exit_word;
-      drain_norm  |= data_back[g].drain_norm;
+      drain_word |= data_back[g].exit_word;
+      drain_norm |= data_back[g].drain_norm;
     end
   end
 

@@ -18,18 +18,18 @@ module dgv_np_array_checker
     input logic rst_n,
 
     // Tile and cost ports
-    input logic                                                  cmd_valid,
-    input logic                                                  cmd_ready,
-    input tile_cmd_t                                             cmd,
-    input job_desc_t                                             desc,
-    input logic                                                  done,
-    input logic                                                  flush,
-    input logic                                                  idle,
-    input logic                                                  cost_valid,
-    input logic                                                  cost_ready,
-    input logic      [      RowWidth:0]                          cost_row,
-    input logic      [      XWidth-1:0]                          cost_col,
-    input logic      [DispIdxWidth-1:0]                          cost_d_base,
+    input logic                                                       cmd_valid,
+    input logic                                                       cmd_ready,
+    input tile_cmd_t                                                  cmd,
+    input job_desc_t                                                  desc,
+    input logic                                                       done,
+    input logic                                                       flush,
+    input logic                                                       idle,
+    input logic                                                       cost_valid,
+    input logic                                                       cost_ready,
+    input logic      [      RowWidth:0]                               cost_row,
+    input logic      [      XWidth-1:0]                               cost_col,
+    input logic      [DispIdxWidth-1:0]                               cost_d_base,
     input logic      [             1:0][CostLanes-1:0][CostWidth-1:0] cost_data,
 
     // Boundary streams
@@ -69,45 +69,45 @@ module dgv_np_array_checker
   // Core signals in group time
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                                              rst_n;
-    logic                                              cmd_valid;
-    logic                                              cmd_ready;
-    tile_cmd_t                                         cmd;
-    job_desc_t                                         desc;
-    logic                                              done;
-    logic                                              flush;
-    logic                                              idle;
-    logic                                              cost_valid;
-    logic                                              cost_ready;
-    logic [RowWidth:0]                                 cost_row;
-    logic [XWidth-1:0]                                 cost_col;
-    logic [DispIdxWidth-1:0]                           cost_d_base;
-    logic [1:0][CostLanes-1:0][CostWidth-1:0]          cost_data;
-    node_info_t                                        info;
-    logic                                              vert_valid;
-    logic                                              vert_ready;
-    logic                                              vert_side;
-    logic [RowWidth-1:0]                               vert_pos;
-    logic [BndBeatWidth-1:0]                           vert_beat;
-    logic                                              horiz_valid;
-    logic                                              horiz_ready;
-    logic                                              horiz_side;
-    logic [XWidth-1:0]                                 horiz_pos;
-    logic [BndBeatWidth-1:0]                           horiz_beat;
-    logic                                              exp_valid;
-    logic                                              exp_ready;
-    edge_e                                             exp_side;
-    logic [XWidth-1:0]                                 exp_pos;
-    logic [BndBeatWidth-1:0]                           exp_beat;
-    logic [AxiDataWidth-1:0]                           exp_data;
-    logic                                              exp_last;
-    logic                                              vert_take_next;
-    logic                                              west_dead;
-    logic [1:0]                                        vert_loaded;
-    logic [1:0]                                        vert_capture_full;
-    logic [1:0]                                        vert_capture_write;
-    logic [1:0]                                        horiz_capture_write;
-    logic [1:0]                                        horiz_capture_busy;
+    logic                                     rst_n;
+    logic                                     cmd_valid;
+    logic                                     cmd_ready;
+    tile_cmd_t                                cmd;
+    job_desc_t                                desc;
+    logic                                     done;
+    logic                                     flush;
+    logic                                     idle;
+    logic                                     cost_valid;
+    logic                                     cost_ready;
+    logic [RowWidth:0]                        cost_row;
+    logic [XWidth-1:0]                        cost_col;
+    logic [DispIdxWidth-1:0]                  cost_d_base;
+    logic [1:0][CostLanes-1:0][CostWidth-1:0] cost_data;
+    node_info_t                               info;
+    logic                                     vert_valid;
+    logic                                     vert_ready;
+    logic                                     vert_side;
+    logic [RowWidth-1:0]                      vert_pos;
+    logic [BndBeatWidth-1:0]                  vert_beat;
+    logic                                     horiz_valid;
+    logic                                     horiz_ready;
+    logic                                     horiz_side;
+    logic [XWidth-1:0]                        horiz_pos;
+    logic [BndBeatWidth-1:0]                  horiz_beat;
+    logic                                     exp_valid;
+    logic                                     exp_ready;
+    edge_e                                    exp_side;
+    logic [XWidth-1:0]                        exp_pos;
+    logic [BndBeatWidth-1:0]                  exp_beat;
+    logic [AxiDataWidth-1:0]                  exp_data;
+    logic                                     exp_last;
+    logic                                     vert_take_next;
+    logic                                     west_dead;
+    logic [1:0]                               vert_loaded;
+    logic [1:0]                               vert_capture_full;
+    logic [1:0]                               vert_capture_write;
+    logic [1:0]                               horiz_capture_write;
+    logic [1:0]                               horiz_capture_busy;
   } core_t;
 
   core_t now;
@@ -185,21 +185,21 @@ module dgv_np_array_checker
   // ---------------------------------------------------------------------------
   // Group signals: the PE port of every lane and the banks
   // ---------------------------------------------------------------------------
-  logic [Rows-1:0]                     lane_valid;
-  logic [Rows-1:0]                     out_lane_valid;
-  logic [2*Rows-1:0]                   bank_write_en;
-  logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_write_addr;
-  logic [2*Rows-1:0][    NumEdges-1:0] bank_write_mask;
-  logic [2*Rows-1:0]                   bank_read_en;
-  logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_read_addr;
-  logic [Rows/2-1:0]                   cost_write_en;
-  logic [Rows/2-1:0][$clog2(CostRamDepth)-1:0] cost_write_addr;
-  np_beat_t [Groups-1:0]               group_beat_s4;
-  np_beat_t [Groups-1:0]               group_beat_write;
-  logic [Groups-1:0][PositionCount-1:0] group_parity_s4;
-  logic [Groups-1:0]                   group_busy;
-  logic [Groups-1:0]                   group_drain_exit;
-  logic [Groups-1:0]                   group_belief_valid;
+  logic     [  Rows-1:0]                           lane_valid;
+  logic     [  Rows-1:0]                           out_lane_valid;
+  logic     [2*Rows-1:0]                           bank_write_en;
+  logic     [2*Rows-1:0][        MsgAddrWidth-1:0] bank_write_addr;
+  logic     [2*Rows-1:0][            NumEdges-1:0] bank_write_mask;
+  logic     [2*Rows-1:0]                           bank_read_en;
+  logic     [2*Rows-1:0][        MsgAddrWidth-1:0] bank_read_addr;
+  logic     [Rows/2-1:0]                           cost_write_en;
+  logic     [Rows/2-1:0][$clog2(CostRamDepth)-1:0] cost_write_addr;
+  np_beat_t [Groups-1:0]                           group_beat_s4;
+  np_beat_t [Groups-1:0]                           group_beat_write;
+  logic     [Groups-1:0][       PositionCount-1:0] group_parity_s4;
+  logic     [Groups-1:0]                           group_busy;
+  logic     [Groups-1:0]                           group_drain_exit;
+  logic     [Groups-1:0]                           group_belief_valid;
 
   for (genvar g = 0; g < Groups; g++) begin : g_probe
     localparam int First = g * GroupRows;
@@ -333,7 +333,7 @@ module dgv_np_array_checker
   } lane_belief_t;
 
   lane_belief_t lane_belief;
-  lane_belief_t lane_line[Lag];
+  lane_belief_t lane_line        [Lag];
   lane_belief_t lane_returned;
   logic         lanes_believe;
   logic         descending_known;
@@ -423,8 +423,7 @@ module dgv_np_array_checker
   end
 
   a_belief_info_held :
-  assert property (belief_valid && !belief_first && zigzag_open
-                   |-> belief_info == zigzag_info)
+  assert property (belief_valid && !belief_first && zigzag_open |-> belief_info == zigzag_info)
   else $error("belief zigzag fields changed within a zigzag");
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -7,43 +7,43 @@ module dgv_np_core
   import dgv_pkg::*;
   import dgv_np_pkg::*;
 #(
-    parameter int Rows      = NumPe,
-    parameter int ChainHops = DefaultChainHops,
-    parameter int Credits   = 4,
+    parameter  int Rows         = NumPe,
+    parameter  int ChainHops    = DefaultChainHops,
+    parameter  int Credits      = 4,
     localparam int Groups       = Rows / GroupRows,
     localparam int Parents      = GroupRows / 2 + 2,
     localparam int ProductWidth = SlopeWidth + DispIdxWidth
 ) (
-    input logic            clk,
-    input logic            rst_n,
+    input logic              clk,
+    input logic              rst_n,
           dgv_tile_if.engine tile,
           dgv_cost_if.sink   cost_in,
           dgv_bnd_if.store   bnd,
-    input logic            credit_return,
+    input logic              credit_return,
 
     // Streams to the groups, before their chains
-    output np_control_t                                           control,
-    output logic        [CostWordWidth-1:0]                       cost_word,
-    output logic        [ AxiDataWidth-1:0]                       import_data,
-    output logic        [       Groups-1:0][Parents-1:0][ProductWidth-1:0] terms,
-    output logic        [              1:0][ MsgWidth-1:0]        horiz_value,
-    output logic        [              1:0][NormWidth-1:0]        horiz_norm,
+    output np_control_t                                                      control,
+    output logic        [CostWordWidth-1:0]                                  cost_word,
+    output logic        [ AxiDataWidth-1:0]                                  import_data,
+    output logic        [       Groups-1:0][  Parents-1:0][ProductWidth-1:0] terms,
+    output logic        [              1:0][ MsgWidth-1:0]                   horiz_value,
+    output logic        [              1:0][NormWidth-1:0]                   horiz_norm,
 
     // Results of the groups, after their return chains
-    input logic                                 result_norm_valid,
-    input logic [         1:0][ MsgWidth-1:0]   sender_msg,
-    input logic [         1:0][NormWidth-1:0]   sender_norm,
-    input logic [AxiDataWidth-1:0]              drain_word,
-    input logic [   NormWidth-1:0]              drain_norm,
-    input logic [      Groups-1:0]              group_idle,
+    input logic                                   result_norm_valid,
+    input logic [             1:0][ MsgWidth-1:0] sender_msg,
+    input logic [             1:0][NormWidth-1:0] sender_norm,
+    input logic [AxiDataWidth-1:0]                drain_word,
+    input logic [   NormWidth-1:0]                drain_norm,
+    input logic [      Groups-1:0]                group_idle,
 
     // Beat and zigzag fields of the returning beliefs
-    output logic                    belief_valid,
-    output logic                    belief_first,
-    output logic                    belief_last,
-    output logic                    belief_descending,
-    output logic [DispIdxWidth-1:0] belief_d,
-    output node_info_t              belief_info
+    output logic                          belief_valid,
+    output logic                          belief_first,
+    output logic                          belief_last,
+    output logic                          belief_descending,
+    output logic       [DispIdxWidth-1:0] belief_d,
+    output node_info_t                    belief_info
 );
 
   // A result of the groups reaches the core this many cycles after the core
@@ -51,64 +51,64 @@ module dgv_np_core
   localparam int RoundTrip = 2 * ChainHops + 2;
 
   // Returning results and the beat and zigzag that formed them
-  np_beat_t   [RoundTrip:1] late_line;
-  np_beat_t   beat_late;
-  np_zig_t    zig_late;
-  node_info_t info;
-  logic       groups_idle;
-  logic       belief_exit;
+  np_beat_t   [             RoundTrip:1]             late_line;
+  np_beat_t                                          beat_late;
+  np_zig_t                                           zig_late;
+  node_info_t                                        info;
+  logic                                              groups_idle;
+  logic                                              belief_exit;
 
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
-  np_tile_t                                                         tile_const;
-  np_tile_t                                                         writer_tile;
-  logic                                                             start;
-  logic                                                             writer_reset;
-  logic                                                             writer_next;
-  logic                                                             promote;
-  logic                                                             writer_free;
-  logic                                                             tile_active;
-  logic                                                             flushing;
-  logic     [           PairWidth-1:0]                              pairs_in;
-  logic     [           PairWidth-1:0]                              pairs_freed;
-  logic                                                             plan_valid;
-  np_zig_t                                                          plan_zig;
-  logic                                                             launch;
-  logic                                                             prefetch_ready;
-  logic                                                             boundary_ready;
-  np_beat_t                                                         beat_s1;
-  np_zig_t                                                          zig_s1;
-  logic                                                             horiz_export_ok;
-  logic     [                     1:0]                              vert_export_ready;
-  logic     [                     1:0][  RowWidth:0]                vert_export_rows;
-  logic                                                             vert_drain_req;
-  logic                                                             vert_drain_side;
-  logic     [            RowWidth-1:0]                              vert_drain_row;
-  logic                                                             vert_drain_done;
-  logic                                                             vert_drain_grant;
-  logic     [        AxiDataWidth-1:0]                              vert_drain_data;
-  logic     [        BndBeatWidth-1:0]                              drain_beat;
-  logic     [                     1:0]                              vert_capture_full;
-  logic                                                             seed_ok;
-  logic     [                     1:0]                              vert_capture_write;
-  logic     [                     1:0]                              horiz_capture_write;
-  logic     [                     1:0]                              horiz_capture_busy;
-  np_zig_t                                                          zig_cost;
-  logic                                                             fetch_a;
-  logic                                                             fetch_b;
-  logic     [$clog2(CostRamDepth)-1:0]                              fetch_addr;
-  np_beat_t                                                         beat_s2;
-  np_beat_t                                                         beat_s3;
-  np_beat_t                                                         beat_s4;
-  np_zig_t                                                          zig_s2;
-  np_zig_t                                                          zig_s4;
-  np_beat_t                                                         beat_out;
-  np_zig_t                                                          zig_out;
-  np_beat_t                                                         beat_write;
-  np_zig_t                                                          zig_write;
-  logic     [           DiagWidth-1:0]                              capture_diag;
-  logic                                                             sample;
+  np_tile_t                                          tile_const;
+  np_tile_t                                          writer_tile;
+  logic                                              start;
+  logic                                              writer_reset;
+  logic                                              writer_next;
+  logic                                              promote;
+  logic                                              writer_free;
+  logic                                              tile_active;
+  logic                                              flushing;
+  logic       [           PairWidth-1:0]             pairs_in;
+  logic       [           PairWidth-1:0]             pairs_freed;
+  logic                                              plan_valid;
+  np_zig_t                                           plan_zig;
+  logic                                              launch;
+  logic                                              prefetch_ready;
+  logic                                              boundary_ready;
+  np_beat_t                                          beat_s1;
+  np_zig_t                                           zig_s1;
+  logic                                              horiz_export_ok;
+  logic       [                     1:0]             vert_export_ready;
+  logic       [                     1:0][RowWidth:0] vert_export_rows;
+  logic                                              vert_drain_req;
+  logic                                              vert_drain_side;
+  logic       [            RowWidth-1:0]             vert_drain_row;
+  logic                                              vert_drain_done;
+  logic                                              vert_drain_grant;
+  logic       [        AxiDataWidth-1:0]             vert_drain_data;
+  logic       [        BndBeatWidth-1:0]             drain_beat;
+  logic       [                     1:0]             vert_capture_full;
+  logic                                              seed_ok;
+  logic       [                     1:0]             vert_capture_write;
+  logic       [                     1:0]             horiz_capture_write;
+  logic       [                     1:0]             horiz_capture_busy;
+  np_zig_t                                           zig_cost;
+  logic                                              fetch_a;
+  logic                                              fetch_b;
+  logic       [$clog2(CostRamDepth)-1:0]             fetch_addr;
+  np_beat_t                                          beat_s2;
+  np_beat_t                                          beat_s3;
+  np_beat_t                                          beat_s4;
+  np_zig_t                                           zig_s2;
+  np_zig_t                                           zig_s4;
+  np_beat_t                                          beat_out;
+  np_zig_t                                           zig_out;
+  np_beat_t                                          beat_write;
+  np_zig_t                                           zig_write;
+  logic       [           DiagWidth-1:0]             capture_diag;
+  logic                                              sample;
 
   dgv_np_seq #(
       .Rows   (Rows),
@@ -211,7 +211,7 @@ module dgv_np_core
   // The groups' norms come PeNormLatency cycles after the beat leaves stage 4.
   // The record control runs in core time, so it takes the same point from
   // its own copy of the beat.
-  logic [PeNormLatency:1] norm_line;
+  logic [    PeNormLatency:1] norm_line;
 
   dgv_np_delay #(
       .Depth     (PeNormLatency),
@@ -319,7 +319,7 @@ module dgv_np_core
   // tile are unsent. The first capture of a sweep comes at its final levels,
   // so the wait rarely costs a cycle.
   localparam int ExportRecordWidth = XWidth + 3;
-  localparam int ExportBeatWidth   = ExportRecordWidth + BndBeatWidth;
+  localparam int ExportBeatWidth = ExportRecordWidth + BndBeatWidth;
 
   logic [ExportRecordWidth-1:0] export_records;
   logic [  ExportBeatWidth-1:0] export_current;
@@ -517,37 +517,37 @@ module dgv_np_core
   );
 
   always_comb begin
-    control                 = '0;
-    control.beat.valid      = beat_s2.valid;
-    control.beat.first      = beat_s2.first;
-    control.beat.last       = beat_s2.last;
-    control.beat.second     = beat_s2.second;
-    control.beat.descending = beat_s2.descending;
-    control.beat.d          = beat_s2.d;
-    control.zig             = group_zig(zig_s2);
-    control.tile.parity     = tile_const.parity;
-    control.tile.rows       = tile_const.rows;
-    control.tile.side       = tile_const.side;
-    control.tile.disp_range = tile_const.disp_range;
-    control.tile.slope      = tile_const.slope;
-    control.tile.trunc      = tile_const.trunc;
-    control.tile.recip      = recip;
-    control.plan_valid      = plan_valid;
-    control.plan_prefetch   = plan_zig.prefetch;
-    control.plan_diag       = plan_zig.diag;
-    control.launch          = launch;
-    control.tile.overlap    = tile_const.overlap;
-    control.tile.seeded     = tile_const.seeded;
-    control.tile.y0_odd     = tile_const.y0[0];
-    control.tile.top        = (tile_const.y0 == '0);
+    control                        = '0;
+    control.beat.valid             = beat_s2.valid;
+    control.beat.first             = beat_s2.first;
+    control.beat.last              = beat_s2.last;
+    control.beat.second            = beat_s2.second;
+    control.beat.descending        = beat_s2.descending;
+    control.beat.d                 = beat_s2.d;
+    control.zig                    = group_zig(zig_s2);
+    control.tile.parity            = tile_const.parity;
+    control.tile.rows              = tile_const.rows;
+    control.tile.side              = tile_const.side;
+    control.tile.disp_range        = tile_const.disp_range;
+    control.tile.slope             = tile_const.slope;
+    control.tile.trunc             = tile_const.trunc;
+    control.tile.recip             = recip;
+    control.plan_valid             = plan_valid;
+    control.plan_prefetch          = plan_zig.prefetch;
+    control.plan_diag              = plan_zig.diag;
+    control.launch                 = launch;
+    control.tile.overlap           = tile_const.overlap;
+    control.tile.seeded            = tile_const.seeded;
+    control.tile.y0_odd            = tile_const.y0[0];
+    control.tile.top               = (tile_const.y0 == '0);
 
-    control.cost.write      = cost_write;
-    control.cost.row        = cost_row;
-    control.cost.ring       = cost_ring;
-    control.cost.fetch_a    = fetch_a;
-    control.cost.fetch_b    = fetch_b;
-    control.cost.fetch_addr = fetch_addr;
-    control.cost.col_half   = zig_cost.col_half;
+    control.cost.write             = cost_write;
+    control.cost.row               = cost_row;
+    control.cost.ring              = cost_ring;
+    control.cost.fetch_a           = fetch_a;
+    control.cost.fetch_b           = fetch_b;
+    control.cost.fetch_addr        = fetch_addr;
+    control.cost.col_half          = zig_cost.col_half;
 
     control.record.import_write    = import_write;
     control.record.import_norm     = import_norm;
@@ -568,9 +568,9 @@ module dgv_np_core
     control.record.drain_row       = vert_drain_row;
     control.record.drain_beat      = drain_beat;
 
-    control.term.valid    = term_valid;
-    control.term.column   = term_column;
-    control.term.left_odd = term_left_odd;
+    control.term.valid             = term_valid;
+    control.term.column            = term_column;
+    control.term.left_odd          = term_left_odd;
   end
 
   // ---------------------------------------------------------------------------
@@ -630,17 +630,17 @@ module dgv_np_core
     logic [DispIdxWidth-1:0] d;
   } belief_beat_t;
 
-  belief_beat_t                  belief_next;
-  belief_beat_t [BeliefTrip:1]   belief_line;
-  logic                          descending_q;
-  logic         [ RoundTrip:1]   descending_line;
+  belief_beat_t                belief_next;
+  belief_beat_t [BeliefTrip:1] belief_line;
+  logic                        descending_q;
+  logic         [ RoundTrip:1] descending_line;
 
   always_comb begin
     belief_next.valid = beat_out.valid && !beat_out.second;
     belief_next.first = beat_out.valid && beat_out.first;
     belief_next.last  = beat_out.valid && !beat_out.second
         && (beat_out.index == DispIdxWidth'(tile_const.disp_range - 1'b1));
-    belief_next.d     = beat_out.d;
+    belief_next.d = beat_out.d;
   end
 
   dgv_np_delay #(
@@ -672,7 +672,7 @@ module dgv_np_core
   // A drain word leaves a group's exit one cycle after the beat that shares
   // its exit cycle has been presented, so the drain waits while that beat
   // gives beliefs
-  assign belief_exit = belief_line[1].valid;
+  assign belief_exit       = belief_line[1].valid;
 
   assign belief_valid      = belief_line[BeliefTrip].valid;
   assign belief_first      = belief_line[BeliefTrip].first;

@@ -12,7 +12,7 @@ module dgv_np_delay #(
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic [Width-1:0]            in,
-    output logic [Depth:1][Width-1:0]   tap
+    output logic [  Depth:1][Width-1:0] tap
 );
 
   localparam int DataWidth = Width - ResetWidth;

@@ -18,20 +18,20 @@ module dgv_np_group
     input logic [GroupIndexWidth-1:0] group_index,
 
     // Streams of the chain
-    input np_control_t                                     control,
-    input logic        [CostWordWidth-1:0]                 cost_word,
-    input logic        [ AxiDataWidth-1:0]                 import_data,
+    input np_control_t                                       control,
+    input logic        [CostWordWidth-1:0]                   cost_word,
+    input logic        [ AxiDataWidth-1:0]                   import_data,
     input logic        [      Parents-1:0][ProductWidth-1:0] terms,
     input logic        [              1:0][    MsgWidth-1:0] horiz_value,
     input logic        [              1:0][   NormWidth-1:0] horiz_norm,
 
     // Results, from the exit registers
-    output logic                               result_norm_valid,
-    output logic [      1:0][ MsgWidth-1:0]    sender_msg,
-    output logic [      1:0][NormWidth-1:0]    sender_norm,
-    output logic [NormWidth-1:0]               drain_norm,
-    output logic [     Rows-1:0][MsgWidth-1:0] exit_word,
-    output logic                               idle,
+    output logic                                result_norm_valid,
+    output logic [          1:0][ MsgWidth-1:0] sender_msg,
+    output logic [          1:0][NormWidth-1:0] sender_norm,
+    output logic [NormWidth-1:0]                drain_norm,
+    output logic [     Rows-1:0][ MsgWidth-1:0] exit_word,
+    output logic                                idle,
 
     // Groups above and below
     input  np_edge_t north_in,
@@ -45,9 +45,9 @@ module dgv_np_group
   // ---------------------------------------------------------------------------
   // Edge registers
   // ---------------------------------------------------------------------------
-  np_control_t                                      control_q;
-  logic        [CostWordWidth-1:0]                  cost_word_q;
-  logic        [ AxiDataWidth-1:0]                  import_data_q;
+  np_control_t                                       control_q;
+  logic        [CostWordWidth-1:0]                   cost_word_q;
+  logic        [ AxiDataWidth-1:0]                   import_data_q;
   logic        [      Parents-1:0][ProductWidth-1:0] terms_q;
   logic        [              1:0][    MsgWidth-1:0] horiz_value_q;
   logic        [              1:0][   NormWidth-1:0] horiz_norm_q;
@@ -81,8 +81,8 @@ module dgv_np_group
     horiz_norm_q  <= horiz_norm;
   end
 
-  np_group_tile_t      tile;
-  logic [RowWidth-1:0] first_row;
+  np_group_tile_t                tile;
+  logic           [RowWidth-1:0] first_row;
 
   assign tile      = control_q.tile;
   assign first_row = RowWidth'(int'(group_index) * Rows);
@@ -163,7 +163,7 @@ module dgv_np_group
   end
 
   // Norm capture diagonal and sample point
-  logic [DiagWidth-1:0]  capture_diag;
+  logic [ DiagWidth-1:0] capture_diag;
   logic [PeNormSkew+1:1] sample_line;
 
   always_ff @(posedge clk) begin
@@ -218,12 +218,12 @@ module dgv_np_group
   // The edge between a border lane and the row outside has no bank slot, so
   // its first-pass values wait here for the second pass of the same zigzag.
   // The south border row can be any row, so every group keeps a copy.
-  logic [Rows-1:0][NumEdges-1:0][MsgWidth-1:0] out_msg;
-  logic [     1:0][  MsgWidth-1:0]             copy_out;
-  logic                                        copy_read;
-  logic [DispIdxWidth-1:0]                     copy_addr;
-  logic                                        copy_write;
-  logic [  MsgWidth-1:0]                       south_in_value;
+  logic [        Rows-1:0][NumEdges-1:0][MsgWidth-1:0] out_msg;
+  logic [             1:0][MsgWidth-1:0]               copy_out;
+  logic                                                copy_read;
+  logic [DispIdxWidth-1:0]                             copy_addr;
+  logic                                                copy_write;
+  logic [    MsgWidth-1:0]                             south_in_value;
 
   always_comb begin
     south_in_value = '0;
@@ -288,7 +288,7 @@ module dgv_np_group
   // ---------------------------------------------------------------------------
   // Cost RAMs
   // ---------------------------------------------------------------------------
-  logic [  Rows-1:0][CostWidth-1:0]            lane_cost;
+  logic [  Rows-1:0][           CostWidth-1:0] lane_cost;
   logic [Rows/2-1:0]                           cost_write_en;
   logic [Rows/2-1:0][$clog2(CostRamDepth)-1:0] cost_write_addr;
 
@@ -343,15 +343,15 @@ module dgv_np_group
   // ---------------------------------------------------------------------------
   // Outer values and norms (stage 4)
   // ---------------------------------------------------------------------------
-  logic [Rows/2-1:0][MsgWidth-1:0]              pair_value;
-  logic [     1:0][    Rows-1:0][NormWidth-1:0] side_norm;
+  logic [  Rows/2-1:0][MsgWidth-1:0]                pair_value;
+  logic [         1:0][    Rows-1:0][NormWidth-1:0] side_norm;
   // Outer values by side source: an import, or the initial message, which is
   // zero in an unseeded tile. The north and south second pass reads back the
   // border copies. Outer norms go ungated, because the lane norm selects
   // already hold which sides are imported.
-  logic [Rows-1:0][NumEdges-1:0][ MsgWidth-1:0] outer_msg;
-  logic [Rows-1:0][NumEdges-1:0][NormWidth-1:0] outer_norm;
-  logic [NumEdges-1:0]                          border_bank;
+  logic [    Rows-1:0][NumEdges-1:0][ MsgWidth-1:0] outer_msg;
+  logic [    Rows-1:0][NumEdges-1:0][NormWidth-1:0] outer_norm;
+  logic [NumEdges-1:0]                              border_bank;
 
   always_comb begin
     logic [NumEdges-1:0] imported;
@@ -392,12 +392,12 @@ module dgv_np_group
   // ---------------------------------------------------------------------------
   // Message banks
   // ---------------------------------------------------------------------------
-  logic [Rows-1:0][NumEdges-1:0][MsgWidth-1:0] lane_msg;
-  logic [2*Rows-1:0]                           bank_write_en;
-  logic [2*Rows-1:0][MsgAddrWidth-1:0]         bank_write_addr;
-  logic [2*Rows-1:0][    NumEdges-1:0]         bank_write_mask;
-  logic [2*Rows-1:0]                           bank_read_en;
-  logic [2*Rows-1:0][MsgAddrWidth-1:0]         bank_read_addr;
+  logic [  Rows-1:0][    NumEdges-1:0][MsgWidth-1:0] lane_msg;
+  logic [2*Rows-1:0]                                 bank_write_en;
+  logic [2*Rows-1:0][MsgAddrWidth-1:0]               bank_write_addr;
+  logic [2*Rows-1:0][    NumEdges-1:0]               bank_write_mask;
+  logic [2*Rows-1:0]                                 bank_read_en;
+  logic [2*Rows-1:0][MsgAddrWidth-1:0]               bank_read_addr;
 
   dgv_np_msgmem #(
       .Rows(Rows)
@@ -474,16 +474,16 @@ module dgv_np_group
   // ---------------------------------------------------------------------------
   // PEs
   // ---------------------------------------------------------------------------
-  logic                                lanes_belief_valid;
-  logic                                lanes_belief_first;
-  logic                                lanes_belief_last;
-  logic                                lanes_belief_descending;
-  logic [DispIdxWidth-1:0]             lanes_belief_d;
-  logic [    Rows-1:0][MsgWidth-1:0]   lanes_belief;
-  logic                                out_valid;
-  logic                                out_second;
-  logic [DispIdxWidth-1:0]             out_d;
-  logic [    Rows-1:0]                 out_lane_valid;
+  logic                                  lanes_belief_valid;
+  logic                                  lanes_belief_first;
+  logic                                  lanes_belief_last;
+  logic                                  lanes_belief_descending;
+  logic [DispIdxWidth-1:0]               lanes_belief_d;
+  logic [        Rows-1:0][MsgWidth-1:0] lanes_belief;
+  logic                                  out_valid;
+  logic                                  out_second;
+  logic [DispIdxWidth-1:0]               out_d;
+  logic [        Rows-1:0]               out_lane_valid;
 
   dgv_np_lanes #(
       .Rows(Rows)
@@ -583,7 +583,7 @@ module dgv_np_group
     logic [1:0][RowWidth-1:0] sender_row;
     sender_row[SideNorth] = RowWidth'(tile.overlap);
     sender_row[SideSouth] = RowWidth'(tile.rows - (RowWidth + 1)'(tile.overlap) - (RowWidth + 1)'(1));
-    sender_msg_next  = '0;
+    sender_msg_next = '0;
     sender_norm_next = '0;
     for (int r = 0; r < Rows; r++) begin
       if (sender_row[SideNorth] == RowWidth'(int'(first_row) + r)) begin

@@ -84,8 +84,7 @@ module dgv_np_group_records
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (import_norm && own_row(import_offset)) begin
-      side_norm[import_side][int'(import_offset)] <=
-          import_data[import_lane*MsgWidth+:MsgWidth];
+      side_norm[import_side][int'(import_offset)] <= import_data[import_lane*MsgWidth+:MsgWidth];
     end
   end
 
@@ -209,8 +208,7 @@ module dgv_np_group_records
     logic [   AxiDataWidth-1:0] write_data;
 
     assign write_data = group_west ? west_word[m] : group_east ? gather[SideEast][m] : group_import;
-    assign ram_read_en = group_read_en
-        || (drain_grant && (int'(drain_offset) / 2 == m));
+    assign ram_read_en = group_read_en || (drain_grant && (int'(drain_offset) / 2 == m));
     assign ram_read_addr = group_read_en ? group_read_addr : drain_addr;
 
     dgv_ram_1r1w #(

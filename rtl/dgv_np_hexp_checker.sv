@@ -9,20 +9,22 @@ module dgv_np_hexp_checker
   import dgv_pkg::*;
   import dgv_np_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                flushing,
-    input logic                write_valid,
-    input logic                write_last,
-    input logic                norm_valid,
-    input logic     [1:0]      write_sends,
-    input column_t  [1:0]      write_column
+    input logic          clk,
+    input logic          rst_n,
+    input logic          flushing,
+    input logic          write_valid,
+    input logic          write_last,
+    input logic          norm_valid,
+    input logic    [1:0] write_sends,
+    input column_t [1:0] write_column
 );
 
   property p_norm_target_held;
-    @(posedge clk) disable iff (!rst_n || flushing)
-        write_valid && write_last |=>
-        ($stable(write_sends) && $stable(write_column)) until norm_valid;
+    @(posedge clk) disable iff (!rst_n || flushing) write_valid && write_last |=> ($stable(
+        write_sends
+    ) && $stable(
+        write_column
+    )) until norm_valid;
   endproperty
 
   a_norm_target_held :

@@ -30,19 +30,19 @@ module dgv_np_lanes
 
     // Lanes
     input logic [Rows-1:0]                               lane_valid,
-    input logic [Rows-1:0][NumEdges-1:0]                 edge_zero,
+    input logic [Rows-1:0][ NumEdges-1:0]                edge_zero,
     input logic [Rows-1:0][CostWidth-1:0]                cost,
-    input logic [Rows-1:0][NumEdges-1:0][ MsgWidth-1:0]  msg,
-    input logic [Rows-1:0][NumEdges-1:0][NormWidth-1:0]  norm,
+    input logic [Rows-1:0][ NumEdges-1:0][ MsgWidth-1:0] msg,
+    input logic [Rows-1:0][ NumEdges-1:0][NormWidth-1:0] norm,
 
     // Write-back and norms
-    output logic                                          out_valid,
-    output logic                                          out_second,
-    output logic          [DispIdxWidth-1:0]              out_d,
-    output logic          [        Rows-1:0]              out_lane_valid,
-    output logic          [        Rows-1:0][NumEdges-1:0][MsgWidth-1:0] out_msg,
-    output logic                                          norm_valid,
-    output logic          [        Rows-1:0][NumEdges-1:0][NormWidth-1:0] out_norm,
+    output logic                                                 out_valid,
+    output logic                                                 out_second,
+    output logic [DispIdxWidth-1:0]                              out_d,
+    output logic [        Rows-1:0]                              out_lane_valid,
+    output logic [        Rows-1:0][NumEdges-1:0][ MsgWidth-1:0] out_msg,
+    output logic                                                 norm_valid,
+    output logic [        Rows-1:0][NumEdges-1:0][NormWidth-1:0] out_norm,
 
     // Beliefs
     output logic                                  belief_valid,

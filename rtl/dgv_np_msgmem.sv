@@ -37,12 +37,12 @@ module dgv_np_msgmem
     input logic          [Rows-1:0][NumEdges-1:0][MsgWidth-1:0] out_msg,
 
     // Rows across the group's edges
-    input  logic [1:0][MsgWidth-1:0] north_bank,
-    input  logic [     MsgWidth-1:0] north_msg,
-    input  logic [1:0][MsgWidth-1:0] south_bank,
-    input  logic [     MsgWidth-1:0] south_msg,
-    output logic [1:0][MsgWidth-1:0] top_bank,
-    output logic [1:0][MsgWidth-1:0] bottom_bank,
+    input  logic [         1:0][MsgWidth-1:0] north_bank,
+    input  logic [MsgWidth-1:0]               north_msg,
+    input  logic [         1:0][MsgWidth-1:0] south_bank,
+    input  logic [MsgWidth-1:0]               south_msg,
+    output logic [         1:0][MsgWidth-1:0] top_bank,
+    output logic [         1:0][MsgWidth-1:0] bottom_bank,
 
     // Bank ports, for the checker
     output logic [2*Rows-1:0]                   bank_write_en,

@@ -22,7 +22,7 @@ module dgv_np_norm
     input logic [RowWidth-1:0] first_row,
 
     // Norms of the zigzag that just finished
-    input logic                                             norm_valid,
+    input logic                                              norm_valid,
     input logic [     Rows-1:0][NumEdges-1:0][NormWidth-1:0] out_norm,
     input logic [DiagWidth-1:0]                              capture_diag,
 
@@ -34,8 +34,8 @@ module dgv_np_norm
     input logic                 sample,
 
     // Norms of the presented zigzag, and of edges that leave the tile
-    input  logic                                                 load_select,
-    input  np_group_zig_t                                        zig_s4,
+    input  logic                                                  load_select,
+    input  np_group_zig_t                                         zig_s4,
     input  logic          [Rows-1:0][NumEdges-1:0][NormWidth-1:0] outer_norm,
     output logic          [Rows-1:0][NumEdges-1:0][NormWidth-1:0] lane_norm,
 
@@ -199,12 +199,12 @@ module dgv_np_norm
         logic [NumEdges-1:0] inner;
         logic [NumEdges-1:0] imported;
 
-        odd      = (r % 2 == 1) ^ tile.parity;
-        row      = (RowWidth + 1)'(int'(first_row) + r);
-        lane_on  = zig_s4.col_ok[odd] && (row < tile.rows);
+        odd = (r % 2 == 1) ^ tile.parity;
+        row = (RowWidth + 1)'(int'(first_row) + r);
+        lane_on = zig_s4.col_ok[odd] && (row < tile.rows);
         inner_ok = lane_on && !zig_s4.first_level;
-        inner    = lane_inner_edges(int'(first_row) + r, tile.rows, zig_s4.east_in,
-                                    zig_s4.west_in, odd);
+        inner =
+            lane_inner_edges(int'(first_row) + r, tile.rows, zig_s4.east_in, zig_s4.west_in, odd);
         for (int j = 0; j < NumEdges; j++) begin
           imported[j] = (tile.side[j] == SideImport);
         end

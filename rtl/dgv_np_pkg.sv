@@ -56,11 +56,11 @@ package dgv_np_pkg;
   // ---------------------------------------------------------------------------
   // Lane groups
   // ---------------------------------------------------------------------------
-  localparam int GroupRows        = 8;
-  localparam int NumGroups        = NumPe / GroupRows;
-  localparam int GroupIndexWidth  = $clog2(NumGroups);
+  localparam int GroupRows = 8;
+  localparam int NumGroups = NumPe / GroupRows;
+  localparam int GroupIndexWidth = $clog2(NumGroups);
   localparam int DefaultChainHops = 2;
-  localparam int MaxChainHops     = 16;
+  localparam int MaxChainHops = 16;
 
   // ---------------------------------------------------------------------------
   // Sweep geometry

@@ -9,12 +9,12 @@ module dgv_np_stage_line
     parameter int Stages   = 1,
     parameter int ZigWidth = 1
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  np_beat_t                            beat_in,
-    input  logic     [ ZigWidth-1:0]            zig_in,
-    output np_beat_t [   Stages:1]              beat,
-    output logic     [   Stages:1][ZigWidth-1:0] zig
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  np_beat_t                              beat_in,
+    input  logic     [ZigWidth-1:0]               zig_in,
+    output np_beat_t [    Stages:1]               beat,
+    output logic     [    Stages:1][ZigWidth-1:0] zig
 );
 
   localparam int DataWidth = $bits(np_beat_t) - 1;

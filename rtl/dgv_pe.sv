@@ -99,9 +99,9 @@ module dgv_pe
   // Taken with the first beat. Every PE holds the same values, and synthesis
   // would join the 64 copies into one register driving every lane, so each
   // copy is kept.
-  (* keep *) logic [SlopeWidth-1:0] slope_q;
-  (* keep *) logic [TruncWidth-1:0] trunc_q;
-  (* keep *) logic [RecipWidth-1:0] recip_q;
+  (* keep *)logic [SlopeWidth-1:0] slope_q;
+  (* keep *)logic [TruncWidth-1:0] trunc_q;
+  (* keep *)logic [RecipWidth-1:0] recip_q;
 
   always_ff @(posedge clk) begin
     if (port_first) begin

@@ -16,17 +16,17 @@ module dgv_pe_cover
     input logic                                                 second,
     input logic                                                 bypass,
     input logic [DispCntWidth-1:0]                              disp_range,
-    input logic [       Rows-1:0]                              lane_valid,
-    input logic [       Rows-1:0][NumEdges-1:0]                edge_zero,
-    input logic [       Rows-1:0][NumEdges-1:0][ MsgWidth-1:0] msg,
-    input logic [       Rows-1:0][NumEdges-1:0][NormWidth-1:0] norm,
+    input logic [        Rows-1:0]                              lane_valid,
+    input logic [        Rows-1:0][NumEdges-1:0]                edge_zero,
+    input logic [        Rows-1:0][NumEdges-1:0][ MsgWidth-1:0] msg,
+    input logic [        Rows-1:0][NumEdges-1:0][NormWidth-1:0] norm,
     input logic                                                 out_valid,
-    input logic [       Rows-1:0]                              out_lane_valid,
-    input logic [       Rows-1:0][NumEdges-1:0][ MsgWidth-1:0] out_msg,
+    input logic [        Rows-1:0]                              out_lane_valid,
+    input logic [        Rows-1:0][NumEdges-1:0][ MsgWidth-1:0] out_msg,
     input logic                                                 norm_valid,
-    input logic [       Rows-1:0][NumEdges-1:0][NormWidth-1:0] out_norm,
+    input logic [        Rows-1:0][NumEdges-1:0][NormWidth-1:0] out_norm,
     input logic                                                 belief_valid,
-    input logic [       Rows-1:0][MsgWidth-1:0]                belief
+    input logic [        Rows-1:0][MsgWidth-1:0]                belief
 );
 
   localparam logic [MsgWidth-1:0] MsgMax = {1'b0, {(MsgWidth - 1) {1'b1}}};
@@ -34,10 +34,10 @@ module dgv_pe_cover
 
   logic                                                    settled;
   logic                                                    checking;
-  logic [          Rows-1:0][NumEdges-1:0][NormWidth-1:0] norm_q;
-  logic [          Rows-1:0][NumEdges-1:0]                zero_q;
-  logic [          Rows-1:0]                              lanes_q;
-  logic [PeBeliefLatency-1:0][   Rows-1:0]                belief_lanes;
+  logic [           Rows-1:0][NumEdges-1:0][NormWidth-1:0] norm_q;
+  logic [           Rows-1:0][NumEdges-1:0]                zero_q;
+  logic [           Rows-1:0]                              lanes_q;
+  logic [PeBeliefLatency-1:0][    Rows-1:0]                belief_lanes;
   logic                                                    beat_q;
   logic                                                    first_pass_q;
   logic                                                    seen_first;

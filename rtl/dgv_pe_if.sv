@@ -7,33 +7,33 @@ interface dgv_pe_if;
   import dgv_pkg::*;
 
   // Beats from the store, every lane in lockstep
-  logic                                        valid;
-  logic                                        first;
-  logic                                        last;
-  logic                                        second;
-  logic                                        descending;
-  logic [DispIdxWidth-1:0]                     d;
-  logic [DispCntWidth-1:0]                     disp_range;
-  logic [SlopeWidth-1:0]                       slope;
-  logic [TruncWidth-1:0]                       trunc;
-  logic [NumPe-1:0]                            lane_valid;
-  logic [NumPe-1:0][NumEdges-1:0]              edge_zero;
-  logic [NumPe-1:0][CostWidth-1:0]             cost;
-  logic [NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] msg;
-  logic [NumPe-1:0][NumEdges-1:0][NormWidth-1:0] norm;
-  node_info_t                                  info;
+  logic                                                        valid;
+  logic                                                        first;
+  logic                                                        last;
+  logic                                                        second;
+  logic                                                        descending;
+  logic       [DispIdxWidth-1:0]                               d;
+  logic       [DispCntWidth-1:0]                               disp_range;
+  logic       [  SlopeWidth-1:0]                               slope;
+  logic       [  TruncWidth-1:0]                               trunc;
+  logic       [       NumPe-1:0]                               lane_valid;
+  logic       [       NumPe-1:0][ NumEdges-1:0]                edge_zero;
+  logic       [       NumPe-1:0][CostWidth-1:0]                cost;
+  logic       [       NumPe-1:0][ NumEdges-1:0][ MsgWidth-1:0] msg;
+  logic       [       NumPe-1:0][ NumEdges-1:0][NormWidth-1:0] norm;
+  node_info_t                                                  info;
 
   // Message write-back, PeMsgLatency after each beat
-  logic                                        out_valid;
-  logic                                        out_second;
-  logic [DispIdxWidth-1:0]                     out_d;
-  logic [NumPe-1:0]                            out_lane_valid;
-  logic [NumPe-1:0][NumEdges-1:0][MsgWidth-1:0] out_msg;
+  logic                                                        out_valid;
+  logic                                                        out_second;
+  logic       [DispIdxWidth-1:0]                               out_d;
+  logic       [       NumPe-1:0]                               out_lane_valid;
+  logic       [       NumPe-1:0][ NumEdges-1:0][ MsgWidth-1:0] out_msg;
 
   // New norms, PeNormLatency after the last beat, straight from the PE's last
   // adder, so the store registers them before use
-  logic                                        norm_valid;
-  logic [NumPe-1:0][NumEdges-1:0][NormWidth-1:0] out_norm;
+  logic                                                        norm_valid;
+  logic       [       NumPe-1:0][ NumEdges-1:0][NormWidth-1:0] out_norm;
 
   modport store(
       output valid,

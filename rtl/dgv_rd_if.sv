@@ -11,17 +11,17 @@ interface dgv_rd_if #(
   // Request: 16-byte aligned, 1..16 beats, never across a 4 KB boundary.
   // A client raises req_valid only when it has room for every beat. On a flush
   // the client withdraws an untaken request and forgets its outstanding reads.
-  logic                    req_valid;
-  logic                    req_ready;
-  addr_t                   req_addr;
-  logic [4:0]              req_beats;
-  logic [TagWidth-1:0]     req_tag;
+  logic                     req_valid;
+  logic                     req_ready;
+  addr_t                    req_addr;
+  logic  [             4:0] req_beats;
+  logic  [    TagWidth-1:0] req_tag;
 
   // Data: never back-pressured; beats of one request in order, requests may interleave
-  logic                    data_valid;
-  logic [AxiDataWidth-1:0] data;
-  logic                    data_last;
-  logic [TagWidth-1:0]     data_tag;
+  logic                     data_valid;
+  logic  [AxiDataWidth-1:0] data;
+  logic                     data_last;
+  logic  [    TagWidth-1:0] data_tag;
 
   modport client(
       output req_valid,

@@ -8,74 +8,74 @@ module dgv_top
 #(
     parameter int ChainHops = dgv_np_pkg::DefaultChainHops
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    output logic                       irq,
+    input  logic clk,
+    input  logic rst_n,
+    output logic irq,
 
     // AXI4-Lite slave
-    input  logic [AxilAddrWidth-1:0]   s_axil_awaddr,
-    input  logic [2:0]                 s_axil_awprot,
+    input  logic [  AxilAddrWidth-1:0] s_axil_awaddr,
+    input  logic [                2:0] s_axil_awprot,
     input  logic                       s_axil_awvalid,
     output logic                       s_axil_awready,
-    input  logic [AxilDataWidth-1:0]   s_axil_wdata,
+    input  logic [  AxilDataWidth-1:0] s_axil_wdata,
     input  logic [AxilDataWidth/8-1:0] s_axil_wstrb,
     input  logic                       s_axil_wvalid,
     output logic                       s_axil_wready,
-    output logic [1:0]                 s_axil_bresp,
+    output logic [                1:0] s_axil_bresp,
     output logic                       s_axil_bvalid,
     input  logic                       s_axil_bready,
-    input  logic [AxilAddrWidth-1:0]   s_axil_araddr,
-    input  logic [2:0]                 s_axil_arprot,
+    input  logic [  AxilAddrWidth-1:0] s_axil_araddr,
+    input  logic [                2:0] s_axil_arprot,
     input  logic                       s_axil_arvalid,
     output logic                       s_axil_arready,
-    output logic [AxilDataWidth-1:0]   s_axil_rdata,
-    output logic [1:0]                 s_axil_rresp,
+    output logic [  AxilDataWidth-1:0] s_axil_rdata,
+    output logic [                1:0] s_axil_rresp,
     output logic                       s_axil_rvalid,
     input  logic                       s_axil_rready,
 
     // AXI4 master
-    output logic [AxiIdWidth-1:0]      m_axi_awid,
-    output logic [AddrWidth-1:0]       m_axi_awaddr,
-    output logic [AxiLenWidth-1:0]     m_axi_awlen,
-    output logic [2:0]                 m_axi_awsize,
-    output logic [1:0]                 m_axi_awburst,
-    output logic                       m_axi_awlock,
-    output logic [3:0]                 m_axi_awcache,
-    output logic [2:0]                 m_axi_awprot,
-    output logic                       m_axi_awvalid,
-    input  logic                       m_axi_awready,
-    output logic [AxiDataWidth-1:0]    m_axi_wdata,
-    output logic [AxiStrbWidth-1:0]    m_axi_wstrb,
-    output logic                       m_axi_wlast,
-    output logic                       m_axi_wvalid,
-    input  logic                       m_axi_wready,
-    input  logic [AxiIdWidth-1:0]      m_axi_bid,
-    input  logic [1:0]                 m_axi_bresp,
-    input  logic                       m_axi_bvalid,
-    output logic                       m_axi_bready,
-    output logic [AxiIdWidth-1:0]      m_axi_arid,
-    output logic [AddrWidth-1:0]       m_axi_araddr,
-    output logic [AxiLenWidth-1:0]     m_axi_arlen,
-    output logic [2:0]                 m_axi_arsize,
-    output logic [1:0]                 m_axi_arburst,
-    output logic                       m_axi_arlock,
-    output logic [3:0]                 m_axi_arcache,
-    output logic [2:0]                 m_axi_arprot,
-    output logic                       m_axi_arvalid,
-    input  logic                       m_axi_arready,
-    input  logic [AxiIdWidth-1:0]      m_axi_rid,
-    input  logic [AxiDataWidth-1:0]    m_axi_rdata,
-    input  logic [1:0]                 m_axi_rresp,
-    input  logic                       m_axi_rlast,
-    input  logic                       m_axi_rvalid,
-    output logic                       m_axi_rready
+    output logic [  AxiIdWidth-1:0] m_axi_awid,
+    output logic [   AddrWidth-1:0] m_axi_awaddr,
+    output logic [ AxiLenWidth-1:0] m_axi_awlen,
+    output logic [             2:0] m_axi_awsize,
+    output logic [             1:0] m_axi_awburst,
+    output logic                    m_axi_awlock,
+    output logic [             3:0] m_axi_awcache,
+    output logic [             2:0] m_axi_awprot,
+    output logic                    m_axi_awvalid,
+    input  logic                    m_axi_awready,
+    output logic [AxiDataWidth-1:0] m_axi_wdata,
+    output logic [AxiStrbWidth-1:0] m_axi_wstrb,
+    output logic                    m_axi_wlast,
+    output logic                    m_axi_wvalid,
+    input  logic                    m_axi_wready,
+    input  logic [  AxiIdWidth-1:0] m_axi_bid,
+    input  logic [             1:0] m_axi_bresp,
+    input  logic                    m_axi_bvalid,
+    output logic                    m_axi_bready,
+    output logic [  AxiIdWidth-1:0] m_axi_arid,
+    output logic [   AddrWidth-1:0] m_axi_araddr,
+    output logic [ AxiLenWidth-1:0] m_axi_arlen,
+    output logic [             2:0] m_axi_arsize,
+    output logic [             1:0] m_axi_arburst,
+    output logic                    m_axi_arlock,
+    output logic [             3:0] m_axi_arcache,
+    output logic [             2:0] m_axi_arprot,
+    output logic                    m_axi_arvalid,
+    input  logic                    m_axi_arready,
+    input  logic [  AxiIdWidth-1:0] m_axi_rid,
+    input  logic [AxiDataWidth-1:0] m_axi_rdata,
+    input  logic [             1:0] m_axi_rresp,
+    input  logic                    m_axi_rlast,
+    input  logic                    m_axi_rvalid,
+    output logic                    m_axi_rready
 );
 
   // ---------------------------------------------------------------------------
   // Port bundles
   // ---------------------------------------------------------------------------
   dgv_axil_if axil ();
-  dgv_axi_if  axi ();
+  dgv_axi_if axi ();
 
   assign axil.awaddr    = s_axil_awaddr;
   assign axil.awprot    = s_axil_awprot;
@@ -136,10 +136,10 @@ module dgv_top
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
-  dgv_job_if      job ();
-  dgv_tile_if     engine_tile[NumEngines] ();
-  dgv_post_if     filter_ctrl ();
-  dgv_post_if     upsample_ctrl ();
+  dgv_job_if job ();
+  dgv_tile_if engine_tile[NumEngines] ();
+  dgv_post_if filter_ctrl ();
+  dgv_post_if upsample_ctrl ();
   dgv_dma_ctrl_if rd_ctrl ();
   dgv_dma_ctrl_if wr_ctrl ();
 
@@ -170,8 +170,8 @@ module dgv_top
   localparam int UpsampleClient = NumEngines + 1;
   localparam int NumClients = NumEngines + 2;
 
-  dgv_rd_if     mem_rd[NumClients] ();
-  dgv_wr_if     mem_wr[NumClients] ();
+  dgv_rd_if mem_rd[NumClients] ();
+  dgv_wr_if mem_wr[NumClients] ();
   dgv_hazard_if hazard ();
 
   dgv_rdma #(

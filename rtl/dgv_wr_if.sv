@@ -10,22 +10,22 @@ interface dgv_wr_if #(
 
   // Request: 16-byte aligned, 1..16 beats, never across a 4 KB boundary.
   // Its data beats follow on the data channel in request order.
-  logic                    req_valid;
-  logic                    req_ready;
-  addr_t                   req_addr;
-  logic [4:0]              req_beats;
-  logic [TagWidth-1:0]     req_tag;
+  logic                     req_valid;
+  logic                     req_ready;
+  addr_t                    req_addr;
+  logic  [             4:0] req_beats;
+  logic  [    TagWidth-1:0] req_tag;
 
   // Data
-  logic                    data_valid;
-  logic                    data_ready;
-  logic [AxiDataWidth-1:0] data;
-  logic [AxiStrbWidth-1:0] strb;
-  logic                    data_last;
+  logic                     data_valid;
+  logic                     data_ready;
+  logic  [AxiDataWidth-1:0] data;
+  logic  [AxiStrbWidth-1:0] strb;
+  logic                     data_last;
 
   // Write response received for the request with done_tag, in request order
-  logic                    done_valid;
-  logic [TagWidth-1:0]     done_tag;
+  logic                     done_valid;
+  logic  [    TagWidth-1:0] done_tag;
 
   modport client(
       output req_valid,

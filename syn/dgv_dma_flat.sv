@@ -121,16 +121,16 @@ module dgv_dma_flat
     assign wr_done_valid[index]         = write_port[index].done_valid;
   end
 
-  assign wr_done_tag     = write_port[0].done_tag;
+  assign wr_done_tag      = write_port[0].done_tag;
 
-  assign read_ctrl.stop  = rd_stop;
-  assign read_ctrl.flush = rd_flush;
-  assign rd_error        = read_ctrl.error;
-  assign rd_idle         = read_ctrl.idle;
-  assign write_ctrl.stop = wr_stop;
+  assign read_ctrl.stop   = rd_stop;
+  assign read_ctrl.flush  = rd_flush;
+  assign rd_error         = read_ctrl.error;
+  assign rd_idle          = read_ctrl.idle;
+  assign write_ctrl.stop  = wr_stop;
   assign write_ctrl.flush = wr_flush;
-  assign wr_error        = write_ctrl.error;
-  assign wr_idle         = write_ctrl.idle;
+  assign wr_error         = write_ctrl.error;
+  assign wr_idle          = write_ctrl.idle;
 
   // ---------------------------------------------------------------------------
   // DMAs

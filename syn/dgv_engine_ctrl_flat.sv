@@ -119,7 +119,7 @@ module dgv_engine_ctrl_flat
 
   // Every unit receives the same registered descriptor, so the unit takes
   // one copy out instead of five identical sets of pins
-  assign unit_desc = unit_tile[UnitCost].desc;
+  assign unit_desc         = unit_tile[UnitCost].desc;
 
   // ---------------------------------------------------------------------------
   // Engine clients

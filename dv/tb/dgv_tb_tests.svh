@@ -102,8 +102,8 @@ class dgv_tb_tests extends dgv_tb_env;
              100.0 * utilization, job.comp_cycles, frames);
     if (residue != 0) fail($sformatf("the loss account leaves a residue of %0d", residue));
     if (100.0 * 100.0 * utilization < real'(util_min)) begin
-      fail($sformatf("utilization %0.2f %% is below %0.2f %%", 100.0 * utilization,
-                     real'(util_min) / 100.0));
+      fail($sformatf(
+           "utilization %0.2f %% is below %0.2f %%", 100.0 * utilization, real'(util_min) / 100.0));
     end
     if (100.0 * frames < real'(fps_min)) begin
       fail($sformatf("%0.2f frames/s is below %0.2f", frames, real'(fps_min) / 100.0));

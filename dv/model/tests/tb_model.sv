@@ -13,15 +13,46 @@ module tb_model;
     input int height,
     input int max_disp
   );
-  import "DPI-C" function int dgv_dpi_scene_pixel(input int image, input int x, input int y);
-  import "DPI-C" function int dgv_dpi_scene_truth(input int x, input int y);
-  import "DPI-C" function void dgv_dpi_run(input int regs[128], input int double_mode);
-  import "DPI-C" function int dgv_dpi_disp(input int x, input int y);
-  import "DPI-C" function int dgv_dpi_conf(input int x, input int y);
-  import "DPI-C" function int dgv_dpi_raw_disp(input int x, input int y);
-  import "DPI-C" function int dgv_dpi_raw_conf(input int x, input int y);
-  import "DPI-C" function int dgv_dpi_seed(input int level, input int x, input int y);
-  import "DPI-C" function int dgv_dpi_cost(input int level, input int x, input int y, input int d);
+  import "DPI-C" function int dgv_dpi_scene_pixel(
+    input int image,
+    input int x,
+    input int y
+  );
+  import "DPI-C" function int dgv_dpi_scene_truth(
+    input int x,
+    input int y
+  );
+  import "DPI-C" function void dgv_dpi_run(
+    input int regs[128],
+    input int double_mode
+  );
+  import "DPI-C" function int dgv_dpi_disp(
+    input int x,
+    input int y
+  );
+  import "DPI-C" function int dgv_dpi_conf(
+    input int x,
+    input int y
+  );
+  import "DPI-C" function int dgv_dpi_raw_disp(
+    input int x,
+    input int y
+  );
+  import "DPI-C" function int dgv_dpi_raw_conf(
+    input int x,
+    input int y
+  );
+  import "DPI-C" function int dgv_dpi_seed(
+    input int level,
+    input int x,
+    input int y
+  );
+  import "DPI-C" function int dgv_dpi_cost(
+    input int level,
+    input int x,
+    input int y,
+    input int d
+  );
   import "DPI-C" function void dgv_dpi_node_update(
     input int disp_range,
     input int slope,
@@ -54,15 +85,27 @@ module tb_model;
     input int rows,
     input int side_mask
   );
-  import "DPI-C" function int dgv_dpi_tile_belief(input int x, input int y, input int d);
+  import "DPI-C" function int dgv_dpi_tile_belief(
+    input int x,
+    input int y,
+    input int d
+  );
   import "DPI-C" function int dgv_dpi_tile_msg(
     input int x,
     input int y,
     input int edge_index,
     input int d
   );
-  import "DPI-C" function int dgv_dpi_tile_norm(input int x, input int y, input int edge_index);
-  import "DPI-C" function void dgv_dpi_set_result(input int x, input int y, input int disp);
+  import "DPI-C" function int dgv_dpi_tile_norm(
+    input int x,
+    input int y,
+    input int edge_index
+  );
+  import "DPI-C" function void dgv_dpi_set_result(
+    input int x,
+    input int y,
+    input int disp
+  );
   import "DPI-C" function int dgv_dpi_accuracy(input int tolerance_x16);
   import "DPI-C" function void dgv_dpi_trace_select(
     input int level,
@@ -72,11 +115,30 @@ module tb_model;
   );
   import "DPI-C" function int dgv_dpi_trace_found();
   import "DPI-C" function int dgv_dpi_trace_tile(input int field);
-  import "DPI-C" function int dgv_dpi_trace_import(input int side, input int pos, input int index);
-  import "DPI-C" function int dgv_dpi_trace_export(input int side, input int pos, input int index);
-  import "DPI-C" function int dgv_dpi_trace_seed(input int px, input int py);
-  import "DPI-C" function int dgv_dpi_trace_belief(input int x, input int y, input int d);
-  import "DPI-C" function int dgv_dpi_trace_cost(input int x, input int y, input int d);
+  import "DPI-C" function int dgv_dpi_trace_import(
+    input int side,
+    input int pos,
+    input int index
+  );
+  import "DPI-C" function int dgv_dpi_trace_export(
+    input int side,
+    input int pos,
+    input int index
+  );
+  import "DPI-C" function int dgv_dpi_trace_seed(
+    input int px,
+    input int py
+  );
+  import "DPI-C" function int dgv_dpi_trace_belief(
+    input int x,
+    input int y,
+    input int d
+  );
+  import "DPI-C" function int dgv_dpi_trace_cost(
+    input int x,
+    input int y,
+    input int d
+  );
   import "DPI-C" function int dgv_dpi_boundary_value(
     input int level,
     input int parity,

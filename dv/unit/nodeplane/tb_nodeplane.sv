@@ -83,9 +83,9 @@ module tb_nodeplane;
 
     assign pe_if.lane_valid[First+:dgv_np_pkg::GroupRows] = u_dut.g_group[g].u_group.u_lanes.lane_valid;
     assign pe_if.edge_zero[First+:dgv_np_pkg::GroupRows]  = u_dut.g_group[g].u_group.u_lanes.edge_zero;
-    assign pe_if.cost[First+:dgv_np_pkg::GroupRows]       = u_dut.g_group[g].u_group.u_lanes.cost;
-    assign pe_if.msg[First+:dgv_np_pkg::GroupRows]        = u_dut.g_group[g].u_group.u_lanes.msg;
-    assign pe_if.norm[First+:dgv_np_pkg::GroupRows]       = u_dut.g_group[g].u_group.u_lanes.norm;
+    assign pe_if.cost[First+:dgv_np_pkg::GroupRows] = u_dut.g_group[g].u_group.u_lanes.cost;
+    assign pe_if.msg[First+:dgv_np_pkg::GroupRows] = u_dut.g_group[g].u_group.u_lanes.msg;
+    assign pe_if.norm[First+:dgv_np_pkg::GroupRows] = u_dut.g_group[g].u_group.u_lanes.norm;
   end
 
   // Selection credits come back as soon as a zigzag with final nodes is
@@ -890,12 +890,12 @@ module tb_nodeplane;
   always @(negedge clk) begin
     if (idle_held && rst_n && now_cycle >= idle_held_cycle + HoldSettle) begin
       if (tile_if.done) begin
-        fail($sformatf("cycle %0d: done while group %0d holds its idle bit low", now_cycle,
-                       HeldGroup));
+        fail($sformatf(
+             "cycle %0d: done while group %0d holds its idle bit low", now_cycle, HeldGroup));
       end
       if (tile_if.idle) begin
-        fail($sformatf("cycle %0d: store idle while group %0d holds its idle bit low", now_cycle,
-                       HeldGroup));
+        fail($sformatf(
+             "cycle %0d: store idle while group %0d holds its idle bit low", now_cycle, HeldGroup));
       end
     end
   end

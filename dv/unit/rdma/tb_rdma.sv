@@ -336,15 +336,23 @@ module tb_rdma;
     if (waited == 4 * DrainCycles) $fatal(1, "isolation round did not finish");
 
     if (images_done_cycle == 0) begin
-      fail($sformatf("%0d image reads of client 1 still open when the held read finished",
-                     image_reads));
+      fail($sformatf(
+           "%0d image reads of client 1 still open when the held read finished", image_reads));
     end else if (b_cycle != 0 && images_done_cycle > b_cycle) begin
-      fail($sformatf("%0d image reads of client 1 done in cycle %0d, after the B in cycle %0d",
-                     image_reads, images_done_cycle, b_cycle));
+      fail($sformatf(
+           "%0d image reads of client 1 done in cycle %0d, after the B in cycle %0d",
+           image_reads,
+           images_done_cycle,
+           b_cycle
+           ));
     end
     if (b_cycle == 0 || held_cycle <= b_cycle) begin
-      fail($sformatf("held read at %h issued in cycle %0d, B response of its write in cycle %0d",
-                     held_address, held_cycle, b_cycle));
+      fail($sformatf(
+           "held read at %h issued in cycle %0d, B response of its write in cycle %0d",
+           held_address,
+           held_cycle,
+           b_cycle
+           ));
     end
     isolation_rounds++;
     drain();

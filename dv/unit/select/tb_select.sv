@@ -707,7 +707,7 @@ module tb_select;
     end
     @(negedge clk);
     disable fork;
-    rst_n          = 1'b0;
+    rst_n = 1'b0;
     beliefs.valid  <= 1'b0;
     tile.cmd_valid <= 1'b0;
     requests.delete();
