@@ -184,11 +184,14 @@ module dgv_regs_check
   logic [MulPWidth-1:0] next_a;
   logic [MulBWidth-1:0] next_b;
   logic mul_load;
-  logic [MulPWidth-1:0] region_pages;
+  logic [3:0] region_shift;
+  logic [MulPWidth-1:0] region_floor;
+  logic region_partial;
   logic [PageWidth-1:0] pages;
   logic add_pages;
   logic add_twice;
   logic [PageWidth-1:0] add_value;
+  logic add_carry;
   logic overflow;
   logic [2:0] vertical_shift;
   logic unused_divide;
@@ -266,7 +269,7 @@ module dgv_regs_check
   assign divide_start = (state == StateLevel) && index_run && exchange;
   assign unused_desc   = ^{desc.job_id, desc.w_census, desc.w_ad, desc.ad_thresh, desc.slope,
                            desc.trunc, desc.conf_scale, desc.spatial_lut, desc.range_lut,
-                           region_pages[MulPWidth-1:PageWidth]};
+                           region_floor[MulPWidth-1:PageWidth]};
   assign unused_divide = ^{divide_y_done, divide_x_busy, divide_y_busy, remainder_x, remainder_y,
                            quotient_x[DivWidth-1], quotient_y[DivWidth-1:YWidth]};
 
@@ -275,7 +278,7 @@ module dgv_regs_check
     mul_load     = 1'b1;
     next_a       = '0;
     next_b       = '0;
-    region_pages = '0;
+    region_shift = '0;
     add_pages    = 1'b0;
     add_twice    = 1'b0;
     unique case (state)
@@ -314,23 +317,28 @@ module dgv_regs_check
     // Horizontal lines are records * 32 bytes, maps are 16-byte row units * rows
     unique case (state)
       StateAddVertical: begin
-        region_pages = (mul_p + ((MulPWidth'(1) << vertical_shift) - MulPWidth'(1)))
-            >> vertical_shift;
-        add_pages = 1'b1;
-        add_twice = 1'b1;
+        region_shift = 4'(vertical_shift);
+        add_pages    = 1'b1;
+        add_twice    = 1'b1;
       end
       StateAddHorizontal: begin
-        region_pages = (mul_p + MulPWidth'((1 << (PageShift - 5)) - 1)) >> (PageShift - 5);
+        region_shift = 4'(PageShift - 5);
         add_pages    = 1'b1;
         add_twice    = 1'b1;
       end
       StateAddSeed, StateAddRawDisp, StateAddRawConf: begin
-        region_pages = (mul_p + MulPWidth'((1 << (PageShift - 4)) - 1)) >> (PageShift - 4);
+        region_shift = 4'(PageShift - 4);
         add_pages    = 1'b1;
       end
       default: ;
     endcase
   end
+
+  // Pages of a region are rounded up as floor(P / 2^s) plus a carry into the
+  // total, so no adder sits between the product and add_value. A doubled
+  // region carries its rounding bit both in bit 0 and as the carry.
+  assign region_floor   = mul_p >> region_shift;
+  assign region_partial = (mul_p & ~({MulPWidth{1'b1}} << region_shift)) != '0;
 
   // Two-stage product: both halves of B, then their sum, so a product is
   // read three cycles after its operands are loaded
@@ -374,6 +382,7 @@ module dgv_regs_check
       count_y     <= '0;
       pages       <= '0;
       add_value   <= '0;
+      add_carry   <= 1'b0;
       overflow    <= 1'b0;
     end else begin
       done <= 1'b0;
@@ -383,10 +392,13 @@ module dgv_regs_check
       end
       // Pages of a region are added one cycle after they are formed
       add_value <= '0;
+      add_carry <= 1'b0;
       if (add_pages) begin
-        add_value <= add_twice ? {region_pages[PageWidth-2:0], 1'b0} : region_pages[PageWidth-1:0];
+        add_value <= add_twice ? {region_floor[PageWidth-2:0], region_partial}
+            : region_floor[PageWidth-1:0];
+        add_carry <= region_partial;
       end
-      pages <= pages + add_value;
+      pages <= pages + add_value + PageWidth'(add_carry);
 
       unique case (state)
         StateIdle: begin
