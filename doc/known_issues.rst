@@ -114,8 +114,15 @@ listed there at present, top_tile_edge_groups (the first entry below).
      - make synth on the final RTL of this release (2,438,792 cells, 498,614 registers, 687,861 µm², 1,240
        macros) meets the clock with +26 ps in its layout estimate, and misses it before buffering at four
        endpoints of the register block's descriptor check (add_value[22] to [25], worst −29 ps), which
-       meets with +746 ps in the register block's own layout (make pnr UNIT=dgv_regs_flat). Runs of the
-       same design differ by some tens of ps. A run on the RTL before the shared stage and delay modules
+       met with +746 ps in the register block's own layout on that RTL (make pnr UNIT=dgv_regs_flat). The
+       check has since been restructured. Each scratch region's page count is now rounded up by a carry
+       into the page total, so no adder lies between the product register and add_value, and the check's
+       reason codes and cycle counts are unchanged. With this release's constraints, make synth
+       TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f gives the register block +303 ps before
+       buffering and +363 ps in the layout estimate, against +30 ps and +104 ps on the RTL before the
+       change, with +1,149 ps at add_value. The whole design has not been synthesized again on the new
+       check, so the figures of this entry are still those of the RTL before it. Runs of the same design
+       differ by some tens of ps. A run on the RTL before the shared stage and delay modules
        missed by 93 ps before buffering at the store core's export-order count (export_current, from the
        export buffer's tags through a 20-bit carry chain) with +19 ps in the estimate, and a run before
        the lane group's shared exit bus met with +7 ps. The latest path of the estimate starts at the seed

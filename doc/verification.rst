@@ -784,7 +784,7 @@ file and lines                  missed
 ==============================  ======================================================================
 dgv_cost_walk 302 to 305        the clamps of a function that returns from its branches
 dgv_boundary_layout 115 to 118  tile_height_shift, a function that returns from its case items
-dgv_regs_check 381 to 382       a multiply operand with bits above the product width
+dgv_regs_check 390 to 391       a multiply operand with bits above the product width
 dgv_np_seq 291 to 292           flush_q in StateWait
 dgv_sched 286                   a level turn in the cycle that a tile tag moves down its queue
 dgv_sched 694                   the last outer iteration above the finest level, which level_turn takes first

@@ -102,16 +102,18 @@ design were measured before that rebuild and have not been measured since.
 
 Synthesis runs at the slow corner with a 2.5 ns clock. Each unit figure is the worst setup slack of the timing
 report before buffering, with the layout estimate of synthesis where the two differ. The figures of the
-whole design, the engine control and the lane group were measured on this release's RTL, and those of the
-scheduler, pyramid, selection and boundary unit on the release before with this release's constraints.
-The others are from the release before, whose RTL those units keep. Before the clock tree the constraints of
-this release give the unit's clock and the clock of its ports the same 150 ps latency, so their port timing in
-synthesis is unchanged.
+whole design, the register block, the engine control and the lane group were measured on this release's RTL,
+and those of the scheduler, pyramid, selection and boundary unit on the release before with this release's
+constraints. The whole-design figure predates the last change to the register block's descriptor check
+(doc/known_issues.rst). The others are from the release before, whose RTL those units keep. Before the
+clock tree the constraints of this release give the unit's clock and the clock of its ports the same 150 ps
+latency, so their port timing in synthesis is unchanged.
 
 | unit | worst slack | measured by |
 |---|---|---|
 | whole design (2,438,792 cells, 498,614 registers, 687,861 µm², 1,240 macros) | −29 ps before buffering at four endpoints of the register block, +26 ps in the layout estimate (see doc/known_issues.rst) | `make synth` |
-| register block / scheduler | +256 ps / +210 ps, +323 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` / `TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
+| register block (29,906 cells, 8,282 registers) | +303 ps, +363 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` |
+| scheduler | +210 ps, +323 ps in the layout estimate | `make synth TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
 | engine control (5,033 cells) | +971 ps, +1,018 ps in the layout estimate | `make synth TOP=dgv_engine_ctrl_flat FILELIST=dv/unit/engine/engine_ctrl_flat.f` |
 | both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
 | cost channel / pyramid | +154 ps, +257 ps in the layout estimate / +199 ps, +80 ps in the layout estimate | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
@@ -124,6 +126,8 @@ The layout runs unit by unit, because the design is far past 40,000 cells (syn/p
 ports are timed against a clock that reaches the neighbouring unit after 150 ps (syn/dgv_top.sdc). The
 units below reached every net routed with no DRC violation and no negative slack at the WC and BC corners
 with those constraints, and each routed netlist was proved equal to its RTL (`make equiv`). Slacks are in ps.
+The dgv_regs_flat row was laid out before the register block's descriptor check was changed to round its
+scratch pages through a carry, and the block has not been laid out again since.
 
 | unit | cells | macros | area, µm² | util. | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
