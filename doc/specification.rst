@@ -543,7 +543,10 @@ registers carry the keep attribute, so synthesis does not merge the copies of di
 also keeps the import norms of its rows, gathers the export values and norms of its own senders and forms
 the import value of each row pair at S4. An import beat is written in the cycle after the store takes it,
 and the store refuses an import beat in the cycle before an export beat is written. The first read of an
-import comes several cycles after its side is marked loaded, so the write lands in time. A group returns a
+import comes several cycles after its side is marked loaded, so the write lands in time. Once the sweep has
+left column 0, the core also takes the west records of the accepted next tile. That tile starts with its
+west side loaded when their last beat was taken before its promotion or in the promotion cycle itself, so
+the boundary unit, which sends every record once, is never asked for them again. A group returns a
 drain word and norm of zero unless the drained row is one of its own, and the core ORs the groups' words and
 inserts the norm and the zero padding of the record's last value beat. The ports of the group part are listed
 below, with stages in group time (section 4.8.1). Ports of the import stream and of the export drain follow

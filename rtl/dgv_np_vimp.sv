@@ -137,7 +137,9 @@ module dgv_np_vimp
       if (start) begin
         carry_west <= 1'b0;
       end else if (promote) begin
-        carry_west <= next_west;
+        // The next tile's last west beat can be taken in the promotion cycle,
+        // when next_west is still clear, so that beat is carried as well
+        carry_west <= next_west || (take_last && !current_open);
       end
 
       if (load) begin
