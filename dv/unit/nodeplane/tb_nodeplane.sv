@@ -34,6 +34,8 @@ module tb_nodeplane;
   int    done_hold;
   bit    trace_exports;
   int    held_flush_tile;
+  int    promote_west_tile;
+  int    promote_west_takes;
   int    held_flush_beats;
   bit    ready_held;
 
@@ -187,7 +189,32 @@ module tb_nodeplane;
   // ---------------------------------------------------------------------------
   // Import records of the SideImport sides, in each stream's tile order
   // ---------------------------------------------------------------------------
-  task automatic send_record(bit horizontal, tile_t t, int edge_index, int pos);
+  // The last west beat of tile promote_west_tile waits for the cycle in which
+  // the tile before it ends and the tile is promoted, so that the store takes
+  // it in that cycle
+  task automatic wait_promote(tile_t t);
+    for (int waited = 0; !u_dut.u_core.u_seq.promote; waited++) begin
+      if (stop_costs) begin
+        return;
+      end
+      if (waited >= DrainCycles) begin
+        fail($sformatf(
+             "tile %0d: no promotion within %0d cycles of its last west beat", t.id, DrainCycles));
+        stop_costs = 1;
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_core.u_seq.promote && u_dut.u_core.vert_take_next
+        && u_dut.u_core.u_vimp.take_last) begin
+      promote_west_takes++;
+    end
+  end
+
+  task automatic send_record(bit horizontal, tile_t t, int edge_index, int pos, bit at_promote = 0);
     int x;
     int y;
     receiver(t, edge_index, pos, x, y);
@@ -197,6 +224,9 @@ module tb_nodeplane;
           99
       ) < stall_percent) begin
         @(negedge clk);
+      end
+      if (at_promote && beat == record_beats(t.disp_range) - 1) begin
+        wait_promote(t);
       end
       if (stop_costs) begin
         return;
@@ -222,7 +252,8 @@ module tb_nodeplane;
           continue;
         end
         for (int pos = 0; pos < group[i].rows; pos++) begin
-          send_record(0, group[i], edge_index, pos);
+          send_record(0, group[i], edge_index, pos,
+                      (group[i].id == promote_west_tile) && (k == 0) && (pos == group[i].rows - 1));
           if (stop_costs) begin
             return;
           end
@@ -688,7 +719,8 @@ module tb_nodeplane;
   task automatic build_scenario();
     int    id;
     tile_t group [$];
-    id = 0;
+    id                = 0;
+    promote_west_tile = -1;
     if (scenario == "period") begin
       tiles.push_back(make_tile(id++, 0, 0, 0, 2 * iterations + 24, 64));
     end else if (scenario == "flush") begin
@@ -756,6 +788,20 @@ module tb_nodeplane;
       foreach (candidates[i]) begin
         if (tile_legal(candidates[i])) begin
           tiles.push_back(candidates[i]);
+        end
+      end
+    end else if (scenario == "promote_west") begin
+      // Three tiles of a 100x183 frame at TW = 48 and OV = 4 that import at
+      // the second outer iteration. The last west beat of the second tile is
+      // taken in the cycle in which the first tile ends, and the third tile's
+      // west records follow its east records.
+      tiles.push_back(make_exchange_tile(id++, 0, 88, 0, 12, 64, 100, 183, SideImport, OutNone));
+      promote_west_tile = id;
+      tiles.push_back(make_exchange_tile(id++, 0, 44, 60, 48, 64, 100, 183, SideImport, OutNone));
+      tiles.push_back(make_exchange_tile(id++, 0, 44, 120, 48, 63, 100, 183, SideImport, OutNone));
+      foreach (tiles[i]) begin
+        if (!tile_legal(tiles[i])) begin
+          fail($sformatf("tile %0d is not legal at OV = %0d", tiles[i].id, overlap));
         end
       end
     end else if (scenario == "stream") begin
@@ -991,6 +1037,12 @@ module tb_nodeplane;
 
     $display("macros: %0d message, %0d cost, %0d norm, %0d other", message_macros, cost_macros,
              norm_macros, other_macros);
+    if (promote_west_tile >= 0) begin
+      $display("west records completed in a promotion cycle: %0d", promote_west_takes);
+      if (promote_west_takes == 0) begin
+        fail("no west record of a next tile completed in a promotion cycle");
+      end
+    end
     if (idle_hold > 0) begin
       $display("idle holds: %0d of group %0d, %0d ended by the release", idle_holds, HeldGroup,
                idle_holds_ended);
