@@ -8,9 +8,9 @@ Dungarvan-SDE Stereo Depth Engine: Design Review
 The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases
 through it. A second review of the plan added cases S1 to S3, a review of issue ahead of release
 (specification, section 5) added cases P1 to P6, and a review of the store and message array built as a
-column of lane groups added cases R12 to R16. Every finding below was checked against the plan, and the fix
-of every finding is part of the design specification and the RTL. The table gives the failing case, its
-severity, the fix, and the test or run that covers it.
+column of lane groups added cases R12 to R16. Case R17 was found by a failing top-level test. Every finding
+below was checked against the plan, and the fix of every finding is part of the design specification and the
+RTL. The table gives the failing case, its severity, the fix, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -161,6 +161,18 @@ severity, the fix, and the test or run that covers it.
        no DRC violation and no unrouted net, misses setup at WC only at the groups' rst_n pins (Known
        Issues, section 1), and make equiv UNIT=dgv_np_array16_flat passes;
        engine_tile_seeded, engine_seeded_hier, top_hier_k2, top_half_res_hier and top_hier_max_cost,
+       bit-exact
+   * - R17
+     - tile-based, 100x183, TW = 48, OV = 4, L = 16, T = 4, second outer iteration, edge tiles of 63 rows
+       (top_tile_edge_groups, eighth job): the store takes the last west import beat of the next tile
+       (44, 60) in the cycle in which tile (88, 0) ends and the next tile is promoted. The flag of the next
+       tile's west records is set at the end of that cycle, after the promotion has copied it, so the tile
+       starts with its west side not loaded and takes a later tile's west records as its own. The store's
+       checker reports an import beat of no tile (dgv_nodeplane_checker, engine 0, 600,381,250 ps).
+     - data corruption and hang
+     - the record control (dgv_np_vimp) also carries a last west beat of the next tile taken in the
+       promotion cycle into the new tile's west side
+     - nodeplane_promote_west_t4_l16, which holds that beat until the promotion cycle; top_tile_edge_groups,
        bit-exact
    * - S1
      - L = 128, T = 4, front F = 7, even row: positions 2 and 6 share the odd parity bank and are both

@@ -6,8 +6,8 @@ Dungarvan-SDE Stereo Depth Engine: Known Issues
 =============
 
 Each open issue, missed target and feature not yet built is listed below with its reason. Tests named in
-dv/tests/known_fail.list run in every test run and are reported, and each has a line here. One test is
-listed there at present, top_tile_edge_groups (the first entry below).
+dv/tests/known_fail.list run in every test run and are reported, and each has a line here. No test is
+listed there at present.
 
 .. list-table::
    :header-rows: 1
@@ -15,19 +15,6 @@ listed there at present, top_tile_edge_groups (the first entry below).
 
    * - issue
      - reason
-   * - top_tile_edge_groups fails in its last job: the store checker reports an import beat of no tile.
-     - The test runs eight tile-based jobs (frames 100 wide, TW = 48, OV = 4, L = 16, T = 4, seed 86) whose
-       edge tiles are 5, 11, 19, 30, 34, 45, 52 and 63 rows high, so that the last row of an edge tile falls
-       in lane groups 0 to 7 in turn. The first seven jobs match the model in every pixel and boundary
-       record. In the eighth (100x183, edge tiles of 63 rows, last row in lane group 7) the assertion of
-       dgv_nodeplane_checker that every west or east import beat taken by the store belongs to a tile that
-       still expects imports fails in engine 0 at 600,381,250 ps, and the test stops there, so that job's
-       maps are not compared. The test passed on the RTL before the lane group took its index as a port
-       and shared its exit bus between beliefs and drain words, and it fails on the RTL with those two
-       changes alone (make test SUITE=top TEST=top_tile_edge_groups), so the fault lies in one of them or in
-       an assumption of the checker that they break. The cause has not been found, so a data fault in
-       tiles whose last row is in the last lane group cannot be ruled out. Every other test of the store,
-       the engine and the top level passes on this RTL.
    * - The node-plane store and message array miss setup at WC at the reset pins of the lane groups, as a
        column of two groups and at 64 rows.
      - The unit places the layout of the lane group (make pnr UNIT=dgv_np_group, which routes clean and

@@ -288,6 +288,17 @@ nodeplane_idle_hold_export_t4_l16  export with +flush_export, T = 4, L = 16,   3
                                    OV = 2
 =================================  ==========================================  ==========  ==========
 
+The store takes the west records of the accepted next tile once the sweep has left column 0, and that tile
+starts with its west side loaded when their last beat came before its promotion or in the promotion cycle
+(design specification, section 4.6). nodeplane_promote_west_t4_l16 (+scenario=promote_west, T = 4, L = 16,
+OV = 4) runs three tiles of a 100x183 frame at TW = 48 in the second outer iteration, (88, 0) of 12 by 64,
+(44, 60) of 48 by 64 and (44, 120) of 48 by 63, each importing on every side with a neighbour. The
+testbench holds the last west beat of the second tile until the sequencer promotes that tile, so the store
+takes it in the promotion cycle, and the run fails unless that happens at least once. On the RTL before the
+fix of design review case R17 the second tile started with its west side not loaded, and the store's checker
+stopped the run at 3,453,750 ps with an import beat of no tile, the failure that top_tile_edge_groups showed
+(make test SUITE=nodeplane TEST=nodeplane_promote_west_t4_l16 on a copy of the tree without the fix).
+
 4.3 Errors and aborts with both engines holding tiles
 -----------------------------------------------------
 
@@ -499,6 +510,10 @@ columns wide.
 top_tile_edge_groups passed on 2026-12-21 on the store built of lane groups (design specification, section
 4.8) with make test SUITE=top (seed 86) in 120.8 s of processor time.
 Each of its eight jobs matched the model in every pixel and in every boundary record (964 to 1,196 records).
+On the RTL with the lane group's index port and shared exit bus it failed in its eighth job (100x183, edge
+tiles of 63 rows), where the store lost the west records of the next tile whose last beat it took in the
+cycle of that tile's promotion (design review, case R17). With the fix all eight jobs match the model again,
+boundary records included (make test SUITE=top TEST=top_tile_edge_groups, 2026-12-22).
 top_last_zigzag_abort passed with make test SUITE=top on the same day in 141.5 s.
 
 The new tests were run on 2026-12-21 on the store without lane groups, on the shared eight-core machine

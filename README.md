@@ -72,10 +72,11 @@ tools behind each step are described in tools/README.rst. Synthesis and layout t
 
 From a clean clone of this release's tree, .ci/run took 37 min 51 s and 16,255 s of processor time on eight
 cores, on 2026-12-22. Lint, the second simulator (29 tests), elab, coverage, formal (23 runs) and the mutants
-(55 rows) passed. The test step ran 243 tests and failed on one, top_tile_edge_groups, which was then listed
-in dv/tests/known_fail.list (doc/known_issues.rst), so the test runner now reports it as a known failure.
-.ci/run was not run again after that change. A two-core run of an earlier tree of this release was stopped
-after 46 minutes, and a whole one is expected to take more than two hours (doc/known_issues.rst). Finished builds delete their objects, so build/ stays under 4 GB.
+(55 rows) passed. The test step ran 243 tests and failed on one, top_tile_edge_groups, whose cause was then
+found and fixed in the store (doc/design_review.rst, case R17). .ci/run was not run again after the fix. A
+two-core run of an earlier tree of this release was stopped after 46 minutes, and a whole one is expected to
+take more than two hours (doc/known_issues.rst). Finished builds delete their objects, so build/ stays under
+4 GB.
 
 ## Measured results
 
@@ -169,9 +170,10 @@ lane group of 1,303 signal pins, within the budget of about 1,000 to 1,400 of th
 routes clean and is proved equal to its RTL, and the unit of groups and core routes with no DRC violation
 at 16 and 64 rows and is proved equal to its RTL, but it misses setup at WC, by 78 ps at 64 rows, at the
 reset pins of the lane groups and a few inputs of the core. One new top-level test, top_tile_edge_groups,
-fails in its last job, where the store checker reports an import beat of no tile, and its cause has not been
-found. Three mutant rows of the lane group are not killed, so the unit has not joined the mutants of CI.
+failed in its last job, where the store checker reported an import beat of no tile. The store lost the west
+records of the next tile when it took their last beat in the cycle of that tile's promotion, and the test
+passes since the fix (doc/design_review.rst, case R17). Three mutant rows of the lane group are not killed,
+so the unit has not joined the mutants of CI.
 .ci/run takes more than 8,000 s of processor time and more than two hours on two cores. The whole design,
 synthesized on the lane groups, meets 400 MHz in the layout estimate with 26 ps to spare.
-doc/known_issues.rst lists each item with its figures. Apart from the failing test above, no data corruption
-or hang is known.
+doc/known_issues.rst lists each item with its figures. No data corruption or hang is known.
