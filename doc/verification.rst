@@ -297,7 +297,9 @@ testbench holds the last west beat of the second tile until the sequencer promot
 takes it in the promotion cycle, and the run fails unless that happens at least once. On the RTL before the
 fix of design review case R17 the second tile started with its west side not loaded, and the store's checker
 stopped the run at 3,453,750 ps with an import beat of no tile, the failure that top_tile_edge_groups showed
-(make test SUITE=nodeplane TEST=nodeplane_promote_west_t4_l16 on a copy of the tree without the fix).
+(make test SUITE=nodeplane TEST=nodeplane_promote_west_t4_l16 on a copy of the tree without the fix). It
+fails in the same way on the RTL before the lane group took its index as a port and shared its exit bus, so
+those two changes did not make the fault but moved the timing of top_tile_edge_groups onto it.
 
 4.3 Errors and aborts with both engines holding tiles
 -----------------------------------------------------
