@@ -1271,6 +1271,7 @@ class dgv_tb_tests extends dgv_tb_env;
       "held_abort":          test_held_abort();
       "held_command":        test_held_command();
       "edge_groups":         test_edge_groups();
+      "random_edge_groups":  test_random_edge_groups();
       "flush_points":        test_flush_points();
       "last_zigzag_abort":   test_last_zigzag_abort();
       "reject":              test_reject();

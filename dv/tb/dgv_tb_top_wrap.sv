@@ -70,4 +70,16 @@ module dgv_tb_top_wrap (
       .m_axi_rready  (axi.rready)
   );
 
+  // A file list may set the register hops between the core and the lane groups
+  // of each store. Without the define dgv_top keeps its default, which a netlist
+  // has fixed. The formatter cannot parse a parameter list inside the ifdef, so
+  // a defparam sets it.
+`ifdef DGV_TB_CHAIN_HOPS
+  /* verilator lint_off DEFPARAM */
+  defparam u_top.ChainHops = `DGV_TB_CHAIN_HOPS;
+  /* verilator lint_on DEFPARAM */
+
+  initial $display("dgv_top with ChainHops = %0d", `DGV_TB_CHAIN_HOPS);
+`endif
+
 endmodule
