@@ -49,11 +49,12 @@ endtask
 // ---------------------------------------------------------------------------
 // Job g has edge tiles of 8g + position[g] + 1 rows, where position is a random
 // permutation of 0 to 7, so over the eight jobs the last row of an edge tile lies
-// in every lane group and at every row of a group. Each frame holds three rows of
-// level-0 tiles and at least two tile columns, the last narrower than TW, so with
-// K of 2 or more its tiles import on all four sides. Jobs go in queued batches as
-// in random, and the memory latency and ready and valid rates are drawn again
-// before each batch.
+// in every lane group and at every row of a group. Row 7 of group 7 would give a
+// full last tile row of 64 rows, so such a permutation is drawn again. Each frame
+// holds three rows of level-0 tiles and at least two tile columns, the last
+// narrower than TW, so with K of 2 or more its tiles import on all four sides.
+// Jobs go in queued batches as in random, and the memory latency and ready and
+// valid rates are drawn again before each batch.
 task draw_memory();
   wait_memory_idle(2000);
   mem.read_latency          = random_range(4, 80);
@@ -126,7 +127,7 @@ task test_random_edge_groups();
   int        group = 0;
   dgv_tb_job job;
   for (int row = 0; row < LaneGroupRows; row++) position.push_back(row);
-  position.shuffle();
+  do position.shuffle(); while (position[EdgeGroups-1] == LaneGroupRows - 1);
   $display("edge rows in lane groups 0 to 7 at positions %p", position);
   enable_interrupts();
   while (group < EdgeGroups) begin

@@ -79,7 +79,7 @@ module dgv_tb_top_wrap (
   defparam u_top.ChainHops = `DGV_TB_CHAIN_HOPS;
   /* verilator lint_on DEFPARAM */
 
-  initial $display("dgv_top with ChainHops = %0d", `DGV_TB_CHAIN_HOPS);
+  initial $display("dgv_top with ChainHops = %0d", u_top.ChainHops);
 `endif
 
 endmodule
