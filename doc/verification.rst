@@ -168,7 +168,9 @@ top        dv/tb                        whole jobs bit-exact against the model, 
                                         port and held export write responses (section 4.1), an error
                                         or abort while both engines hold tiles and a further tile
                                         waits for them (section 4.3), aborts in a tile's last
-                                        zigzags and edge tiles ending in each lane group (section 4.6)
+                                        zigzags, and edge tiles ending in each lane group and at
+                                        each row of a group, fixed and at random, with one and two
+                                        register hops to the lane groups (section 4.6)
 =========  ===========================  =============================================================
 
 4.1 Write-port stress
@@ -466,18 +468,27 @@ L = 16 plus the five-cycle gap, so the beliefs of a zigzag are still returning w
 taken the zigzag fields of the next one. Its build took 822 s of CPU time and the test 11 s, with the test
 run alone on two job slots (make test SUITE=engine TEST=engine_t32_l16_hops16 JOBS=2).
 
-The top-level test is listed below.
+The top-level tests are listed below.
 
-=====================  ==================================================  ==================================
-test                   configuration                                       checks
-=====================  ==================================================  ==================================
-top_last_zigzag_abort  tile-based, 64x96, TW = 64, OV = 0, K = 2, L = 16,  the queued job after an abort in
-                       T = 4, 16 rounds, each with a job of the same kind  a tile's last zigzags, bit-exact
-                       queued                                              with its boundary records
-top_tile_edge_groups   eight tile-based jobs, 100 columns, TW = 48,        maps and boundary records of
-                       OV = 4, K = 2, L = 16, T = 4, three tile rows, the  every job bit-exact
-                       last 5, 11, 19, 30, 34, 45, 52 and 63 rows high
-=====================  ==================================================  ==================================
+============================  ==================================================  ===========================
+test                          configuration                                       checks
+============================  ==================================================  ===========================
+top_last_zigzag_abort         tile-based, 64x96, TW = 64, OV = 0, K = 2, L = 16,  the queued job after an
+                              T = 4, 16 rounds, each with a job of the same kind  abort in a tile's last
+                              queued                                              zigzags, bit-exact with its
+                                                                                  boundary records
+top_tile_edge_groups          eight tile-based jobs, 100 columns, TW = 48,        maps and boundary records
+                              OV = 4, K = 2, L = 16, T = 4, three tile rows, the  of every job bit-exact
+                              last 5, 11, 19, 30, 34, 45, 52 and 63 rows high
+top_random_edge_groups        eight random tile-based jobs, 100 to 200 columns,   maps and boundary records
+                              three tile rows, job g with edge tiles ending in    of every job bit-exact, the
+                              lane group g at a row drawn by a permutation,       drawn geometry
+                              random memory latency and ready and valid rates,
+                              seed 87
+top_random_edge_groups_2      the same, seed 88                                   the same
+top_random_edge_groups_hops1  the same with ChainHops = 1 (dv/tb/top_hops1.f),    the same
+                              seed 89
+============================  ==================================================  ===========================
 
 The job has two tile rows of 64 and 32 rows, one on each engine in the first outer iteration. The upper
 tile's south export is the first 64 records of the parity-1 horizontal region (interface, section 6.3), and
@@ -495,6 +506,41 @@ Each job of top_tile_edge_groups is 2 · (64 − OV) + h rows high, so its middl
 neighbours and the edge tiles of its last row are h rows high with a north neighbour. Their last row, h − 1,
 lies in lane groups 0 to 7 in turn, and no h is a multiple of 8. The tiles of the right column are 12
 columns wide.
+
+Each run of top_random_edge_groups draws a permutation p of the rows 0 to 7 of a lane group, from the test's
+seed. Job g, for g from 0 to 7 in that order, has edge tiles of h = 8g + p(g) + 1 rows, so the last row of
+its edge tiles, h − 1, lies in lane group g at row p(g) of the group. The eight jobs of one run therefore end
+an edge tile in every lane group and at every row of a group, and each seed gives another permutation. Row 7
+of group 7 would give a last tile row of the full 64 rows, which is no edge tile, so a permutation that puts
+row 7 in group 7 is drawn again. Row 0 of group 0 gives edge tiles of a single row. The geometry of each job
+is drawn as follows.
+
+==============  ==========================================================================================
+field           draw
+==============  ==========================================================================================
+OV              even, 0 to the smaller of 30 and h − 1, because the last tile must be larger than OV
+height          2 · (64 − OV) + h, which gives three tile rows with the last h rows high
+TW(0)           even, from 16 or 2 · OV + 2, whichever is larger, to 96
+width           100 to 200, drawn again while (width − OV) is a multiple of (TW − OV), so there are 2 to 20
+                tile columns and the last is narrower than TW
+K(0)            2 or 3
+L, T            L from 16 to 32, T 4 or 6
+other fields    census window, weights, thresholds, median and uniqueness post-pass and scene as in the
+                random tests, at full resolution
+==============  ==========================================================================================
+
+Every tile of the middle row thus imports on all four sides from the second outer iteration on, and the
+edge tiles import from the west, east and north. The testbench recomputes the tile rows and columns of each
+drawn job with the tile rule of the design specification (section 2.5) and fails the test when they are not
+as stated above. The jobs are submitted in queued batches of one to four, as in the random tests, and each
+batch is collected before the next. Before each batch the memory's mean read latency (4 to 80 cycles), mean
+write latency (2 to 40 cycles), ready rate of AR (30 to 100 %), ready rate of AW and W (30 to 100 %), valid
+rate of R (50 to 100 %) and read interleaving are drawn again.
+
+dv/tb/top_hops1.f is dv/tb/tb_top.f with the define DGV_TB_CHAIN_HOPS set to 1. With the define,
+dgv_tb_top_wrap sets the parameter ChainHops of dgv_top to its value and prints it, and without it dgv_top
+keeps its default of 2, which the gate-level runs also need. The list is not named tb_*.f, because make lint
+elaborates every such list with a top of the same name.
 
 top_tile_edge_groups passed on 2026-12-21 on the store built of lane groups (design specification, section
 4.8) with make test SUITE=top (seed 86) in 120.8 s of processor time.
@@ -522,6 +568,31 @@ top_last_zigzag_abort          pass    242.2      12 bursts, the last 267 cycles
                                                   13 rounds aborted 9 to 117 cycles before that time, with
                                                   the last burst not yet written
 =============================  ======  =========  ==========================================================
+
+The random edge-group tests were run on 2026-12-22 on the RTL on which top_tile_edge_groups fails (section
+1 of the known issues), on the shared eight-core machine under load. The Verilator runs used make test
+SUITE=top with JOBS=3 (ChainHops = 2) and JOBS=2 (ChainHops = 1). The team simulator ran
+top_random_edge_groups through make test SUITE=top JOBS=2 with SIM set to the TEAM_SIM of the Makefile. It
+draws other random numbers from the same seed, so its run had its own permutation. The results are listed
+below, with the processor time of the test alone.
+
+============================  =========  ====  ======  ========  ========================  ==========
+test                          simulator  seed  result  cycles    group 7 edge tiles        CPU, s
+============================  =========  ====  ======  ========  ========================  ==========
+top_random_edge_groups        Verilator  87    pass    779,831   row 3, 60 rows            220.0
+top_random_edge_groups_2      Verilator  88    pass    829,754   row 4, 61 rows            244.0
+top_random_edge_groups_hops1  Verilator  91    pass    699,522   row 6, 63 rows            190.1
+top_random_edge_groups        team       87    pass    666,188   row 0, 57 rows            204.9
+============================  =========  ====  ======  ========  ========================  ==========
+
+Every job of these runs matched the model in every pixel and in every boundary record (770 to 6,128 records
+a job). The seed of top_random_edge_groups_hops1 was chosen because its permutation puts row 6 in group 7,
+which gives edge tiles of 63 rows, the height of the failing job of top_tile_edge_groups. The same binary of
+ChainHops = 2 also ran seed 96 outside the lists, whose permutation also ends in row 6 of group 7 (a frame
+of 145x187 at OV = 2, TW = 78, K = 3, L = 19, T = 6), and it passed in 248.0 s. The random draw has thus not
+reproduced the failure of top_tile_edge_groups, which needs more than an edge tile ending in lane group 7.
+An earlier draw, which could put row 7 in group 7, passed with seeds 87, 88 and 89 in 201.2 s, 277.5 s and
+244.5 s, the first two with a last tile row of 64 rows.
 
 5 Targets and measurements
 ==========================
