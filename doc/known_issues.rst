@@ -27,7 +27,11 @@ listed there at present, top_tile_edge_groups (the first entry below).
        changes alone (make test SUITE=top TEST=top_tile_edge_groups), so the fault lies in one of them or in
        an assumption of the checker that they break. The cause has not been found, so a data fault in
        tiles whose last row is in the last lane group cannot be ruled out. Every other test of the store,
-       the engine and the top level passes on this RTL.
+       the engine and the top level passes on this RTL. The same test, run from the build of
+       dv/tb/top_hops1.f with dgv_top at ChainHops = 1, passes. The random tests of edge tiles ending in
+       every lane group (top_random_edge_groups, top_random_edge_groups_2 and top_random_edge_groups_hops1)
+       pass at both hop counts, also with edge tiles of 63 rows at either count (verification plan,
+       section 4.6), so the fault needs more than the lane group of the last row.
    * - The node-plane store and message array miss setup at WC at the reset pins of the lane groups, as a
        column of two groups and at 64 rows.
      - The unit places the layout of the lane group (make pnr UNIT=dgv_np_group, which routes clean and

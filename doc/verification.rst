@@ -587,12 +587,17 @@ top_random_edge_groups        team       87    pass    666,188   row 0, 57 rows 
 
 Every job of these runs matched the model in every pixel and in every boundary record (770 to 6,128 records
 a job). The seed of top_random_edge_groups_hops1 was chosen because its permutation puts row 6 in group 7,
-which gives edge tiles of 63 rows, the height of the failing job of top_tile_edge_groups. The same binary of
-ChainHops = 2 also ran seed 96 outside the lists, whose permutation also ends in row 6 of group 7 (a frame
-of 145x187 at OV = 2, TW = 78, K = 3, L = 19, T = 6), and it passed in 248.0 s. The random draw has thus not
-reproduced the failure of top_tile_edge_groups, which needs more than an edge tile ending in lane group 7.
-An earlier draw, which could put row 7 in group 7, passed with seeds 87, 88 and 89 in 201.2 s, 277.5 s and
-244.5 s, the first two with a last tile row of 64 rows.
+which gives edge tiles of 63 rows, the height of the failing job of top_tile_edge_groups. The build of
+ChainHops = 2 also ran seed 96 outside the lists, with the plusargs of the list line, and its permutation
+also ends in row 6 of group 7 (a frame of 145x187 at OV = 2, TW = 78, K = 3, L = 19, T = 6). It passed in
+248.0 s. The random draw has thus not reproduced the failure of top_tile_edge_groups, which needs more than
+an edge tile ending in lane group 7.
+
+Both builds also ran top_tile_edge_groups directly with its list's seed and plusargs. At ChainHops = 2 it
+failed as listed in the known issues, with the same assertion at the same time (600,381,250 ps). At
+ChainHops = 1 it passed, with every job matching the model in every pixel and boundary record, in 74.2 s.
+An earlier draw of the random test, which could put row 7 in group 7, passed with seeds 87, 88 and 89 in
+201.2 s, 277.5 s and 244.5 s, the first two with a last tile row of 64 rows.
 
 5 Targets and measurements
 ==========================
