@@ -572,8 +572,9 @@ top_last_zigzag_abort          pass    242.2      12 bursts, the last 267 cycles
 The random edge-group tests were run on 2026-12-22 on the RTL on which top_tile_edge_groups fails (section
 1 of the known issues), on the shared eight-core machine under load. The Verilator runs used make test
 SUITE=top with JOBS=3 (ChainHops = 2) and JOBS=2 (ChainHops = 1). The team simulator ran
-top_random_edge_groups through make test SUITE=top JOBS=2 with SIM set to the TEAM_SIM of the Makefile. It
-draws other random numbers from the same seed, so its run had its own permutation. The results are listed
+top_random_edge_groups and top_random_edge_groups_hops1 through make test SUITE=top JOBS=2 with SIM set to
+the TEAM_SIM of the Makefile. It draws other random numbers from the same seed, so its runs had their own
+permutations. The results are listed
 below, with the processor time of the test alone.
 
 ============================  =========  ====  ======  ========  ========================  ==========
@@ -583,9 +584,10 @@ top_random_edge_groups        Verilator  87    pass    779,831   row 3, 60 rows 
 top_random_edge_groups_2      Verilator  88    pass    829,754   row 4, 61 rows            244.0
 top_random_edge_groups_hops1  Verilator  91    pass    699,522   row 6, 63 rows            190.1
 top_random_edge_groups        team       87    pass    666,188   row 0, 57 rows            204.9
+top_random_edge_groups_hops1  team       91    pass    809,286   row 1, 58 rows            337.1
 ============================  =========  ====  ======  ========  ========================  ==========
 
-Every job of these runs matched the model in every pixel and in every boundary record (770 to 6,128 records
+Every job of these runs matched the model in every pixel and in every boundary record (770 to 8,036 records
 a job). The seed of top_random_edge_groups_hops1 was chosen because its permutation puts row 6 in group 7,
 which gives edge tiles of 63 rows, the height of the failing job of top_tile_edge_groups. The build of
 ChainHops = 2 also ran seed 96 outside the lists, with the plusargs of the list line, and its permutation
