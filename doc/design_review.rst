@@ -8,7 +8,7 @@ Dungarvan-SDE Stereo Depth Engine: Design Review
 The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases
 through it. A second review of the plan added cases S1 to S3, a review of issue ahead of release
 (specification, section 5) added cases P1 to P6, and a review of the store and message array built as a
-column of lane groups added cases R12 to R16. Case R17 was found by a failing top-level test. Every finding
+column of lane groups added cases R12 to R16. Case T1 was found by a failing top-level test. Every finding
 below was checked against the plan, and the fix of every finding is part of the design specification and the
 RTL. The table gives the failing case, its severity, the fix, and the test or run that covers it.
 
@@ -162,7 +162,7 @@ RTL. The table gives the failing case, its severity, the fix, and the test or ru
        Issues, section 1), and make equiv UNIT=dgv_np_array16_flat passes;
        engine_tile_seeded, engine_seeded_hier, top_hier_k2, top_half_res_hier and top_hier_max_cost,
        bit-exact
-   * - R17
+   * - T1
      - tile-based, 100x183, TW = 48, OV = 4, L = 16, T = 4, second outer iteration, edge tiles of 63 rows
        (top_tile_edge_groups, eighth job): the store takes the last west import beat of the next tile
        (44, 60) in the cycle in which tile (88, 0) ends and the next tile is promoted. The flag of the next
