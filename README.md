@@ -127,14 +127,14 @@ The layout runs unit by unit, because the design is far past 40,000 cells (syn/p
 ports are timed against a clock that reaches the neighbouring unit after 150 ps (syn/dgv_top.sdc). The
 units below reached every net routed with no DRC violation and no negative slack at the WC and BC corners
 with those constraints, and each routed netlist was proved equal to its RTL (`make equiv`). Slacks are in ps.
-The dgv_regs_flat row was laid out before the register block's descriptor check was changed to round its
-scratch pages through a carry, and the block has not been laid out again since.
+The dgv_regs_flat row was laid out again after the register block's descriptor check was changed to round
+its scratch pages through a carry, and its routed netlist passes `make equiv UNIT=dgv_regs_flat`.
 
 | unit | cells | macros | area, µm² | util. | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
 | dgv_pe | 8,054 | 0 | 1,080 | 42.2 % | +635 | +67 | +1,360 | +21 | 0 | 0 |
 | dgv_np_group | 91,507 | 66 | 51,039 | 55.6 % | +455 | +47 | +1,252 | +20 | 0 | 0 |
-| dgv_regs_flat | 33,239 | 0 | 4,696 | 42.9 % | +746 | +54 | +1,198 | +29 | 0 | 0 |
+| dgv_regs_flat | 33,015 | 0 | 4,681 | 43.0 % | +735 | +53 | +1,220 | +24 | 0 | 0 |
 | dgv_sched_flat | 8,785 | 0 | 1,160 | 17.3 % | +431 | +78 | +1,311 | +25 | 0 | 0 |
 | dgv_dma_flat | 65,976 | 0 | 9,285 | 43.0 % | +1,202 | +22 | +1,369 | +34 | 0 | 0 |
 | dgv_pyramid_flat | 36,915 | 0 | 5,225 | 42.6 % | +789 | +21 | +1,344 | +34 | 0 | 0 |
