@@ -43,18 +43,20 @@ listed there at present, top_tile_edge_groups (the first entry below).
        the best figure, misses setup at WC by 78 ps (total −2,270 ps, worst from the input horiz_side to
        the horizontal import's column count in the core, whose clock tree reaches it at about 870 ps) and
        meets hold with +33 ps at WC and +4 ps at BC. The figures that follow are those of the first
-       layouts, on the RTL before the shared modules. rst_n runs unregistered from the unit's port to every group. It arrives
+       layouts, on the RTL before the shared modules. In all of these layouts rst_n ran unregistered from the unit's port to every group. It arrived
        1,100 ps after the clock edge (port latency 600 ps and input delay 500 ps), and the group's timing
-       model asks for it 1,200 to 1,400 ps before the group's clock edge for its own reset fan-out, which
-       leaves the unit about 220 ps for its wires. At 16 rows the rst_n pins of the two groups miss setup
+       model asked for it 1,200 to 1,400 ps before the group's clock edge for its own reset fan-out, which
+       left the unit about 220 ps for its wires. At 16 rows the rst_n pins of the two groups miss setup
        at WC by 211 and 207 ps, two outputs miss hold at BC by up to 13 ps against the single port latency,
        and every other path meets. At 64 rows the rst_n pins of groups 0, 7 and 3 miss by
        79, 52 and 21 ps, two groups of registers in the core (the horizontal import's written counts and
        the cost write word) miss by up to 56 ps, and eight outputs of the update count miss hold at BC by
        up to 20 ps, where hold repair reached its limit of buffers. Every chain input of every group meets
        setup with 650 ps or more at ChainHops = 2, and the one-cycle paths between abutting groups meet
-       setup with 266 ps and hold with 216 ps. The reset needs a register at the edge of each group, as
-       every chain stream has, and the unit's ports a latency that suits both corners. A trial layout of
+       setup with 266 ps and hold with 216 ps. The reset now reaches each group through a chain of
+       ChainHops registers of its own, like every chain stream, so the groups' rst_n pins are timed from a
+       register at the group's edge (specification, section 4.8.1). Neither unit has been laid out again on
+       that RTL, and the unit's ports still need a latency that suits both corners. A trial layout of
        the group made before it took its index as a port asked for rst_n 732 ps before its clock, and the
        folded unit built from it met setup with 146 ps to spare and missed hold at BC by 33 ps. The first
        layout at 64 rows, with eight groups in a single column 3.7 mm tall and the ports on its west edge,

@@ -739,7 +739,12 @@ them the seven north copies of 2,048 flops that only group 0 uses.
 
 Every stream from the core to a group passes ChainHops registers of that group's own chain (dgv_np_chain)
 and is registered once more at the group's edge. A group therefore sees every stream
-exactly ChainHops + 1 cycles after the core issued it, and all groups see it in the same cycle. Inside a group
+exactly ChainHops + 1 cycles after the core issued it, and all groups see it in the same cycle. The reset
+of a group comes from a chain of ChainHops registers of its own, placed beside the streams, so the group's
+rst_n comes from a register at its edge and no reset path runs from the unit's port to a group without a
+register. Every register of the reset chain is cleared while the unit's rst_n is low and then takes a one,
+so a group enters reset one cycle after the core does and leaves it ChainHops cycles after the core. The
+stream chains and the return chains are not reset (section 4.8.4). Inside a group
 every stream keeps the stage at which the core sent it, so the group runs the core's pipeline ChainHops + 1
 cycles late and no bookkeeping of the core changes. ChainHops is a parameter of dgv_np_array, dgv_engine and
 dgv_top, from 1 to 16 (2 by default, DefaultChainHops in dgv_np_pkg). The upper limit keeps the round trip
@@ -792,7 +797,11 @@ and flag bits, are reset.
 The ports of dgv_np_group are given below with the stage at which each one is valid in group time. Widths are
 for Rows = 8. The group has 1,303 signal pins besides clk and rst_n, 933 inputs and 370 outputs, counted on
 the ports of the netlist of make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f. Ports named in
-the lower part of the table connect a group with the groups above and below it.
+the lower part of the table connect a group with the groups above and below it. No input of a group comes
+straight from a port of the unit. Its rst_n and every stream come from the last register of a chain,
+group_index is a constant, and the ports between groups come from the neighbouring group. The west and east
+import beat (import_data) and its side and row in the control word are port signals of dgv_bnd_if, which
+reach the group through the chain like every other stream.
 
 =====================  ====  =====  ======  =====================================================================
 port                   dir   bits   stage   content
@@ -868,6 +877,24 @@ register is set. The drain count runs 2L + 13 cycles from the last launch, which
 of 2 · ChainHops + 3 cycles for every L of at least MinDisp at the specification's limit of 16 hops. The bit
 seen when the count runs out therefore shows the last zigzag in flight, and the tile ends once every group
 has drained it. No group output reaches the core while the store reports idle, and a checker asserts it.
+
+The core and the groups leave reset ChainHops cycles apart. The core runs from the first cycle after
+rst_n rises, while each group stays in reset for ChainHops more cycles. A word that the core issues in its
+first cycle after reset reaches a group in the group's first cycle after reset, and the words that the core
+issued in reset reach the group in its reset, which clears the valid bits of its edge register, so the
+stream chains carry no reset. The idle bits and norm flags that return from the groups can be stale until
+the first of them formed after a group's reset reaches the core, at most 2 · ChainHops + 1 cycles after
+rst_n rises, so the return chains carry no reset either. The core counts these cycles in a line of its own
+(groups_ready) and keeps the store closed until they have passed, by the rule below.
+
+* No port of the store takes a transfer while a group is in reset. The tile port's cmd_ready is low, and
+  the cost, import and seed ports open only for an active tile. A cost word offered during a flush is
+  taken and dropped in the core, as at any other time, and reaches no group.
+* The store does not report idle while a group is in reset or its returning bits are stale, and the
+  core takes the groups' idle bits and the returning norm flags as low for that time.
+
+The array checker asserts the rule for every cycle in which a group's rst_n is low (a_reset_closed). Its
+checks across the core and the groups start when groups_ready rises.
 
 5 Scheduling and ordering
 =========================

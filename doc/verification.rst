@@ -221,7 +221,10 @@ write-back, that no group result reaches the core while the store is idle, and t
 It also asserts that no group has a drain word and a belief for the same cycle of its exit bus, and that the
 beliefs' beat fields formed by the core equal those of the lanes of group 0. The stand-in lanes give no
 beliefs, so the fields are compared in the engine and top-level tests, once the lanes have given a belief.
-Every belief beat must carry the zigzag fields of its zigzag's first beat (a_belief_info_held).
+Every belief beat must carry the zigzag fields of its zigzag's first beat (a_belief_info_held). While a
+group is in reset, no port of the store may be ready and the store may not report idle (a_reset_closed).
+The checks across the core and the groups start when the core reports the groups out of reset with their
+idle bits returned (groups_ready), because a group leaves reset ChainHops cycles after the core.
 
 The export scenario of the nodeplane testbench (+scenario=export) runs tiles of a tile-based job that have
 neighbours. It holds inner tiles, tiles on the edges and corners of their level, tiles of levels 0 to 4, last

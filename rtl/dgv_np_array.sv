@@ -115,6 +115,20 @@ module dgv_np_array
     outbound_t       data_exit;
     np_edge_t        north_in;
     np_edge_t        south_in;
+    logic            group_rst_n;
+
+    // The group enters reset with the core and leaves it ChainHops cycles
+    // later, with the first word that the core issued after its own reset
+    dgv_np_chain #(
+        .Width(1),
+        .Hops (ChainHops),
+        .Reset(1'b1)
+    ) u_reset_chain (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .in   (1'b1),
+        .out  (group_rst_n)
+    );
 
     always_comb begin
       inbound.cost_word   = cost_word;
@@ -126,8 +140,7 @@ module dgv_np_array
 
     dgv_np_chain #(
         .Width($bits(np_control_t)),
-        .Hops (ChainHops),
-        .Reset(1'b1)
+        .Hops (ChainHops)
     ) u_control_chain (
         .clk  (clk),
         .rst_n(rst_n),
@@ -161,7 +174,7 @@ module dgv_np_array
         .Rows(GroupRows)
     ) u_group (
         .clk              (clk),
-        .rst_n            (rst_n),
+        .rst_n            (group_rst_n),
         .group_index      (GroupIndexWidth'(g)),
         .control          (control_edge),
         .cost_word        (inbound_edge.cost_word),
@@ -183,8 +196,7 @@ module dgv_np_array
 
     dgv_np_chain #(
         .Width($bits(outbound_flags_t)),
-        .Hops (ChainHops),
-        .Reset(1'b1)
+        .Hops (ChainHops)
     ) u_flags_return (
         .clk  (clk),
         .rst_n(rst_n),

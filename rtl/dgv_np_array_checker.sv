@@ -43,6 +43,7 @@ module dgv_np_array_checker
     input logic                     horiz_side,
     input logic  [      XWidth-1:0] horiz_pos,
     input logic  [BndBeatWidth-1:0] horiz_beat,
+    input logic                     seed_ready,
     input logic                     exp_valid,
     input logic                     exp_ready,
     input edge_e                    exp_side,
@@ -290,13 +291,23 @@ module dgv_np_array_checker
   default clocking @(posedge clk);
   endclocking
 
-  logic settled;
+  // The groups leave reset ChainHops cycles after the core and run stale beats
+  // until then, so the checks start once the core reports them ready
+  default disable iff (!rst_n || !u_core.groups_ready);
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
+  // No port takes a transfer, and the store is not idle, while a group is in
+  // reset. Cost words taken in a flush are dropped in the core.
+  logic [Groups-1:0] group_in_reset;
+
+  for (genvar g = 0; g < Groups; g++) begin : g_reset
+    assign group_in_reset[g] = !g_group[g].group_rst_n;
   end
 
-  default disable iff (!rst_n || !settled);
+  a_reset_closed :
+  assert property (disable iff (!rst_n) (group_in_reset != '0)
+                   |-> !idle && !cmd_ready && !vert_ready && !horiz_ready && !seed_ready
+                       && (!cost_ready || u_core.flushing))
+  else $error("a store port was open or the store idle while a group was in reset");
 
   // The ports between groups are unregistered, so both ends must hold the
   // same beat at stage 4 (bank outputs) and at the write-back (PE outputs)
@@ -459,6 +470,7 @@ bind dgv_np_array dgv_np_array_checker #(
     .horiz_side       (bnd.horiz_side),
     .horiz_pos        (bnd.horiz_pos),
     .horiz_beat       (bnd.horiz_beat),
+    .seed_ready       (bnd.seed_ready),
     .exp_valid        (bnd.exp_valid),
     .exp_ready        (bnd.exp_ready),
     .exp_side         (bnd.exp_side),

@@ -18,8 +18,8 @@ module dgv_np_chain
 
   logic [Width-1:0] hop[Hops];
 
-  // Chains of data words go without reset, because their valid bits travel in
-  // a chain that has one
+  // Stream chains go without reset, because a word issued while the core was
+  // in reset reaches the group while the group is in reset
   always_ff @(posedge clk) begin
     if (Reset && !rst_n) begin
       for (int k = 0; k < Hops; k++) begin

@@ -56,6 +56,7 @@ module dgv_np_core
   np_zig_t                                           zig_late;
   node_info_t                                        info;
   logic                                              groups_idle;
+  logic                                              groups_ready;
   logic                                              belief_exit;
 
   // ---------------------------------------------------------------------------
@@ -118,7 +119,8 @@ module dgv_np_core
       .rst_n         (rst_n),
       .tile_port     (tile),
       .credit_return (credit_return),
-      .groups_idle   (groups_idle),
+      .groups_idle   (groups_idle && groups_ready),
+      .groups_ready  (groups_ready),
       .tile          (tile_const),
       .writer_tile   (writer_tile),
       .start         (start),
@@ -396,7 +398,7 @@ module dgv_np_core
       .beat_write   (beat_late),
       .zig_write    (zig_late),
       .sender_msg   (sender_msg),
-      .norm_valid   (result_norm_valid),
+      .norm_valid   (result_norm_valid && groups_ready),
       .sender_norm  (sender_norm),
       .record_ready (horiz_record_ready),
       .next_position(horiz_next_position),
@@ -681,8 +683,26 @@ module dgv_np_core
   assign belief_descending = descending_line[RoundTrip];
 
   // ---------------------------------------------------------------------------
-  // Idle bits of the groups
+  // Reset and idle bits of the groups
   // ---------------------------------------------------------------------------
+  // A group leaves reset ChainHops cycles after the core, and its first idle
+  // bit from after its reset returns ChainHops + 1 cycles later. Until then the
+  // returning flags are stale, so the store takes no command and is not idle.
+  localparam int ResetTrip = 2 * ChainHops + 1;
+
+  logic [ResetTrip:1] reset_line;
+
+  dgv_np_delay #(
+      .Depth     (ResetTrip),
+      .ResetWidth(1)
+  ) u_reset_line (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (1'b1),
+      .tap  (reset_line)
+  );
+
+  assign groups_ready = reset_line[ResetTrip];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

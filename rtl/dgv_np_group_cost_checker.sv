@@ -47,7 +47,17 @@ module dgv_np_group_cost_checker
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // A group takes its reset from a register chain, so its rst_n holds its
+  // power-up value until the first clock edge
+  /* verilator lint_off PROCASSINIT */
+  logic settled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    settled <= rst_n;
+  end
+
+  default disable iff (!rst_n || !settled);
 
   function automatic bit own_row(logic [RowWidth:0] row);
     return (int'(row) >= int'(first_row)) && (int'(row) < int'(first_row) + Rows);

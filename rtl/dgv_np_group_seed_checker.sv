@@ -21,7 +21,11 @@ module dgv_np_group_seed_checker #(
     input logic [Width-1:0] active
 );
 
-  logic settled;
+  // A group takes its reset from a register chain, so its rst_n holds its
+  // power-up value until the first clock edge
+  /* verilator lint_off PROCASSINIT */
+  logic settled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) begin
     settled <= rst_n;

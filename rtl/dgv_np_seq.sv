@@ -14,9 +14,11 @@ module dgv_np_seq
     input logic              rst_n,
           dgv_tile_if.engine tile_port,
 
-    // Queue slots freed in selection, and every group drained
+    // Queue slots freed in selection, every group drained, and every group
+    // out of reset with its idle bit returned
     input logic credit_return,
     input logic groups_idle,
+    input logic groups_ready,
 
     // Tile constants: the tile being swept, and the tile whose costs are taken
     output np_tile_t tile,
@@ -110,7 +112,7 @@ module dgv_np_seq
   end
 
   assign finish = (state == StateWait) && !flush_q && (drain == '0) && groups_idle;
-  assign tile_port.cmd_ready = !flush_q && !finish && ((state == StateIdle)
+  assign tile_port.cmd_ready = groups_ready && !flush_q && !finish && ((state == StateIdle)
       || (((state == StateRun) || (state == StateWait)) && !next_valid && writer_free));
   assign accept = tile_port.cmd_valid && tile_port.cmd_ready;
   assign accept_now = accept && (state == StateIdle);
@@ -370,7 +372,7 @@ module dgv_np_seq
   // ---------------------------------------------------------------------------
   // Completion
   // ---------------------------------------------------------------------------
-  assign tile_port.idle = (state == StateIdle);
+  assign tile_port.idle = (state == StateIdle) && groups_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -123,8 +123,12 @@ module dgv_pe_checker
   default clocking @(posedge clk);
   endclocking
 
-  // Attempts start once every sampled value is from out of reset
-  logic settled;
+  // Attempts start once every sampled value is from out of reset. The lanes
+  // take their reset from a register chain, whose power-up value holds until
+  // the first clock edge.
+  /* verilator lint_off PROCASSINIT */
+  logic settled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) begin
     settled <= rst_n;
