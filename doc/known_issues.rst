@@ -55,8 +55,10 @@ listed there at present, top_tile_edge_groups (the first entry below).
        setup with 650 ps or more at ChainHops = 2, and the one-cycle paths between abutting groups meet
        setup with 266 ps and hold with 216 ps. The reset now reaches each group through a chain of
        ChainHops registers of its own, like every chain stream, so the groups' rst_n pins are timed from a
-       register at the group's edge (specification, section 4.8.1). Neither unit has been laid out again on
-       that RTL, and the unit's ports still need a latency that suits both corners. A trial layout of
+       register at the group's edge (specification, section 4.8.1). The core no longer subtracts the import ring's
+       counts after horiz_side picks a side, and the cost write word has no enable from the port's handshake
+       (specification, section 4.8.1), which were the paths that missed setup in the core. Neither unit has
+       been laid out again on that RTL, and the unit's ports still need a latency that suits both corners. A trial layout of
        the group made before it took its index as a port asked for rst_n 732 ps before its clock, and the
        folded unit built from it met setup with 146 ps to spare and missed hold at BC by 33 ps. The first
        layout at 64 rows, with eight groups in a single column 3.7 mm tall and the ports on its west edge,

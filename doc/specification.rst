@@ -336,7 +336,8 @@ lane group and 128 per engine. A second RAM for the upper six bits would take fi
 pair.
 
 The store's core accepts the cost beats, keeps the ring accounting and registers each beat as one store word
-with its row and ring address. Every lane group (dgv_np_group_cost, 8 rows from first_row) writes the words of
+with its row and ring address. These registers take the port in every cycle and write_valid marks the cycles
+that hold a beat, so the port's handshake drives no enable of the 256-bit word. Every lane group (dgv_np_group_cost, 8 rows from first_row) writes the words of
 its own rows and reads its lanes' costs from its own RAMs, so no cost read leaves a group. The even row of a
 pair fetches a cycle before the odd row, with the address of its own column parity. The ports of the group
 part are listed below, with stages in group time (section 4.8.1). Every input may arrive any number of cycles
@@ -749,6 +750,12 @@ every stream keeps the stage at which the core sent it, so the group runs the co
 cycles late and no bookkeeping of the core changes. ChainHops is a parameter of dgv_np_array, dgv_engine and
 dgv_top, from 1 to 16 (2 by default, DefaultChainHops in dgv_np_pkg). The upper limit keeps the round trip
 below the shortest zigzag (section 4.8.4).
+
+The paths from the unit's ports into the core are kept short, because the core stands at the end of a long
+column. The cost write registers take the port in every cycle (section 4.4), and the north and south import
+forms the ring room of both sides before horiz_side picks one and counts the written beats of each side with
+an enable of its own. Neither change moves a transfer by a cycle, so the port timing and the zigzag period of
+2L + 5 stay as they were.
 
 Outputs of a group leave through a register at its exit, pass ChainHops registers of the return chain and
 reach the core ChainHops + 1 cycles after the group formed them. The core merges them in a registered stage

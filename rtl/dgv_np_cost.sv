@@ -116,12 +116,12 @@ module dgv_np_cost
     end
   end
 
+  // The fields are taken in every cycle, because write_valid alone marks a
+  // write, and an enable from the port's handshake would fan out to every bit
   always_ff @(posedge clk) begin
-    if (take) begin
-      write_row  <= cost_in.row;
-      write_ring <= writer_tile.ring_base + accept_ring + CostRingWidth'(cost_in.d_base >> 3);
-      write_word <= cost_in.cost;
-    end
+    write_row  <= cost_in.row;
+    write_ring <= writer_tile.ring_base + accept_ring + CostRingWidth'(cost_in.d_base >> 3);
+    write_word <= cost_in.cost;
   end
 
   assign unused_inputs = ^{tile, writer_tile};

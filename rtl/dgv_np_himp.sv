@@ -66,12 +66,21 @@ module dgv_np_himp
   logic [XWidth:0]                   columns_done;
   logic [XWidth:0]                   columns_freed;
   logic [XWidth:0]                   free_target;
+  logic [     1:0]                   side_room;
   logic                              room;
   logic                              column_last;
 
   assign importing[SideNorth] = (tile.side[EdgeNorth] == SideImport);
   assign importing[SideSouth] = (tile.side[EdgeSouth] == SideImport);
-  assign room = (written[horiz_side] - released[horiz_side]) < PointerWidth'(HorizRingDepth);
+
+  // Room is formed for both sides before the port's side picks one, which keeps
+  // the subtraction off the path from horiz_side
+  for (genvar s = 0; s < 2; s++) begin : g_room
+    assign side_room[s] = (written[s] - released[s]) < PointerWidth'(HorizRingDepth);
+  end
+
+  assign room = side_room[horiz_side];
+
   assign horiz_ready = !flushing && tile_active && !load && room && (importing != 2'b00)
       && (columns_done < (XWidth + 1)'(tile.cols));
   assign take = horiz_valid && horiz_ready;
@@ -96,8 +105,10 @@ module dgv_np_himp
         columns_freed <= '0;
         free_target   <= '0;
       end else begin
-        if (take) begin
-          written[horiz_side] <= written[horiz_side] + 1;
+        for (int s = 0; s < 2; s++) begin
+          if (take && (horiz_side == 1'(s))) begin
+            written[s] <= written[s] + 1;
+          end
         end
         if (column_last) begin
           columns_done <= (XWidth + 1)'(horiz_pos) + 1;
