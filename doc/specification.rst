@@ -791,12 +791,23 @@ W              8      message write-back (S5 + PeMsgLatency)
 N              10     norms of the last beat (S5 + PeNormLatency), registered in the capture register
 =============  =====  ==============================================================================
 
-The beat stages of the sequencer (S1 to S5) and of a group (S3 to S5) are built from one module,
-dgv_np_stage_line. Each stage registers the beat, resets only its valid bit and takes the zigzag fields with
-the zigzag's first beat. The delay lines of the sequencer, the core and the groups (the write-back beat, the
-norm sample point, the norm point N, and the beat, first-beat and belief fields of the returning results)
-are instances of dgv_np_delay, a line with a tap at every register in which only the upper bits, the valid
-and flag bits, are reset.
+The delay lines of the sequencer, the core and the groups (the write-back beat, the norm sample point, the
+norm point N, and the beat, first-beat and belief fields of the returning results) are instances of
+dgv_np_delay, a line with a tap at every register in which only the upper bits, the valid and flag bits, are
+reset. The beat stages of the sequencer (S1 to S5) and of a group (S3 to S5) are built from one module,
+dgv_np_stage_line, which holds the beats in a dgv_np_delay line with the valid bit reset and adds the zigzag
+fields, which each stage takes with the zigzag's first beat.
+
+The core's beat (np_beat_t) holds the group's beat (np_group_beat_t: valid, first, last, second, descending
+and d) in its upper bits and the beat's index below them. The core sends the upper bits as the control
+word's beat, and a group extends them with a zero index, so neither names a field of the beat.
+
+Signals that only the checkers read stay inside the module that forms them and are not ports: the bank
+ports of dgv_np_msgmem and the RAM write ports of dgv_np_group_cost. dgv_np_lanes keeps its write-back and
+belief fields as ports for its own testbench, and a group leaves them unread, because the checkers read them
+inside the lanes. These, the norm flags that every group returns for the store checker and the outer edge
+outputs of the top and bottom groups each have a waiver of their own, with the reason, in
+rtl/lint_waivers.vlt.
 
 4.8.2 Group ports
 ~~~~~~~~~~~~~~~~~
@@ -848,11 +859,11 @@ FILELIST=dv/unit/nodeplane/np_group.f).
 ==================================  ===========
 figure                              value
 ==================================  ===========
-cells                               102,854
+cells                               102,758
 registers                           19,304
 register files                      58
-worst slack                         +100 ps
-worst slack in the layout estimate  +65 ps
+worst slack                         +124 ps
+worst slack in the layout estimate  +76 ps
 ==================================  ===========
 
 4.8.3 Macros

@@ -221,21 +221,6 @@ module dgv_np_array
   // ---------------------------------------------------------------------------
   // Merge of the returning results
   // ---------------------------------------------------------------------------
-  // Every group runs the same beats, so the flags of group 0 stand for all
-  logic unused_flags;
-  logic unused_edges;
-
-  assign unused_edges = ^{north_out[0], south_out[Groups-1], flags_result_norm_valid};
-
-  always_comb begin
-    logic any;
-    any = 1'b0;
-    for (int g = 1; g < Groups; g++) begin
-      any ^= flags_back[g].result_norm_valid;
-    end
-    unused_flags = any;
-  end
-
   // A group returns zeros unless it holds the sender row or the drained row.
   // On a drain beat the exit words carry the drain word, and on a belief beat
   // the beliefs.
@@ -252,6 +237,7 @@ module dgv_np_array
     end
   end
 
+  // Every group runs the same beats, so the flags of group 0 stand for all
   assign result_norm_valid = flags_back[0].result_norm_valid;
 
   always_comb begin

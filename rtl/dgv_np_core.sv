@@ -520,12 +520,7 @@ module dgv_np_core
 
   always_comb begin
     control                        = '0;
-    control.beat.valid             = beat_s2.valid;
-    control.beat.first             = beat_s2.first;
-    control.beat.last              = beat_s2.last;
-    control.beat.second            = beat_s2.second;
-    control.beat.descending        = beat_s2.descending;
-    control.beat.d                 = beat_s2.d;
+    control.beat                   = beat_s2[$bits(np_beat_t)-1:DispIdxWidth];
     control.zig                    = group_zig(zig_s2);
     control.tile.parity            = tile_const.parity;
     control.tile.rows              = tile_const.rows;

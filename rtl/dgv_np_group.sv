@@ -99,16 +99,7 @@ module dgv_np_group
   np_group_zig_t zig_out;
   logic          start_s4;
 
-  always_comb begin
-    beat_s2.valid      = control_q.beat.valid;
-    beat_s2.first      = control_q.beat.first;
-    beat_s2.last       = control_q.beat.last;
-    beat_s2.second     = control_q.beat.second;
-    beat_s2.descending = control_q.beat.descending;
-    beat_s2.d          = control_q.beat.d;
-    beat_s2.index      = '0;
-  end
-
+  assign beat_s2  = {control_q.beat, DispIdxWidth'(0)};
   assign zig_s2   = control_q.zig;
   assign start_s4 = beat_s4.valid && beat_s4.first;
 
@@ -288,31 +279,27 @@ module dgv_np_group
   // ---------------------------------------------------------------------------
   // Cost RAMs
   // ---------------------------------------------------------------------------
-  logic [  Rows-1:0][           CostWidth-1:0] lane_cost;
-  logic [Rows/2-1:0]                           cost_write_en;
-  logic [Rows/2-1:0][$clog2(CostRamDepth)-1:0] cost_write_addr;
+  logic [Rows-1:0][CostWidth-1:0] lane_cost;
 
   dgv_np_group_cost #(
       .Rows(Rows)
   ) u_cost (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .first_row     (first_row),
-      .tile_rows     (tile.rows),
-      .tile_parity   (tile.parity),
-      .write_valid   (control_q.cost.write),
-      .write_row     (control_q.cost.row),
-      .write_ring    (control_q.cost.ring),
-      .write_word    (cost_word_q),
-      .fetch_a       (control_q.cost.fetch_a),
-      .fetch_b       (control_q.cost.fetch_b),
-      .fetch_addr    (control_q.cost.fetch_addr),
-      .col_half      (control_q.cost.col_half),
-      .beat_s2       (beat_s2),
-      .beat_s3       (beat_s3),
-      .lane_cost     (lane_cost),
-      .ram_write_en  (cost_write_en),
-      .ram_write_addr(cost_write_addr)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .first_row  (first_row),
+      .tile_rows  (tile.rows),
+      .tile_parity(tile.parity),
+      .write_valid(control_q.cost.write),
+      .write_row  (control_q.cost.row),
+      .write_ring (control_q.cost.ring),
+      .write_word (cost_word_q),
+      .fetch_a    (control_q.cost.fetch_a),
+      .fetch_b    (control_q.cost.fetch_b),
+      .fetch_addr (control_q.cost.fetch_addr),
+      .col_half   (control_q.cost.col_half),
+      .beat_s2    (beat_s2),
+      .beat_s3    (beat_s3),
+      .lane_cost  (lane_cost)
   );
 
   // ---------------------------------------------------------------------------
@@ -392,44 +379,34 @@ module dgv_np_group
   // ---------------------------------------------------------------------------
   // Message banks
   // ---------------------------------------------------------------------------
-  logic [  Rows-1:0][    NumEdges-1:0][MsgWidth-1:0] lane_msg;
-  logic [2*Rows-1:0]                                 bank_write_en;
-  logic [2*Rows-1:0][MsgAddrWidth-1:0]               bank_write_addr;
-  logic [2*Rows-1:0][    NumEdges-1:0]               bank_write_mask;
-  logic [2*Rows-1:0]                                 bank_read_en;
-  logic [2*Rows-1:0][MsgAddrWidth-1:0]               bank_read_addr;
+  logic [Rows-1:0][NumEdges-1:0][MsgWidth-1:0] lane_msg;
 
   dgv_np_msgmem #(
       .Rows(Rows)
   ) u_msgmem (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .first_row      (first_row),
-      .tile           (tile),
-      .beat_s2        (beat_s2),
-      .beat_s4        (beat_s4),
-      .zig_s2         (zig_s2),
-      .zig_s4         (zig_s4),
-      .lane_msg       (lane_msg),
-      .outer_msg      (outer_msg),
-      .border_bank    (border_bank),
-      .init_msg       (init_msg),
-      .beat_out       (beat_out),
-      .zig_out        (zig_out),
-      .beat_write     (beat_write),
-      .zig_write      (zig_write),
-      .out_msg        (out_msg),
-      .north_bank     (north_in.bank),
-      .north_msg      (north_in.msg),
-      .south_bank     (south_in.bank),
-      .south_msg      (south_in.msg),
-      .top_bank       (north_out.bank),
-      .bottom_bank    (south_out.bank),
-      .bank_write_en  (bank_write_en),
-      .bank_write_addr(bank_write_addr),
-      .bank_write_mask(bank_write_mask),
-      .bank_read_en   (bank_read_en),
-      .bank_read_addr (bank_read_addr)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .first_row  (first_row),
+      .tile       (tile),
+      .beat_s2    (beat_s2),
+      .beat_s4    (beat_s4),
+      .zig_s2     (zig_s2),
+      .zig_s4     (zig_s4),
+      .lane_msg   (lane_msg),
+      .outer_msg  (outer_msg),
+      .border_bank(border_bank),
+      .init_msg   (init_msg),
+      .beat_out   (beat_out),
+      .zig_out    (zig_out),
+      .beat_write (beat_write),
+      .zig_write  (zig_write),
+      .out_msg    (out_msg),
+      .north_bank (north_in.bank),
+      .north_msg  (north_in.msg),
+      .south_bank (south_in.bank),
+      .south_msg  (south_in.msg),
+      .top_bank   (north_out.bank),
+      .bottom_bank(south_out.bank)
   );
 
   assign north_out.msg = out_msg[0][EdgeNorth];
@@ -520,13 +497,6 @@ module dgv_np_group
       .belief_d         (lanes_belief_d),
       .belief           (lanes_belief)
   );
-
-  logic unused_probes;
-
-  assign unused_probes = ^{out_valid, out_second, out_d, out_lane_valid, bank_write_en,
-                           bank_write_addr, bank_write_mask, bank_read_en, bank_read_addr,
-                           cost_write_en, cost_write_addr, lanes_belief_valid, lanes_belief_first,
-                           lanes_belief_last, lanes_belief_descending, lanes_belief_d};
 
   // ---------------------------------------------------------------------------
   // West and east records

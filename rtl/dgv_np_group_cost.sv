@@ -33,12 +33,12 @@ module dgv_np_group_cost
     input  logic     [              1:0]                col_half,
     input  np_beat_t                                    beat_s2,
     input  np_beat_t                                    beat_s3,
-    output logic     [         Rows-1:0][CostWidth-1:0] lane_cost,
-
-    // RAM write ports, for the checkers
-    output logic [Rows/2-1:0]                    ram_write_en,
-    output logic [Rows/2-1:0][CostAddrWidth-1:0] ram_write_addr
+    output logic     [         Rows-1:0][CostWidth-1:0] lane_cost
 );
+
+  // RAM write ports
+  logic [Rows/2-1:0]                    ram_write_en;
+  logic [Rows/2-1:0][CostAddrWidth-1:0] ram_write_addr;
 
   localparam int Rams = Rows / 2;
 

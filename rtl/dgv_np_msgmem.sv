@@ -42,15 +42,15 @@ module dgv_np_msgmem
     input  logic [         1:0][MsgWidth-1:0] south_bank,
     input  logic [MsgWidth-1:0]               south_msg,
     output logic [         1:0][MsgWidth-1:0] top_bank,
-    output logic [         1:0][MsgWidth-1:0] bottom_bank,
-
-    // Bank ports, for the checker
-    output logic [2*Rows-1:0]                   bank_write_en,
-    output logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_write_addr,
-    output logic [2*Rows-1:0][    NumEdges-1:0] bank_write_mask,
-    output logic [2*Rows-1:0]                   bank_read_en,
-    output logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_read_addr
+    output logic [         1:0][MsgWidth-1:0] bottom_bank
 );
+
+  // Bank ports
+  logic [2*Rows-1:0]                   bank_write_en;
+  logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_write_addr;
+  logic [2*Rows-1:0][    NumEdges-1:0] bank_write_mask;
+  logic [2*Rows-1:0]                   bank_read_en;
+  logic [2*Rows-1:0][MsgAddrWidth-1:0] bank_read_addr;
 
   localparam int Banks = 2 * Rows;
 

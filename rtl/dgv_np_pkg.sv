@@ -161,6 +161,18 @@ package dgv_np_pkg;
   // ---------------------------------------------------------------------------
   // One beat of the zigzag stream
   // ---------------------------------------------------------------------------
+  // The groups take the beat without its index, which none of them reads. The
+  // core's beat holds the group's beat in its upper bits and the index below
+  // it, so either converts to the other without naming a field.
+  typedef struct packed {
+    logic                    valid;
+    logic                    first;
+    logic                    last;
+    logic                    second;
+    logic                    descending;
+    logic [DispIdxWidth-1:0] d;
+  } np_group_beat_t;
+
   typedef struct packed {
     logic                    valid;
     logic                    first;
@@ -174,16 +186,6 @@ package dgv_np_pkg;
   // ---------------------------------------------------------------------------
   // Control word of the group chains
   // ---------------------------------------------------------------------------
-  // The groups take the beat without its index, which none of them reads
-  typedef struct packed {
-    logic                    valid;
-    logic                    first;
-    logic                    last;
-    logic                    second;
-    logic                    descending;
-    logic [DispIdxWidth-1:0] d;
-  } np_group_beat_t;
-
   typedef struct packed {
     logic [PositionCount-1:0][MsgAddrWidth-1:0] pos_base;
     logic [PositionCount-1:0]                   pos_parity;

@@ -17,33 +17,27 @@ module dgv_np_stage_line
     output logic     [    Stages:1][ZigWidth-1:0] zig
 );
 
-  localparam int DataWidth = $bits(np_beat_t) - 1;
+  np_beat_t [Stages:0]               beat_from;
+  logic     [Stages:0][ZigWidth-1:0] zig_from;
 
-  // Only the valid bits are reset
-  logic     [Stages:0]                valid;
-  logic     [Stages:0][DataWidth-1:0] data;
-  np_beat_t [Stages:0]                beat_from;
-  logic     [Stages:0][ ZigWidth-1:0] zig_from;
+  // Beats, with only the valid bit reset
+  dgv_np_delay #(
+      .Width     ($bits(np_beat_t)),
+      .Depth     (Stages),
+      .ResetWidth(1)
+  ) u_beat_line (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (beat_in),
+      .tap  (beat)
+  );
 
-  assign valid[0]    = beat_in.valid;
-  assign data[0]     = beat_in[DataWidth-1:0];
-  assign zig_from[0] = zig_in;
-
-  for (genvar s = 0; s <= Stages; s++) begin : g_beat
-    assign beat_from[s] = {valid[s], data[s]};
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid[Stages:1] <= '0;
-    end else begin
-      valid[Stages:1] <= valid[Stages-1:0];
-    end
-  end
+  assign beat_from   = {beat, beat_in};
 
   // A stage takes the zigzag with its first beat
+  assign zig_from[0] = zig_in;
+
   always_ff @(posedge clk) begin
-    data[Stages:1] <= data[Stages-1:0];
     for (int s = 1; s <= Stages; s++) begin
       if (beat_from[s-1].valid && beat_from[s-1].first) begin
         zig_from[s] <= zig_from[s-1];
@@ -51,7 +45,6 @@ module dgv_np_stage_line
     end
   end
 
-  assign beat = beat_from[Stages:1];
-  assign zig  = zig_from[Stages:1];
+  assign zig = zig_from[Stages:1];
 
 endmodule
