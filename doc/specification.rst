@@ -752,10 +752,10 @@ dgv_top, from 1 to 16 (2 by default, DefaultChainHops in dgv_np_pkg). The upper 
 below the shortest zigzag (section 4.8.4).
 
 The paths from the unit's ports into the core are kept short, because the core stands at the end of a long
-column. The cost write registers take the port in every cycle (section 4.4), and the north and south import
+column. The cost write registers take the port in every cycle (section 4.2), and the north and south import
 forms the ring room of both sides before horiz_side picks one and counts the written beats of each side with
-an enable of its own. Neither change moves a transfer by a cycle, so the port timing and the zigzag period of
-2L + 5 stay as they were.
+an enable of its own. Both keep every transfer in its cycle, so the port timing and the zigzag period of
+2L + 5 do not depend on them.
 
 Outputs of a group leave through a register at its exit, pass ChainHops registers of the return chain and
 reach the core ChainHops + 1 cycles after the group formed them. The core merges them in a registered stage
