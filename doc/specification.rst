@@ -336,7 +336,8 @@ lane group and 128 per engine. A second RAM for the upper six bits would take fi
 pair.
 
 The store's core accepts the cost beats, keeps the ring accounting and registers each beat as one store word
-with its row and ring address. Every lane group (dgv_np_group_cost, 8 rows from first_row) writes the words of
+with its row and ring address. These registers take the port in every cycle and write_valid marks the cycles
+that hold a beat, so the port's handshake drives no enable of the 256-bit word. Every lane group (dgv_np_group_cost, 8 rows from first_row) writes the words of
 its own rows and reads its lanes' costs from its own RAMs, so no cost read leaves a group. The even row of a
 pair fetches a cycle before the odd row, with the address of its own column parity. The ports of the group
 part are listed below, with stages in group time (section 4.8.1). Every input may arrive any number of cycles
@@ -742,11 +743,22 @@ them the seven north copies of 2,048 flops that only group 0 uses.
 
 Every stream from the core to a group passes ChainHops registers of that group's own chain (dgv_np_chain)
 and is registered once more at the group's edge. A group therefore sees every stream
-exactly ChainHops + 1 cycles after the core issued it, and all groups see it in the same cycle. Inside a group
+exactly ChainHops + 1 cycles after the core issued it, and all groups see it in the same cycle. The reset
+of a group comes from a chain of ChainHops registers of its own, placed beside the streams, so the group's
+rst_n comes from a register at its edge and no reset path runs from the unit's port to a group without a
+register. Every register of the reset chain is cleared while the unit's rst_n is low and then takes a one,
+so a group enters reset one cycle after the core does and leaves it ChainHops cycles after the core. The
+stream chains and the return chains are not reset (section 4.8.4). Inside a group
 every stream keeps the stage at which the core sent it, so the group runs the core's pipeline ChainHops + 1
 cycles late and no bookkeeping of the core changes. ChainHops is a parameter of dgv_np_array, dgv_engine and
 dgv_top, from 1 to 16 (2 by default, DefaultChainHops in dgv_np_pkg). The upper limit keeps the round trip
 below the shortest zigzag (section 4.8.4).
+
+The paths from the unit's ports into the core are kept short, because the core stands at the end of a long
+column. The cost write registers take the port in every cycle (section 4.2), and the north and south import
+forms the ring room of both sides before horiz_side picks one and counts the written beats of each side with
+an enable of its own. Both keep every transfer in its cycle, so the port timing and the zigzag period of
+2L + 5 do not depend on them.
 
 Outputs of a group leave through a register at its exit, pass ChainHops registers of the return chain and
 reach the core ChainHops + 1 cycles after the group formed them. The core merges them in a registered stage
@@ -782,12 +794,23 @@ W              8      message write-back (S5 + PeMsgLatency)
 N              10     norms of the last beat (S5 + PeNormLatency), registered in the capture register
 =============  =====  ==============================================================================
 
-The beat stages of the sequencer (S1 to S5) and of a group (S3 to S5) are built from one module,
-dgv_np_stage_line. Each stage registers the beat, resets only its valid bit and takes the zigzag fields with
-the zigzag's first beat. The delay lines of the sequencer, the core and the groups (the write-back beat, the
-norm sample point, the norm point N, and the beat, first-beat and belief fields of the returning results)
-are instances of dgv_np_delay, a line with a tap at every register in which only the upper bits, the valid
-and flag bits, are reset.
+The delay lines of the sequencer, the core and the groups (the write-back beat, the norm sample point, the
+norm point N, and the beat, first-beat and belief fields of the returning results) are instances of
+dgv_np_delay, a line with a tap at every register in which only the upper bits, the valid and flag bits, are
+reset. The beat stages of the sequencer (S1 to S5) and of a group (S3 to S5) are built from one module,
+dgv_np_stage_line, which holds the beats in a dgv_np_delay line with the valid bit reset and adds the zigzag
+fields, which each stage takes with the zigzag's first beat.
+
+The core's beat (np_beat_t) holds the group's beat (np_group_beat_t: valid, first, last, second, descending
+and d) in its upper bits and the beat's index below them. The core sends the upper bits as the control
+word's beat, and a group extends them with a zero index, so neither names a field of the beat.
+
+Signals that only the checkers read stay inside the module that forms them and are not ports: the bank
+ports of dgv_np_msgmem and the RAM write ports of dgv_np_group_cost. dgv_np_lanes keeps its write-back and
+belief fields as ports for its own testbench, and a group leaves them unread, because the checkers read them
+inside the lanes. These, the norm flags that every group returns for the store checker and the outer edge
+outputs of the top and bottom groups each have a waiver of their own, with the reason, in
+rtl/lint_waivers.vlt.
 
 4.8.2 Group ports
 ~~~~~~~~~~~~~~~~~
@@ -795,7 +818,11 @@ and flag bits, are reset.
 The ports of dgv_np_group are given below with the stage at which each one is valid in group time. Widths are
 for Rows = 8. The group has 1,303 signal pins besides clk and rst_n, 933 inputs and 370 outputs, counted on
 the ports of the netlist of make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f. Ports named in
-the lower part of the table connect a group with the groups above and below it.
+the lower part of the table connect a group with the groups above and below it. No input of a group comes
+straight from a port of the unit. Its rst_n and every stream come from the last register of a chain,
+group_index is a constant, and the ports between groups come from the neighbouring group. The west and east
+import beat (import_data) and its side and row in the control word are port signals of dgv_bnd_if, which
+reach the group through the chain like every other stream.
 
 =====================  ====  =====  ======  =====================================================================
 port                   dir   bits   stage   content
@@ -835,11 +862,11 @@ FILELIST=dv/unit/nodeplane/np_group.f).
 ==================================  ===========
 figure                              value
 ==================================  ===========
-cells                               102,854
+cells                               102,758
 registers                           19,304
 register files                      58
-worst slack                         +100 ps
-worst slack in the layout estimate  +65 ps
+worst slack                         +124 ps
+worst slack in the layout estimate  +76 ps
 ==================================  ===========
 
 4.8.3 Macros
@@ -871,6 +898,24 @@ register is set. The drain count runs 2L + 13 cycles from the last launch, which
 of 2 · ChainHops + 3 cycles for every L of at least MinDisp at the specification's limit of 16 hops. The bit
 seen when the count runs out therefore shows the last zigzag in flight, and the tile ends once every group
 has drained it. No group output reaches the core while the store reports idle, and a checker asserts it.
+
+The core and the groups leave reset ChainHops cycles apart. The core runs from the first cycle after
+rst_n rises, while each group stays in reset for ChainHops more cycles. A word that the core issues in its
+first cycle after reset reaches a group in the group's first cycle after reset, and the words that the core
+issued in reset reach the group in its reset, which clears the valid bits of its edge register, so the
+stream chains carry no reset. The idle bits and norm flags that return from the groups can be stale until
+the first of them formed after a group's reset reaches the core, at most 2 · ChainHops + 1 cycles after
+rst_n rises, so the return chains carry no reset either. The core counts these cycles in a line of its own
+(groups_ready) and keeps the store closed until they have passed, by the rule below.
+
+* No port of the store takes a transfer while a group is in reset. The tile port's cmd_ready is low, and
+  the cost, import and seed ports open only for an active tile. A cost word offered during a flush is
+  taken and dropped in the core, as at any other time, and reaches no group.
+* The store does not report idle while a group is in reset or its returning bits are stale, and the
+  core takes the groups' idle bits and the returning norm flags as low for that time.
+
+The array checker asserts the rule for every cycle in which a group's rst_n is low (a_reset_closed). Its
+checks across the core and the groups start when groups_ready rises.
 
 5 Scheduling and ordering
 =========================

@@ -115,6 +115,20 @@ module dgv_np_array
     outbound_t       data_exit;
     np_edge_t        north_in;
     np_edge_t        south_in;
+    logic            group_rst_n;
+
+    // The group enters reset with the core and leaves it ChainHops cycles
+    // later, with the first word that the core issued after its own reset
+    dgv_np_chain #(
+        .Width(1),
+        .Hops (ChainHops),
+        .Reset(1'b1)
+    ) u_reset_chain (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .in   (1'b1),
+        .out  (group_rst_n)
+    );
 
     always_comb begin
       inbound.cost_word   = cost_word;
@@ -126,8 +140,7 @@ module dgv_np_array
 
     dgv_np_chain #(
         .Width($bits(np_control_t)),
-        .Hops (ChainHops),
-        .Reset(1'b1)
+        .Hops (ChainHops)
     ) u_control_chain (
         .clk  (clk),
         .rst_n(rst_n),
@@ -161,7 +174,7 @@ module dgv_np_array
         .Rows(GroupRows)
     ) u_group (
         .clk              (clk),
-        .rst_n            (rst_n),
+        .rst_n            (group_rst_n),
         .group_index      (GroupIndexWidth'(g)),
         .control          (control_edge),
         .cost_word        (inbound_edge.cost_word),
@@ -183,8 +196,7 @@ module dgv_np_array
 
     dgv_np_chain #(
         .Width($bits(outbound_flags_t)),
-        .Hops (ChainHops),
-        .Reset(1'b1)
+        .Hops (ChainHops)
     ) u_flags_return (
         .clk  (clk),
         .rst_n(rst_n),
@@ -209,21 +221,6 @@ module dgv_np_array
   // ---------------------------------------------------------------------------
   // Merge of the returning results
   // ---------------------------------------------------------------------------
-  // Every group runs the same beats, so the flags of group 0 stand for all
-  logic unused_flags;
-  logic unused_edges;
-
-  assign unused_edges = ^{north_out[0], south_out[Groups-1], flags_result_norm_valid};
-
-  always_comb begin
-    logic any;
-    any = 1'b0;
-    for (int g = 1; g < Groups; g++) begin
-      any ^= flags_back[g].result_norm_valid;
-    end
-    unused_flags = any;
-  end
-
   // A group returns zeros unless it holds the sender row or the drained row.
   // On a drain beat the exit words carry the drain word, and on a belief beat
   // the beliefs.
@@ -240,6 +237,7 @@ module dgv_np_array
     end
   end
 
+  // Every group runs the same beats, so the flags of group 0 stand for all
   assign result_norm_valid = flags_back[0].result_norm_valid;
 
   always_comb begin
