@@ -250,6 +250,7 @@ module dgv_nodeplane_checker
 
   // Beat counts and order of every stream, against the tile commands
   typedef struct {
+    int serial;
     int rows;
     int cols;
     int beats;
@@ -257,12 +258,14 @@ module dgv_nodeplane_checker
     bit export_side[NumEdges];
   } stream_tile_t;
 
-  stream_tile_t vert_queue  [       $];
-  stream_tile_t horiz_queue [       $];
-  int           export_queue[NumEdges] [$];
+  stream_tile_t vert_queue       [       $];
+  stream_tile_t horiz_queue      [       $];
+  int           export_queue     [NumEdges] [$];
   int           vert_count;
   int           horiz_count;
-  int           export_count[NumEdges];
+  int           export_count     [NumEdges];
+  int           stream_serial;
+  int           west_full_serial;
 
   function automatic void drop_empty();
     while (vert_queue.size() != 0 && !vert_queue[0].import_side[EdgeWest]
@@ -283,8 +286,12 @@ module dgv_nodeplane_checker
         export_queue[j].delete();
         export_count[j] = 0;
       end
-      vert_count  = 0;
-      horiz_count = 0;
+      vert_count       = 0;
+      horiz_count      = 0;
+      west_full_serial = -1;
+      if (!rst_n) begin
+        stream_serial = 0;
+      end
     end else begin
       if (vert_valid && vert_ready) begin
         drop_empty();
@@ -304,6 +311,9 @@ module dgv_nodeplane_checker
                 "import beat side %0d row %0d beat %0d out of order", vert_side, vert_pos, vert_beat
             );
           vert_count++;
+          if (t.import_side[EdgeWest] && vert_count == per_side) begin
+            west_full_serial = t.serial;
+          end
           if (vert_count == per_side * (int'(t.import_side[EdgeWest]) + int'(t.import_side[EdgeEast]))) begin
             void'(vert_queue.pop_front());
             vert_count = 0;
@@ -366,9 +376,10 @@ module dgv_nodeplane_checker
 
       if (cmd_valid && cmd_ready) begin
         stream_tile_t t;
-        t.rows  = int'(cmd.rows);
-        t.cols  = int'(cmd.cols);
-        t.beats = (int'(desc.disp_range) + 8) / 8;
+        t.serial = stream_serial++;
+        t.rows   = int'(cmd.rows);
+        t.cols   = int'(cmd.cols);
+        t.beats  = (int'(desc.disp_range) + 8) / 8;
         for (int side = 0; side < NumEdges; side++) begin
           t.import_side[side] = (cmd.side[side] == SideImport);
           t.export_side[side] = side_exports(cmd.out_kind, cmd.side[side]);
@@ -401,6 +412,7 @@ module dgv_nodeplane_checker
     int pairs;
     bit keep_west;
     bit keep_east;
+    bit import_west;
   } tile_t;
 
   typedef struct {
@@ -410,15 +422,17 @@ module dgv_nodeplane_checker
     int colour;
   } zig_t;
 
-  tile_t sweep_queue[$];
-  tile_t cost_queue [$];
+  tile_t sweep_queue      [$];
+  tile_t cost_queue       [$];
   tile_t sweep;
   int    serial;
-  int    updates    [int];
+  int    updates          [int];
   zig_t  in_zig;
-  zig_t  out_queue  [$];
+  zig_t  out_queue        [$];
   zig_t  out_zig;
   int    in_index;
+  int    next_serial;
+  bit    next_import_west;
   int    out_index;
 
   function automatic bit in_tile(int c, int r);
@@ -580,16 +594,17 @@ module dgv_nodeplane_checker
       // New tile
       if (cmd_valid && cmd_ready) begin
         tile_t t;
-        t.serial     = serial++;
-        t.x0         = int'(cmd.x0);
-        t.y0         = int'(cmd.y0);
-        t.cols       = int'(cmd.cols);
-        t.rows       = int'(cmd.rows);
-        t.iterations = int'(desc.iterations);
-        t.range      = int'(desc.disp_range);
-        t.pairs      = (t.cols + 1) / 2;
-        t.keep_west  = (cmd.side[EdgeWest] != SideZero);
-        t.keep_east  = (cmd.side[EdgeEast] != SideZero);
+        t.serial      = serial++;
+        t.x0          = int'(cmd.x0);
+        t.y0          = int'(cmd.y0);
+        t.cols        = int'(cmd.cols);
+        t.rows        = int'(cmd.rows);
+        t.iterations  = int'(desc.iterations);
+        t.range       = int'(desc.disp_range);
+        t.pairs       = (t.cols + 1) / 2;
+        t.keep_west   = (cmd.side[EdgeWest] != SideZero);
+        t.keep_east   = (cmd.side[EdgeEast] != SideZero);
+        t.import_west = (cmd.side[EdgeWest] == SideImport);
         if (sweep_queue.size() == 0) begin
           sweep = t;
         end
@@ -671,7 +686,21 @@ module dgv_nodeplane_checker
         end
       end
     end
+
+    next_serial      = (sweep_queue.size() > 1) ? sweep_queue[1].serial : -1;
+    next_import_west = (sweep_queue.size() > 1) && sweep_queue[1].import_west;
   end
+
+  // ---------------------------------------------------------------------------
+  // Next tile's west records
+  // ---------------------------------------------------------------------------
+  // A done with a tile behind it is the cycle after that tile's promotion, and
+  // the side state is loaded in the cycle after that. The count of west beats
+  // is sampled here, so it includes a beat taken in the promotion cycle.
+  a_next_west_loaded :
+  assert property (done && next_import_west && (west_full_serial == next_serial)
+                   |=> vert_loaded[SideWest])
+  else $error("next tile started with all its west records taken but its west side not loaded");
 
   // ---------------------------------------------------------------------------
   // Writes
