@@ -174,7 +174,8 @@ RTL. The table gives the failing case, its severity, the fix, and the test or ru
        promotion cycle into the new tile's west side
      - nodeplane_promote_west_t4_l16, which holds that beat until the promotion cycle; top_tile_edge_groups
        and the random edge-tile tests top_random_edge_groups, top_random_edge_groups_2 and
-       top_random_edge_groups_hops1 (every lane group and row, ChainHops 2 and 1), bit-exact
+       top_random_edge_groups_hops1 (every lane group and row, ChainHops 2 and 1), bit-exact; the store
+       checker's a_next_west_loaded in every nodeplane, engine and top-level run
    * - S1
      - L = 128, T = 4, front F = 7, even row: positions 2 and 6 share the odd parity bank and are both
        live, needing 256 words in a bank of 192

@@ -303,6 +303,15 @@ stopped the run at 3,453,750 ps with an import beat of no tile, the failure that
 fails in the same way on the RTL before the lane group took its index as a port and shared its exit bus, so
 those two changes did not make the fault but moved the timing of top_tile_edge_groups onto it.
 
+The store's checker asserts the same rule directly (a_next_west_loaded in dgv_nodeplane_checker). It
+counts the west beats of each tile as the import stream takes them, against the tile's rows and record
+beats, and a done with a tile behind it marks that tile's promotion in the cycle before. When every west
+beat of the promoted tile had been taken by then, its west side must be loaded in the cycle after the done.
+East records wait for the promotion, so the checker has no such rule for the east side. On the same copy of
+the tree without the fix, a_next_west_loaded stops the run at 2,973,750 ps (make test SUITE=nodeplane
+TEST=nodeplane_promote_west_t4_l16). The same simulation with a higher error limit goes on to the import beat
+of no tile at 3,453,750 ps, 192 cycles later.
+
 4.3 Errors and aborts with both engines holding tiles
 -----------------------------------------------------
 
