@@ -81,6 +81,8 @@ def parse_args():
     parser.add_argument("--object-cache", default="")
     parser.add_argument("--prune", action="store_true",
                         help="delete each build's objects and executable after its last test")
+    parser.add_argument("--dry-run", action="store_true",
+                        help="print the builds and tests that would run, and run nothing")
     return parser.parse_args()
 
 
@@ -476,10 +478,28 @@ def wait_counted(process, timeout):
     return code, usage.ru_utime + usage.ru_stime
 
 
+def dry_run(tests, known, coverage):
+    """Prints one line per test, grouped by build, and the counts."""
+    builds = {}
+    for test in tests:
+        builds.setdefault(test.key(), []).append(test)
+    kind = "coverage build" if coverage else "build"
+    for (top, filelist, _), members in builds.items():
+        print(f"{kind} {top} {filelist}: {len(members)} tests")
+        for test in members:
+            mark = "  (known failure)" if test.name in known else ""
+            print(f"  {test.name:36} {test.suite:10} seed {test.seed:<4} "
+                  f"{' '.join(test.plusargs)}{mark}")
+    print(f"{len(tests)} tests in {len(builds)} builds")
+    return 0
+
+
 def main():
     args = parse_args()
     root = Path(args.root).resolve()
     tests, known = load_tests(root, args.suite, args.test, args.select, args.list)
+    if args.dry_run:
+        return dry_run(tests, known, args.coverage)
     build_base = Path(args.build_root).resolve() if args.build_root else root / "build"
     build_root = build_base / ("coverage" if args.coverage else args.sim)
     cache = None
