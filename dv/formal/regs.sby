@@ -6,7 +6,10 @@ proof
 cover
 
 [options]
-vcd_sim on
+# The cover run needs only the reached covers, and writing their traces takes
+# most of its time, so it writes none
+~cover: vcd_sim on
+cover: vcd off
 proof: mode prove
 proof: depth 4
 cover: mode cover
