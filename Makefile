@@ -12,6 +12,8 @@ SUITE        ?=
 TEST         ?=
 BUILD_DIR    ?=
 SELECT       ?=
+CI_SELECT    ?= dv/tests/ci.select
+DRY_RUN      ?=
 PRUNE        ?=
 OBJECT_CACHE ?=
 TEST_TIMEOUT ?= 300
@@ -27,17 +29,24 @@ RTL_SOURCES   = $(shell find rtl syn dv -name '*.sv' -o -name '*.svh' | sort)
 RUNNER_ARGS   = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
                 $(if $(SUITE),--suite $(SUITE)) $(if $(TEST),--test $(TEST)) \
                 $(if $(BUILD_DIR),--build-root $(BUILD_DIR)) $(if $(SELECT),--select $(SELECT)) \
-                $(if $(PRUNE),--prune) $(if $(OBJECT_CACHE),--object-cache $(OBJECT_CACHE))
+                $(if $(PRUNE),--prune) $(if $(OBJECT_CACHE),--object-cache $(OBJECT_CACHE)) \
+                $(if $(DRY_RUN),--dry-run)
+
+# make test runs the CI selection, unless SUITE, TEST or SELECT names other tests
+TEST_SELECT   = $(if $(SUITE)$(TEST)$(SELECT),,--select $(CI_SELECT))
 
 # Team tool commands and the elab, synth and pnr targets
 include tools/tools.mk
 
-.PHONY: help lint test framerate coverage mutants mutants-ci prove format clean
+.PHONY: help lint test regress framerate coverage mutants mutants-ci prove format clean
 
 help:
 	@echo "make lint                      Verilator and slang lint of every lint build"
-	@echo "make test [SUITE=s] [TEST=t]   run the test lists (SIM=verilator or SIM=$(TEAM_SIM), BUILD_DIR=folder)"
+	@echo "make test                      the CI tests of dv/tests/ci.select (SIM=verilator or SIM=$(TEAM_SIM), BUILD_DIR=folder)"
+	@echo "make test [SUITE=s] [TEST=t]   the tests of one list, or one test of any list"
 	@echo "make test [SELECT=file]        run only the tests named in a selection file"
+	@echo "make regress                   every test of every list in dv/tests, longer variants included"
+	@echo "make test|regress DRY_RUN=1    list the builds and tests that would run"
 	@echo "make test [PRUNE=1]            delete each build's objects after its last test (CI)"
 	@echo "make test [OBJECT_CACHE=dir]   compile through an object cache shared with other trees"
 	@echo "make test-team-sim             the tests of dv/tests/team_sim.select in the team simulator"
@@ -91,7 +100,12 @@ lint:
 # -----------------------------------------------------------------------------
 
 test:
-	$(if $(SUITE),,$(MAKE) -C dv/model check)
+	$(if $(SUITE)$(DRY_RUN),,$(MAKE) -C dv/model check)
+	$(PYTHON) tools/run_tests.py --sim $(SIM) $(RUNNER_ARGS) $(TEST_SELECT)
+
+# Every list, the tests that left CI for their length included
+regress:
+	$(if $(SUITE)$(DRY_RUN),,$(MAKE) -C dv/model check)
 	$(PYTHON) tools/run_tests.py --sim $(SIM) $(RUNNER_ARGS)
 
 # -----------------------------------------------------------------------------
