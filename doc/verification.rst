@@ -118,7 +118,8 @@ top wrapper              dgv_tb_top_wrap, dgv_top wired to the AXI4 and AXI4-Lit
 =============
 
 Tests are listed in dv/tests/<suite>.list, one line per test with its testbench, file list, C sources, seed
-and plusargs. make test runs every list, make test SUITE=<suite> one list. A test named in
+and plusargs. make test runs the CI selection of dv/tests/ci.select, make regress every list and make test
+SUITE=<suite> one whole list (section 8.2). A test named in
 dv/tests/known_fail.list still runs and is reported, but does not fail the run, and each such test has a line
 in the known-issues list. The suites are listed below.
 
@@ -169,6 +170,8 @@ top        dv/tb                        whole jobs bit-exact against the model, 
                                         or abort while both engines hold tiles and a further tile
                                         waits for them (section 4.3), aborts in a tile's last
                                         zigzags and edge tiles ending in each lane group (section 4.6)
+top_long   dv/tb                        five top-level tests at their lengths before they were
+                                        shortened for CI, in make regress only (section 8.9)
 =========  ===========================  =============================================================
 
 4.1 Write-port stress
@@ -1632,21 +1635,237 @@ make test SUITE=top JOBS=3       -O2       3      13:19    1946    4 to 16      
 8.2 CI
 ------
 
-.ci/run installs what it needs and runs the steps below. The proofs, lint and synthesis lint run beside the
-tests, because each takes one core and the tests take every core. Each step's log and time are printed at
-the end, and CI fails if any step fails.
+.ci/run installs what it needs and runs the seven steps below. Each step's log and time are printed at the
+end, and CI fails if any step fails. The parallel jobs follow the number of cores that the run is given
+(nproc, which honours taskset). On four cores or more, a quarter of them run the proofs beside the tests
+from the start, with lint and synthesis lint after the proofs, and the other cores run the test, second
+simulator, coverage and mutant steps. On fewer than four cores no step runs beside another. Lint and
+synthesis lint run first, and the proofs last with every core.
 
-=============  ========================================  ===================================================
-step           command                                   runs
-=============  ========================================  ===================================================
-lint           make lint                                 beside the tests, then elab
-elab           make elab                                 beside the tests
-formal         make formal FORMAL_TIMEOUT=2400           beside the tests, from the start
-test           make test JOBS=<cores> PRUNE=1            first in the foreground
-test-team-sim  make test-team-sim JOBS=<cores> PRUNE=1   after test
-coverage       make coverage JOBS=<cores> PRUNE=1        after test-team-sim
-mutants        make mutants-ci                           after coverage
-=============  ========================================  ===================================================
+=============  ===============================================  ==============================================
+step           command                                          runs
+=============  ===============================================  ==============================================
+lint           make lint                                        first, or after the proofs on four cores or
+                                                                more
+elab           make elab                                        after lint
+test           make test JOBS=<n> PRUNE=1                       in the foreground
+test-team-sim  make test-team-sim JOBS=<n> PRUNE=1              after test
+coverage       make coverage JOBS=<n> PRUNE=1                   after test-team-sim
+mutants        make mutants-ci MUTANT_JOBS=<n>                  after coverage
+formal         make formal FORMAL_JOBS=<f> FORMAL_TIMEOUT=1800  last, or beside the tests on four cores or
+                                                                more
+=============  ===============================================  ==============================================
+
+On c cores, n is c and f is c below four cores, and f is c / 4 (rounded down) and n is c − f from four cores
+on. Eight cores give six test jobs and two proof jobs, and two cores give two of each, one step after the
+other. The wall-clock limit of a test is 1200 s and that of a proof 1800 s. A test or proof that runs past
+its limit fails. The proof limit comes from the two-core run of section 8.8 (commit 0d4935f, taskset -c
+6,7), in which all 22 proof runs passed in 2,617 s of wall-clock time and 2,465 s of process time between
+them, two at a time and beside lint and the test builds on the same two cores. The longest single run
+measured on its own took 327 s of processor time (sched_tiles, section 7.1) and 725 s of wall-clock time beside
+one other proof at a load average of about 5, so 1800 s leaves more than twice the longest wall-clock figure.
+
+8.2.1 What CI runs
+..................
+
+The test step runs the 134 tests of dv/tests/ci.select in fourteen builds, and the coverage step the 41
+tests of dv/coverage/units.select and dv/coverage/top.select in thirteen builds with coverage counters. The
+coverage selections are unchanged, and make coverage passed with them in the clean run of section 8.8. Their
+tests are not repeated in the test step, because the coverage builds check them as well. Together the two
+steps run every unit testbench, the engine at its default ChainHops of 2 and 46 of the 71 top-level tests,
+40 in the test step and six in the coverage step. A test left CI only for its length, and only where CI keeps
+another test of the same feature, corner case or cover point. make regress (section 8.9) runs every list.
+Every unit testbench that a mutant of CI builds keeps tests in the test step, so that the mutant copies take
+the objects of that build from the object cache (section 8.3).
+
+The top-level requirements and the CI tests that exercise them are listed below. Each also runs in make
+regress.
+
+=========================================  ===========================================================
+requirement                                CI tests
+=========================================  ===========================================================
+widths that are not a tile multiple        top_block_odd_size (200x90, TW = 64), top_tile_edge
+                                           (150x99, TW = 56)
+odd coarse-level sizes                     top_random_all (hierarchical jobs of 84x62 at half
+                                           resolution and of 165x42 with three levels)
+L = 128 at T = 4                           top_block_t4_l128
+L = 16 at T = 32                           top_block_t32_l16
+disparities beyond x at the left edge      top_block_left_edge
+message saturation, flat texture           top_block_flat
+message saturation, maximum cost           top_block_max_cost
+AXI error with another job queued          top_read_error, top_write_error and their DECERR variants,
+                                           top_held_export_error, top_held_map_error,
+                                           top_held_read_error, top_held_command_error
+reset in mid-traffic                       top_reset_submit, top_reset_read, top_reset_write
+abort                                      top_abort, top_held_abort, top_held_command_abort,
+                                           top_flush_points
+tile-based and hierarchical jobs, seeds    top_tile_k2_ov0, top_tile_128x32, top_hier_k2,
+                                           top_half_res_hier, top_seeds_read,
+                                           top_boundary_scoreboard
+edge tiles ending in each lane group       top_tile_edge_groups (a known failure)
+slow write port and held responses         top_write_pressure_block, top_request_mux,
+                                           top_held_command_abort
+census windows 5x5, 7x7 and 9x7            top_block_census_5x5, top_block_census_7x7,
+                                           top_block_census_9x7
+post-filter and half resolution            top_block_post_pass, top_block_half_res,
+                                           top_half_res_hier, top_half_res_luts
+utilization of at least 85 %               top_util_hier
+=========================================  ===========================================================
+
+The cover points of the test plan are hit by the coverage step, which checks them with the line and branch
+minimums of every unit (section 6.1). The accuracy targets are measured by the model (make -C dv/model
+accuracy) and, at the top level, by top_accuracy_block and top_accuracy_hier in make regress. The other
+utilization figures (top_util_block, top_util_hier_l16_t32 and top_util_hier_l16_t4) are also measured in
+make regress.
+
+The second simulator runs the sixteen tests of dv/tests/team_sim.select, one test of each of its twelve
+unit and model testbenches and four top-level tests: top_regs, top_block_64x32, and top_held_abort and
+top_held_command_abort, which section 4.3 reports in both simulators. It ran 29 tests before, twelve of them
+at the top level.
+
+The tests that run in make regress only are listed below with their processor time, 68 that left CI and
+the five new tests of section 8.9. The figures marked as from this section were measured on 2026-12-22 on
+the shared machine at a load average of 20 to 30 (taskset -c 2-7), the top-level tests on a tb_top build of
+this tree run three at a time and the unit tests by tools/run_tests.py --jobs 2 --prune, so they are
+processor seconds of one run under load. The others are the figures of the sections named, and a test
+marked as not measured was not run in the time available.
+
+==================================  ============  =======  ======  ============
+test                                testbench     change   CPU, s  figure from
+==================================  ============  =======  ======  ============
+cost_widest_frame                   tb_cost       left CI  -       not measured
+cost_tallest_frame                  tb_cost       left CI  -       not measured
+engine_random_1                     tb_engine     left CI  36.4    section 8.8
+engine_random_2                     tb_engine     left CI  -       not measured
+engine_random_3                     tb_engine     left CI  -       not measured
+engine_tile_long                    tb_engine     left CI  52.4    section 8.8
+engine_tile_levels_ov0              tb_engine     left CI  -       not measured
+engine_tile_levels_ov10             tb_engine     left CI  -       not measured
+engine_max_cost_l2                  tb_engine     left CI  -       not measured
+engine_max_cost_l3                  tb_engine     left CI  -       not measured
+engine_costbound_l128_t4_r21_hops1  tb_engine     left CI  -       not measured
+engine_heights_ns_hops1             tb_engine     left CI  -       not measured
+engine_tile_levels_ov0_hops1        tb_engine     left CI  -       not measured
+engine_tile_levels_ov10_hops1       tb_engine     left CI  -       not measured
+engine_max_cost_l2_hops1            tb_engine     left CI  -       not measured
+engine_max_cost_l3_hops1            tb_engine     left CI  -       not measured
+engine_max_cost_l4_half_hops1       tb_engine     left CI  -       not measured
+engine_seeded_hier_hops1            tb_engine     left CI  -       not measured
+engine_t4_l128_hops1                tb_engine     left CI  -       not measured
+engine_tile_seeded_hops1            tb_engine     left CI  -       not measured
+engine_export_flush_hops1           tb_engine     left CI  -       not measured
+engine_t32_l16_hops16               tb_engine     left CI  -       not measured
+nodeplane_t6_l85                    tb_nodeplane  left CI  -       not measured
+nodeplane_t16_l32                   tb_nodeplane  left CI  -       not measured
+nodeplane_t30_l17                   tb_nodeplane  left CI  -       not measured
+nodeplane_t10_l51                   tb_nodeplane  left CI  -       not measured
+nodeplane_period_t4_l128            tb_nodeplane  left CI  -       not measured
+nodeplane_period_t32_l16            tb_nodeplane  left CI  -       not measured
+nodeplane_flush_t32_l16             tb_nodeplane  left CI  -       not measured
+nodeplane_stream_t8_l24             tb_nodeplane  left CI  -       not measured
+nodeplane_export_t8_l64             tb_nodeplane  left CI  -       not measured
+nodeplane_export_t32_l16            tb_nodeplane  left CI  -       not measured
+nodeplane_export_t6_l85             tb_nodeplane  left CI  -       not measured
+nodeplane_export_t16_l32            tb_nodeplane  left CI  -       not measured
+nodeplane_export_t30_l17            tb_nodeplane  left CI  -       not measured
+nodeplane_export_t10_l51            tb_nodeplane  left CI  -       not measured
+nodeplane_export_hold_t16_l32       tb_nodeplane  left CI  -       not measured
+nodeplane_export_done_t8_l64        tb_nodeplane  left CI  -       not measured
+nodeplane_export_flush_t8_l64       tb_nodeplane  left CI  -       not measured
+nodeplane_export_watchdog_t4_l16    tb_nodeplane  left CI  -       not measured
+nodeplane_idle_hold_t8_l32          tb_nodeplane  left CI  -       not measured
+select_random_long                  tb_select     left CI  -       not measured
+select_writes_10pc                  tb_select     left CI  -       not measured
+top_last_zigzag_abort               tb_top        left CI  141.5   section 4.6
+top_block_2048x64                   tb_top        left CI  -       not measured
+top_block_overlap                   tb_top        left CI  -       not measured
+top_block_t8_l64                    tb_top        left CI  -       not measured
+top_random_block                    tb_top        left CI  55.4    section 8.4
+top_random_post                     tb_top        left CI  96.0    section 8.8
+top_random_interleave               tb_top        left CI  -       not measured
+top_tile_k3_ov6                     tb_top        left CI  -       not measured
+top_hier_max_cost                   tb_top        left CI  -       not measured
+top_tile_k2_ov4                     tb_top        left CI  -       not measured
+top_tile_k3_ov0                     tb_top        left CI  -       not measured
+top_tile_t8_l64                     tb_top        left CI  -       not measured
+top_tile_t4_l128                    tb_top        left CI  -       not measured
+top_tile_t32_l16                    tb_top        left CI  82.4    section 8.8
+top_tile_remainder                  tb_top        left CI  -       not measured
+top_hier_k2_three_levels            tb_top        left CI  70.1    section 8.4
+top_behind_tile                     tb_top        left CI  115.3   section 8.8
+top_slow_export_responses           tb_top        left CI  141.0   section 8.8
+top_write_pressure_tile             tb_top        left CI  -       not measured
+top_held_exports                    tb_top        left CI  -       not measured
+top_accuracy_block                  tb_top        left CI  -       not measured
+top_accuracy_hier                   tb_top        left CI  132.0   this section
+top_util_block                      tb_top        left CI  41.5    this section
+top_util_hier_l16_t32               tb_top        left CI  144.9   this section
+top_util_hier_l16_t4                tb_top        left CI  28.3    this section
+top_random_all_six                  tb_top        new      231.4   section 8.6
+top_random_post_six                 tb_top        new      114.8   section 8.8
+top_tile_t32_l16_k3                 tb_top        new      113.9   section 8.8
+top_behind_tile_k3                  tb_top        new      146.1   section 8.8
+top_slow_export_responses_k3        tb_top        new      189.1   section 8.8
+==================================  ============  =======  ======  ============
+
+8.2.2 Processor time
+....................
+
+The processor time of CI with the selection is estimated below from the clean eight-core run of
+2026-12-21 (section 8.8), step by step. The whole of .ci/run was not run with the selection, on two cores
+or on eight, because the shared machine was loaded by other work at a load average of 20 to 30 while the
+selection was made.
+
+========================================  ==========  ==========  ==================================================
+part                                      clean run,  selection,  basis of the estimate
+                                          CPU, s      CPU, s
+========================================  ==========  ==========  ==================================================
+test step, builds                         3,830       2,510       14 builds instead of 15. The engine build at
+                                                                  ChainHops 1 leaves (829 s), and the one at
+                                                                  ChainHops 2 now takes 445 s (section 8.8).
+test step, tests                          4,131       1,500       40 of the 71 top-level tests and 94 of the 172
+                                                                  unit tests. The tests of the table above take
+                                                                  about 1,680 s at the top level and 800 s in the
+                                                                  units, and the coverage tests that left the step
+                                                                  about 300 s.
+second simulator                          1,206       450         16 tests instead of 29, four of them at the top
+                                                                  level instead of twelve, at the mean of that run
+coverage step                             2,961       2,961       unchanged
+formal                                    2,434       2,434       22 runs as before, with the register cover run no
+                                                                  longer simulating its traces (below)
+mutants, lint, elab, model and the rest   2,731       2,731       unchanged
+total                                     17,293      12,590
+========================================  ==========  ==========  ==================================================
+
+On two cores the steps run one after the other with both cores busy, apart from lint and synthesis lint at
+the start, which take one core for about five minutes, and the tail of each step, when its last build or
+test runs alone. The longest chain within a step is the tb_top build of the test step (985 s of processor
+time, most of it compiled two files at a time) followed by top_util_hier, the longest top-level test of CI
+(134 s in the measurement of section 8.2.1), and it is well inside the test step. The wall-clock time of the whole run is therefore about
+half its processor time plus the tails, about 110 minutes. That is above the aim of 90 minutes, and
+the estimate alone leaves no room for a loaded machine.
+
+The selection takes out what can leave CI without losing a feature, a corner case or a cover point. The
+coverage step (2,961 s), the proofs (2,434 s) and the mutant, lint and synthesis lint steps (2,731 s) are
+left as they were, and together they take about 8,100 s whatever the selection. The following changes would take
+more time off and are not made, because each needs a whole coverage or mutant run to show that nothing is
+lost, and neither could be run on the loaded machine.
+
+* Running the top-level CI tests in the coverage step's tb_top build (-O1 with counters) and dropping the
+  test step's tb_top build. It saves the 985 s build and costs 0.7 to 1.0 times the
+  top-level tests' time at -O2 (section 8.5 gives 1.7 to 2.0 times for -O1 with counters).
+* One build with counters of each small unit testbench, for both the test and the coverage step
+  (section 8.5, 800 to 1,000 s). The mutant copies would then have to be built with counters too, because
+  they take their objects from the test builds through the object cache, and a copy that misses the cache
+  compiles its whole testbench.
+* Splitting the 2,731 s of mutants, lint, synthesis lint, the model's checks and the rest into its parts,
+  which has not been done, to find which of them can be made shorter.
+
+8.2.3 Earlier runs
+..................
+
+The runs below were made with the CI of the release, in which make test ran every list and the proofs ran
+beside the tests with as many jobs as the tests.
 
 The whole of .ci/run was timed on 2026-12-20 on an otherwise idle eight-core machine, on the tree that
 added the figures below. It passed in 17 min 54 s of wall-clock time and 8,102 s of processor time (7,810 s
@@ -2196,3 +2415,299 @@ processor time (15,454 s user, 801 s system) on eight cores, on 2026-12-22, with
 machine. The step times were test 1,447 s, test-team-sim 191 s, coverage 370 s, mutants 263 s, lint 275 s,
 elab 12 s and formal 1,143 s. The test step ran 243 tests and failed on top_tile_edge_groups alone, which
 was then listed in dv/tests/known_fail.list. The other steps passed.
+
+8.9 Regression
+--------------
+
+make regress runs every test of every list in dv/tests, on the seeds of the lists, in the simulator named by
+SIM. It holds every test that make test ran before the CI selection, the tests of the selection and the five
+top-level tests of dv/tests/top_long.list, which run at the lengths they had before sections 8.4 and 8.8
+shortened them for CI. Each keeps the seed and the plusargs of its shorter line, with the job count or outer
+iteration count of the longer one, as listed below.
+
+=============================  =========================  ============================================
+regression test                CI test                    length
+=============================  =========================  ============================================
+top_random_all_six             top_random_all             six jobs (+JOBS=6) instead of three
+top_random_post_six            top_random_post            six jobs (+JOBS=6) instead of five
+top_tile_t32_l16_k3            top_tile_t32_l16           K = 3 (+OUTER=3) instead of 2
+top_behind_tile_k3             top_behind_tile            K = 3 (+OUTER=3) instead of 2 for its first
+                                                          tile-based job
+top_slow_export_responses_k3   top_slow_export_responses  K = 3 (+OUTER=3) instead of 2
+=============================  =========================  ============================================
+
+A regression test that fails is listed in dv/tests/known_fail.list and doc/known_issues.rst like any other,
+and the runner reports it as a known failure. make regress DRY_RUN=1 and make test DRY_RUN=1 list the builds
+and tests that each would run without running them. make test SUITE=<suite> and make test TEST=<test> still
+run a whole list or one test of any list, so the make commands that the README gives for its measurements
+are unchanged.
+
+New tests go into their list, and into dv/tests/ci.select if CI is to run them. A top-level test of a
+second tb_top build (for example one at ChainHops 1) belongs in make regress only, because each distinct
+top-level build adds about 1,000 s of processor time to CI.
+
+make regress DRY_RUN=1 lists 248 tests in 16 builds, and make test DRY_RUN=1 lists 134 tests in 14 builds.
+make regress was not run whole. Its tests that are not in CI were run on 2026-12-22 as described in
+section 8.2.1, with the results given there, and every one that finished passed.
+
+8.10 Where each test runs
+-------------------------
+
+The table below gives every test of dv/tests and the CI steps that run it: the test step (dv/tests/ci.select),
+the coverage step (dv/coverage/units.select and top.select) and the second simulator
+(dv/tests/team_sim.select). A test in none of them runs in make regress only, and make regress runs every
+test. The table is printed by dv/tests/locations.py from the lists and selections, and python3
+dv/tests/locations.py --counts prints the counts.
+
+==================================  ============  ===============================
+test                                testbench     runs in
+==================================  ============  ===============================
+boundary_tile_l64_ov0               tb_boundary   test step
+boundary_tile_l16_ov8               tb_boundary   coverage step
+boundary_tile_l37_ov6               tb_boundary   test step
+boundary_hier_l128_ov4              tb_boundary   test step
+boundary_hier_half_l64              tb_boundary   coverage step
+boundary_hier_ov0                   tb_boundary   coverage step
+boundary_wide_l16                   tb_boundary   coverage step
+boundary_slow_memory                tb_boundary   test step
+boundary_fast_store                 tb_boundary   test step
+boundary_flush                      tb_boundary   coverage step
+boundary_flush_early                tb_boundary   test step
+boundary_late_release               tb_boundary   test step
+boundary_slow_responses             tb_boundary   test step
+cost_census5                        tb_cost       test step
+cost_census7_odd                    tb_cost       coverage step, second simulator
+cost_census9_blend                  tb_cost       test step
+cost_smallest_frame                 tb_cost       coverage step
+cost_odd_sizes                      tb_cost       test step
+cost_level4                         tb_cost       coverage step
+cost_coarse_only                    tb_cost       test step
+cost_left_edge_ad                   tb_cost       test step
+cost_census_only                    tb_cost       test step
+cost_flush                          tb_cost       test step
+cost_backpressure                   tb_cost       test step
+cost_page_crossing                  tb_cost       test step
+cost_rate_l64                       tb_cost       test step
+cost_rate_l128                      tb_cost       test step
+cost_rate_l16                       tb_cost       test step
+cost_slow_consumer                  tb_cost       test step
+cost_widest_frame                   tb_cost       regress only
+cost_tallest_frame                  tb_cost       regress only
+cost_flush_first_beat               tb_cost       test step
+cost_few_reads                      tb_cost       test step
+cost_random_a                       tb_cost       test step
+cost_random_b                       tb_cost       coverage step
+cost_random_c                       tb_cost       test step
+cost_read_footprint                 tb_cost       test step
+cost_reset_pulse                    tb_cost       test step
+cost_base_1mb                       tb_cost       test step
+cost_base_4gb                       tb_cost       test step
+rdma_random                         tb_rdma       coverage step
+rdma_random_2                       tb_rdma       test step
+rdma_long                           tb_rdma       test step, second simulator
+wdma_random                         tb_wdma       test step
+wdma_random_2                       tb_wdma       coverage step
+wdma_long                           tb_wdma       test step, second simulator
+wdma_flush                          tb_wdma       test step
+engine_t8_l64                       tb_engine     test step, second simulator
+engine_t4_l128                      tb_engine     test step
+engine_t32_l16                      tb_engine     test step
+engine_edge                         tb_engine     test step
+engine_flat                         tb_engine     test step
+engine_max_cost                     tb_engine     coverage step
+engine_random_1                     tb_engine     regress only
+engine_random_2                     tb_engine     regress only
+engine_random_3                     tb_engine     regress only
+engine_tile_ov4                     tb_engine     test step
+engine_tile_ov0                     tb_engine     test step
+engine_tile_edges                   tb_engine     test step
+engine_tile_long                    tb_engine     regress only
+engine_tile_seeded                  tb_engine     coverage step
+engine_t4_l16                       tb_engine     test step
+engine_slow_writes                  tb_engine     coverage step
+engine_export_flush                 tb_engine     test step
+engine_costbound_l128_t4_r21        tb_engine     test step
+engine_heights_ns                   tb_engine     test step
+engine_tile_levels_ov0              tb_engine     regress only
+engine_tile_levels_ov10             tb_engine     regress only
+engine_max_cost_l2                  tb_engine     regress only
+engine_max_cost_l3                  tb_engine     regress only
+engine_max_cost_l4_half             tb_engine     test step
+engine_seeded_hier                  tb_engine     test step
+engine_costbound_l128_t4_r21_hops1  tb_engine     regress only
+engine_heights_ns_hops1             tb_engine     regress only
+engine_tile_levels_ov0_hops1        tb_engine     regress only
+engine_tile_levels_ov10_hops1       tb_engine     regress only
+engine_max_cost_l2_hops1            tb_engine     regress only
+engine_max_cost_l3_hops1            tb_engine     regress only
+engine_max_cost_l4_half_hops1       tb_engine     regress only
+engine_seeded_hier_hops1            tb_engine     regress only
+engine_t4_l128_hops1                tb_engine     regress only
+engine_tile_seeded_hops1            tb_engine     regress only
+engine_export_flush_hops1           tb_engine     regress only
+engine_t32_l16_hops16               tb_engine     regress only
+model_dpi                           tb_model      test step, second simulator
+nodeplane_t8_l64                    tb_nodeplane  test step, second simulator
+nodeplane_t4_l128                   tb_nodeplane  coverage step
+nodeplane_t32_l16                   tb_nodeplane  test step
+nodeplane_t6_l85                    tb_nodeplane  regress only
+nodeplane_t16_l32                   tb_nodeplane  regress only
+nodeplane_t30_l17                   tb_nodeplane  regress only
+nodeplane_t10_l51                   tb_nodeplane  regress only
+nodeplane_period_t8_l64             tb_nodeplane  test step
+nodeplane_period_t4_l128            tb_nodeplane  regress only
+nodeplane_period_t32_l16            tb_nodeplane  regress only
+nodeplane_flush                     tb_nodeplane  test step
+nodeplane_flush_t4_l100             tb_nodeplane  coverage step
+nodeplane_flush_t32_l16             tb_nodeplane  regress only
+nodeplane_stream_t4_l16             tb_nodeplane  test step
+nodeplane_stream_t8_l24             tb_nodeplane  regress only
+nodeplane_export_t8_l64             tb_nodeplane  regress only
+nodeplane_export_t4_l128            tb_nodeplane  test step
+nodeplane_export_t32_l16            tb_nodeplane  regress only
+nodeplane_export_t6_l85             tb_nodeplane  regress only
+nodeplane_export_t16_l32            tb_nodeplane  regress only
+nodeplane_export_t30_l17            tb_nodeplane  regress only
+nodeplane_export_t10_l51            tb_nodeplane  regress only
+nodeplane_export_hold_t32_l16       tb_nodeplane  test step
+nodeplane_export_hold_t16_l32       tb_nodeplane  regress only
+nodeplane_export_done_t8_l64        tb_nodeplane  regress only
+nodeplane_export_done_t4_l16        tb_nodeplane  coverage step
+nodeplane_export_flush_t8_l64       tb_nodeplane  regress only
+nodeplane_export_flush_t4_l16       tb_nodeplane  test step
+nodeplane_export_watchdog_t4_l16    tb_nodeplane  regress only
+nodeplane_idle_hold_t8_l32          tb_nodeplane  regress only
+nodeplane_idle_hold_export_t4_l16   tb_nodeplane  test step
+pe_random                           tb_pe         test step
+pe_random_long                      tb_pe         test step, second simulator
+pe_norm_forwarded                   tb_pe         coverage step
+pe_norm_clamp_l16                   tb_pe         test step
+pe_norm_clamp_l64                   tb_pe         test step
+pe_norm_clamp_l128                  tb_pe         test step
+pe_norm_clamp_l23                   tb_pe         test step
+pe_norm_clamp_l67                   tb_pe         test step
+pe_norm_clamp_l126                  tb_pe         test step
+post_threshold                      tb_post       coverage step
+post_median                         tb_post       test step
+post_clusters                       tb_post       test step
+post_odd                            tb_post       test step
+post_wide                           tb_post       test step
+post_odd_range                      tb_post       test step
+post_slow_memory                    tb_post       test step
+post_half_lut0                      tb_post       test step
+post_half_lut1                      tb_post       coverage step
+post_half_wide                      tb_post       coverage step
+post_half_flat                      tb_post       test step
+post_half_odd_range                 tb_post       test step, second simulator
+post_half_odd_high                  tb_post       coverage step
+post_half_seed                      tb_post       test step
+post_half_slow_memory               tb_post       test step
+post_half_backpressure              tb_post       coverage step
+post_flush                          tb_post       test step
+post_flush_full                     tb_post       coverage step
+post_half_flush_slow                tb_post       coverage step
+post_two_jobs                       tb_post       test step
+ram_random                          tb_ram        coverage step
+ram_random_long                     tb_ram        test step, second simulator
+regs_map                            tb_regs       coverage step
+regs_irq                            tb_regs       coverage step
+regs_reject                         tb_regs       coverage step
+regs_random                         tb_regs       test step, second simulator
+regs_queue                          tb_regs       coverage step
+regs_r10                            tb_regs       test step
+regs_abort                          tb_regs       test step
+regs_reset                          tb_regs       test step
+sched_block                         tb_sched      test step
+sched_rows116                       tb_sched      test step
+sched_tile                          tb_sched      test step
+sched_hier                          tb_sched      coverage step
+sched_read_error                    tb_sched      test step
+sched_write_error                   tb_sched      test step
+sched_abort                         tb_sched      coverage step
+sched_fault_tie                     tb_sched      test step
+sched_post                          tb_sched      coverage step
+sched_random                        tb_sched      test step, second simulator
+select_random                       tb_select     test step, second simulator
+select_full_rate                    tb_select     test step
+select_slow_writes                  tb_select     coverage step
+select_random_long                  tb_select     regress only
+select_buffer_wait                  tb_select     coverage step
+select_writes_10pc                  tb_select     regress only
+select_reset_pulse                  tb_select     test step
+top_regs                            tb_top        coverage step, second simulator
+top_reject                          tb_top        test step
+top_queue                           tb_top        test step
+top_queue_full                      tb_top        test step
+top_five_jobs                       tb_top        test step
+top_poll_queued                     tb_top        test step
+top_read_error                      tb_top        test step
+top_read_error_count_decerr         tb_top        test step
+top_write_error                     tb_top        test step
+top_write_error_count_decerr        tb_top        test step
+top_abort                           tb_top        test step
+top_reset_submit                    tb_top        test step
+top_reset_read                      tb_top        test step
+top_reset_write                     tb_top        test step
+top_held_export_error               tb_top        test step
+top_held_map_error                  tb_top        test step
+top_held_read_error                 tb_top        test step
+top_held_abort                      tb_top        test step, second simulator
+top_flush_points                    tb_top        coverage step
+top_last_zigzag_abort               tb_top        regress only
+top_held_command_abort              tb_top        coverage step, second simulator
+top_held_command_error              tb_top        coverage step
+top_block_64x32                     tb_top        test step, second simulator
+top_block_2048x64                   tb_top        regress only
+top_block_odd_size                  tb_top        test step
+top_block_overlap                   tb_top        regress only
+top_block_t8_l64                    tb_top        regress only
+top_block_t4_l128                   tb_top        test step
+top_block_t32_l16                   tb_top        test step
+top_block_census_5x5                tb_top        test step
+top_block_census_7x7                tb_top        test step
+top_block_census_9x7                tb_top        test step
+top_block_left_edge                 tb_top        test step
+top_block_flat                      tb_top        test step
+top_block_max_cost                  tb_top        test step
+top_block_post_pass                 tb_top        test step
+top_block_half_res                  tb_top        test step
+top_random_block                    tb_top        regress only
+top_random_post                     tb_top        regress only
+top_random_interleave               tb_top        regress only
+top_tile_k2_ov0                     tb_top        test step
+top_tile_k3_ov6                     tb_top        regress only
+top_hier_k2                         tb_top        test step
+top_hier_max_cost                   tb_top        regress only
+top_half_res_hier                   tb_top        test step
+top_half_res_luts                   tb_top        test step
+top_tile_k2_ov4                     tb_top        regress only
+top_tile_k3_ov0                     tb_top        regress only
+top_tile_128x32                     tb_top        coverage step
+top_tile_t8_l64                     tb_top        regress only
+top_tile_t4_l128                    tb_top        regress only
+top_tile_t32_l16                    tb_top        regress only
+top_tile_edge                       tb_top        test step
+top_tile_remainder                  tb_top        regress only
+top_tile_edge_groups                tb_top        test step
+top_hier_k2_three_levels            tb_top        regress only
+top_seeds_read                      tb_top        test step
+top_behind_tile                     tb_top        regress only
+top_boundary_scoreboard             tb_top        test step
+top_random_all                      tb_top        test step
+top_slow_export_responses           tb_top        regress only
+top_write_pressure_block            tb_top        test step
+top_write_pressure_tile             tb_top        regress only
+top_held_exports                    tb_top        regress only
+top_request_mux                     tb_top        coverage step
+top_accuracy_block                  tb_top        regress only
+top_accuracy_hier                   tb_top        regress only
+top_util_block                      tb_top        regress only
+top_util_hier                       tb_top        test step
+top_util_hier_l16_t32               tb_top        regress only
+top_util_hier_l16_t4                tb_top        regress only
+top_random_all_six                  tb_top        regress only
+top_random_post_six                 tb_top        regress only
+top_tile_t32_l16_k3                 tb_top        regress only
+top_behind_tile_k3                  tb_top        regress only
+top_slow_export_responses_k3        tb_top        regress only
+==================================  ============  ===============================

@@ -63,24 +63,35 @@ doc/known_issues.rst lists what is open):
 
 ## Building and testing
 
-The test command is `make test`. `.ci/run` installs what it needs and runs seven steps: lint, test, the tests
-of dv/tests/team_sim.select in the second simulator, elab (synthesis lint), coverage, formal and the mutants
-of the units that have joined CI. Outside CI, `make synth`, `make pnr`, `make pnr-table`, `make equiv`,
-`make gate-sim`, `make gate-reset`, `make framerate` and `make prove` run synthesis, layout, the equivalence
-check, the gate-level checks, the 1280x800 job and the mutant proofs (`make help` lists every target). The
-tools behind each step are described in tools/README.rst. Synthesis and layout take the unit wrappers in syn/.
+The test command is `make test`. It runs the CI test step, the tests of dv/tests/ci.select, and `make coverage`
+runs the rest of CI's tests, those of dv/coverage/*.select, in builds with coverage counters that check them
+too. Between them they run every unit testbench, the engine at its default of two chain hops and 46 of the
+71 top-level tests, among them a test of every corner case that the verification plan lists and the
+utilization measurement. `make regress` runs every test of every list, the 25 top-level tests that left CI for
+their length, the engine at one and at 16 chain hops and five top-level tests at their lengths before they
+were shortened for CI (doc/verification.rst, sections 8.2 and 8.9). `make test SUITE=<suite>` and
+`make test TEST=<test>` run a whole list or one test of any list.
 
-From a clean clone of this release's tree, .ci/run took 37 min 51 s and 16,255 s of processor time on eight
-cores, on 2026-12-22. Lint, the second simulator (29 tests), elab, coverage, formal (23 runs) and the mutants
-(55 rows) passed. The test step ran 243 tests and failed on one, top_tile_edge_groups, which was then listed
-in dv/tests/known_fail.list (doc/known_issues.rst), so the test runner now reports it as a known failure.
-.ci/run was not run again after that change. A two-core run of an earlier tree of this release was stopped
-after 46 minutes, and a whole one is expected to take more than two hours (doc/known_issues.rst). Finished builds delete their objects, so build/ stays under 4 GB.
+`.ci/run` installs what it needs and runs seven steps: lint, test, the tests of dv/tests/team_sim.select in
+the second simulator, elab (synthesis lint), coverage, formal and the mutants of the units that have joined
+CI. It sizes its parallel jobs from the cores it is given. Outside CI, `make synth`, `make pnr`,
+`make pnr-table`, `make equiv`, `make gate-sim`, `make gate-reset`, `make framerate` and `make prove` run
+synthesis, layout, the equivalence check, the gate-level checks, the 1280x800 job and the mutant proofs
+(`make help` lists every target). The tools behind each step are described in tools/README.rst. Synthesis
+and layout take the unit wrappers in syn/.
+
+Before the CI selection, when the test step ran every list, .ci/run took 37 min 51 s and 16,255 s of
+processor time on eight cores from a clean clone of this release's tree, on 2026-12-22. Lint, the second
+simulator (29 tests), elab, coverage, formal (23 runs) and the mutants (55 rows) passed. The test step ran
+243 tests and failed on one, top_tile_edge_groups, which is listed in dv/tests/known_fail.list
+(doc/known_issues.rst), so the test runner reports it as a known failure. The CI of the selection has not
+been timed as a whole, on two cores or on eight. Finished builds delete their objects, so build/ stays under
+4 GB.
 
 ## Measured results
 
 Every figure below names the make target that measured it. Utilization and accuracy figures are from the
-Verilator runs of the CI run recorded in doc/verification.rst unless a simulator is named. The hierarchical
+Verilator runs recorded in doc/verification.rst unless a simulator is named. The hierarchical
 utilization and the zigzag period were measured on the final RTL of this release, and the 1280x800 job on
 the lane groups before their shared exit bus, at the default of two chain hops. The other figures of the store, the engine and the whole
 design were measured before that rebuild and have not been measured since.
