@@ -160,12 +160,15 @@ listed there at present, top_tile_edge_groups (the first entry below).
        8,000 s cannot be reached without fewer or shorter top-level tests or proofs. A two-core run of this
        tree (2026-12-21) was stopped after 46 min with 5,401 s spent, lint, synthesis lint and formal passed and
        10 of the 15 test builds done, so a whole two-core run is expected to take more than two hours.
+       make test now runs the CI selection of doc/verification.rst, section 8.2, and CI has not been timed
+       with it.
    * - The formal step runs past its limits on a heavily loaded machine.
      - In the CI run of section 8.2, at a load average of 15 to 60, sched_tiles and regs_cover passed the
        2,400 s limit of .ci/run with a small share of a core, so that run failed. Both passed in 725 s and
        714 s when run again on the same commit at a load average of about 5 (make formal), and all 19 runs
        passed in 1,395 s in a second CI run at a load average of 10 to 13, whose later steps had not ended
-       when this release was landed.
+       when this release was landed. .ci/run now gives each proof 1,800 s and runs the proofs on cores of
+       their own (doc/verification.rst, section 8.2), and has not been timed in that form.
    * - The write DMA's beat buffer accounting and no-gap rule are proved only 12 cycles from reset.
      - Its AW and table rules, response order, B routing, response accounting and W stream rules are
        unbounded by k-induction (dma_write_proof, dma_write_order, dma_write_routing, dma_write_response,
