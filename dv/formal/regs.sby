@@ -6,10 +6,7 @@ proof
 cover
 
 [options]
-# The cover run needs only the reached covers, and writing their traces takes
-# most of its time, so it writes none
-~cover: vcd_sim on
-cover: vcd off
+vcd_sim on
 proof: mode prove
 proof: depth 4
 cover: mode cover
