@@ -168,7 +168,9 @@ listed there at present, top_tile_edge_groups (the first entry below).
        714 s when run again on the same commit at a load average of about 5 (make formal), and all 19 runs
        passed in 1,395 s in a second CI run at a load average of 10 to 13, whose later steps had not ended
        when this release was landed. .ci/run now gives each proof 1,800 s and runs the proofs on cores of
-       their own (doc/verification.rst, section 8.2), and has not been timed in that form.
+       their own (doc/verification.rst, section 8.2), and has not been timed in that form. On the shared
+       machine at a load average of about 28, regs_cover alone took 2,406 s of wall-clock time for 338 s of
+       process time (make formal, 2026-12-22), so a loaded machine can still end a proof at that limit.
    * - The write DMA's beat buffer accounting and no-gap rule are proved only 12 cycles from reset.
      - Its AW and table rules, response order, B routing, response accounting and W stream rules are
        unbounded by k-induction (dma_write_proof, dma_write_order, dma_write_routing, dma_write_response,
