@@ -1659,11 +1659,19 @@ formal         make formal FORMAL_JOBS=<f> FORMAL_TIMEOUT=1800  last, or beside 
 On c cores, n is c and f is c below four cores, and f is c / 4 (rounded down) and n is c − f from four cores
 on. Eight cores give six test jobs and two proof jobs, and two cores give two of each, one step after the
 other. The wall-clock limit of a test is 1200 s and that of a proof 1800 s. A test or proof that runs past
-its limit fails. The proof limit comes from the two-core run of section 8.8 (commit 0d4935f, taskset -c
-6,7), in which all 22 proof runs passed in 2,617 s of wall-clock time and 2,465 s of process time between
-them, two at a time and beside lint and the test builds on the same two cores. The longest single run
-measured on its own took 327 s of processor time (sched_tiles, section 7.1) and 725 s of wall-clock time beside
-one other proof at a load average of about 5, so 1800 s leaves more than twice the longest wall-clock figure.
+its limit fails.
+
+The proof limit comes from the two-core run of section 8.8 (commit 0d4935f, taskset -c 6,7), in which all 22
+proof runs passed in 2,617 s of wall-clock time and 2,465 s of process time between them, two at a time
+beside lint and the test builds on the same two cores. The longest run of section 7.1 took 327 s of
+processor time (sched_tiles), and the longest wall-clock time there was 840 s (dma_write_order, two proofs
+at a time at a load average of about 20). On two cores of their own the proofs run two at a time, each on a
+core, so 1800 s is more than five times the longest processor time and twice the longest wall-clock time
+measured under load. The limit assumes a machine without other heavy work. On the shared machine at a load
+average of about 28, regs_cover took 338 s of process time and 2,406 s of wall-clock time (make formal
+FORMAL_JOBS=2 under taskset -c 6,7, 2026-12-22), and would have failed there. Most of that time went into
+the trace files of its three reached covers, which the solver writes whatever the VCD options of the .sby
+file.
 
 8.2.1 What CI runs
 ..................
@@ -1831,19 +1839,35 @@ test step, tests                          4,131       1,500       40 of the 71 t
 second simulator                          1,206       450         16 tests instead of 29, four of them at the top
                                                                   level instead of twelve, at the mean of that run
 coverage step                             2,961       2,961       unchanged
-formal                                    2,434       2,434       22 runs as before, with the register cover run no
-                                                                  longer simulating its traces (below)
+formal                                    2,434       2,434       unchanged, 22 runs
 mutants, lint, elab, model and the rest   2,731       2,731       unchanged
 total                                     17,293      12,590
 ========================================  ==========  ==========  ==================================================
 
-On two cores the steps run one after the other with both cores busy, apart from lint and synthesis lint at
-the start, which take one core for about five minutes, and the tail of each step, when its last build or
-test runs alone. The longest chain within a step is the tb_top build of the test step (985 s of processor
-time, most of it compiled two files at a time) followed by top_util_hier, the longest top-level test of CI
-(134 s in the measurement of section 8.2.1), and it is well inside the test step. The wall-clock time of the whole run is therefore about
-half its processor time plus the tails, about 110 minutes. That is above the aim of 90 minutes, and
-the estimate alone leaves no room for a loaded machine.
+On two cores the steps run one after the other, each with both cores, except lint and synthesis lint, which
+take one core for about five minutes at the start. The estimate of each step's wall-clock time below is half
+the sum of its processor time and the time in which one core is idle, when a build verilates or links alone
+or the last test of a step runs alone. The idle time is a judgement, not a measurement. The lint figure is
+that of the two-core run of section 8.8 (309 s), and the rest of the 2,731 s is counted as the mutant step.
+
+=============  ==========  ===========  ==========
+step           CPU, s      idle core,   wall, s
+                           s
+=============  ==========  ===========  ==========
+lint, elab     330         330          330
+test           4,010       150          2,080
+test-team-sim  450         50           250
+coverage       2,961       150          1,560
+mutants        2,400       100          1,250
+formal         2,434       300          1,370
+total          12,590      1,080        6,840
+=============  ==========  ===========  ==========
+
+The longest chain within a step is the tb_top build of the test step (985 s of processor time, most of it
+compiled two files at a time) followed by top_util_hier, the longest top-level test of CI (134 s in the
+measurement of section 8.2.1), which ends well inside the test step. The estimate of the whole run is about
+114 minutes on two idle cores, above the aim of 90 minutes and with little room below the limit of
+120 minutes.
 
 The selection takes out what can leave CI without losing a feature, a corner case or a cover point. The
 coverage step (2,961 s), the proofs (2,434 s) and the mutant, lint and synthesis lint steps (2,731 s) are
