@@ -1676,13 +1676,14 @@ file.
 8.2.1 What CI runs
 ..................
 
-The test step runs the 134 tests of dv/tests/ci.select in fourteen builds, and the coverage step the 41
+The test step runs the 149 tests of dv/tests/ci.select in fourteen builds, and the coverage step the 41
 tests of dv/coverage/units.select and dv/coverage/top.select in thirteen builds with coverage counters. The
 coverage selections are unchanged, and make coverage passed with them in the clean run of section 8.8. Their
 tests are not repeated in the test step, because the coverage builds check them as well. Together the two
 steps run every unit testbench, the engine at its default ChainHops of 2 and 46 of the 71 top-level tests,
 40 in the test step and six in the coverage step. A test left CI only for its length, and only where CI keeps
-another test of the same feature, corner case or cover point. make regress (section 8.9) runs every list.
+another test of the same feature, corner case or cover point. The engine builds at ChainHops 1 and 16 are
+the exception, because each is a build of its own, and the ChainHops parameter is tested in make regress. make regress (section 8.9) runs every list.
 Every unit testbench that a mutant of CI builds keeps tests in the test step, so that the mutant copies take
 the objects of that build from the object cache (section 8.3).
 
@@ -1731,98 +1732,85 @@ unit and model testbenches and four top-level tests: top_regs, top_block_64x32, 
 top_held_command_abort, which section 4.3 reports in both simulators. It ran 29 tests before, twelve of them
 at the top level.
 
-The tests that run in make regress only are listed below with their processor time, 68 that left CI and
-the five new tests of section 8.9. The figures marked as from this section were measured on 2026-12-22 on
-the shared machine at a load average of 20 to 30 (taskset -c 2-7), the top-level tests on a tb_top build of
-this tree run three at a time and the unit tests by tools/run_tests.py --jobs 2 --prune, so they are
-processor seconds of one run under load. The others are the figures of the sections named, and a test
-marked as not measured was not run in the time available.
+Every test of the lists was run on 2026-12-22 on the shared machine (taskset -c 2-7) at a load average
+of 20 to 30. The 172 unit and model tests ran with tools/run_tests.py --jobs 2 --prune and a selection of
+every list but the top level's, in 704 s of processor time for the tests and 800 s for the builds, which
+took part of their objects from a shared object cache. The 76 top-level tests ran three at a time on a
+tb_top build that tools/run_tests.py had made of the same RTL and testbench, in 2,303 s. Every test passed
+but top_tile_edge_groups, the known failure (62.1 s). The 40 top-level tests of the test step took 616 s
+and its 109 unit tests 287 s, and the tests that left CI for the coverage step took 114 s. The tests that
+run in make regress only are listed below with their processor time in that run, 53 that left CI and the
+five new tests of section 8.9. They took 1,618 s at the top level and 372 s in the units.
 
-==================================  ============  =======  ======  ============
-test                                testbench     change   CPU, s  figure from
-==================================  ============  =======  ======  ============
-cost_widest_frame                   tb_cost       left CI  -       not measured
-cost_tallest_frame                  tb_cost       left CI  -       not measured
-engine_random_1                     tb_engine     left CI  36.4    section 8.8
-engine_random_2                     tb_engine     left CI  -       not measured
-engine_random_3                     tb_engine     left CI  -       not measured
-engine_tile_long                    tb_engine     left CI  52.4    section 8.8
-engine_tile_levels_ov0              tb_engine     left CI  -       not measured
-engine_tile_levels_ov10             tb_engine     left CI  -       not measured
-engine_max_cost_l2                  tb_engine     left CI  -       not measured
-engine_max_cost_l3                  tb_engine     left CI  -       not measured
-engine_costbound_l128_t4_r21_hops1  tb_engine     left CI  -       not measured
-engine_heights_ns_hops1             tb_engine     left CI  -       not measured
-engine_tile_levels_ov0_hops1        tb_engine     left CI  -       not measured
-engine_tile_levels_ov10_hops1       tb_engine     left CI  -       not measured
-engine_max_cost_l2_hops1            tb_engine     left CI  -       not measured
-engine_max_cost_l3_hops1            tb_engine     left CI  -       not measured
-engine_max_cost_l4_half_hops1       tb_engine     left CI  -       not measured
-engine_seeded_hier_hops1            tb_engine     left CI  -       not measured
-engine_t4_l128_hops1                tb_engine     left CI  -       not measured
-engine_tile_seeded_hops1            tb_engine     left CI  -       not measured
-engine_export_flush_hops1           tb_engine     left CI  -       not measured
-engine_t32_l16_hops16               tb_engine     left CI  -       not measured
-nodeplane_t6_l85                    tb_nodeplane  left CI  -       not measured
-nodeplane_t16_l32                   tb_nodeplane  left CI  -       not measured
-nodeplane_t30_l17                   tb_nodeplane  left CI  -       not measured
-nodeplane_t10_l51                   tb_nodeplane  left CI  -       not measured
-nodeplane_period_t4_l128            tb_nodeplane  left CI  -       not measured
-nodeplane_period_t32_l16            tb_nodeplane  left CI  -       not measured
-nodeplane_flush_t32_l16             tb_nodeplane  left CI  -       not measured
-nodeplane_stream_t8_l24             tb_nodeplane  left CI  -       not measured
-nodeplane_export_t8_l64             tb_nodeplane  left CI  -       not measured
-nodeplane_export_t32_l16            tb_nodeplane  left CI  -       not measured
-nodeplane_export_t6_l85             tb_nodeplane  left CI  -       not measured
-nodeplane_export_t16_l32            tb_nodeplane  left CI  -       not measured
-nodeplane_export_t30_l17            tb_nodeplane  left CI  -       not measured
-nodeplane_export_t10_l51            tb_nodeplane  left CI  -       not measured
-nodeplane_export_hold_t16_l32       tb_nodeplane  left CI  -       not measured
-nodeplane_export_done_t8_l64        tb_nodeplane  left CI  -       not measured
-nodeplane_export_flush_t8_l64       tb_nodeplane  left CI  -       not measured
-nodeplane_export_watchdog_t4_l16    tb_nodeplane  left CI  -       not measured
-nodeplane_idle_hold_t8_l32          tb_nodeplane  left CI  -       not measured
-select_random_long                  tb_select     left CI  -       not measured
-select_writes_10pc                  tb_select     left CI  -       not measured
-top_last_zigzag_abort               tb_top        left CI  141.5   section 4.6
-top_block_2048x64                   tb_top        left CI  -       not measured
-top_block_overlap                   tb_top        left CI  -       not measured
-top_block_t8_l64                    tb_top        left CI  -       not measured
-top_random_block                    tb_top        left CI  55.4    section 8.4
-top_random_post                     tb_top        left CI  96.0    section 8.8
-top_random_interleave               tb_top        left CI  -       not measured
-top_tile_k3_ov6                     tb_top        left CI  -       not measured
-top_hier_max_cost                   tb_top        left CI  -       not measured
-top_tile_k2_ov4                     tb_top        left CI  -       not measured
-top_tile_k3_ov0                     tb_top        left CI  -       not measured
-top_tile_t8_l64                     tb_top        left CI  -       not measured
-top_tile_t4_l128                    tb_top        left CI  -       not measured
-top_tile_t32_l16                    tb_top        left CI  82.4    section 8.8
-top_tile_remainder                  tb_top        left CI  -       not measured
-top_hier_k2_three_levels            tb_top        left CI  70.1    section 8.4
-top_behind_tile                     tb_top        left CI  115.3   section 8.8
-top_slow_export_responses           tb_top        left CI  141.0   section 8.8
-top_write_pressure_tile             tb_top        left CI  -       not measured
-top_held_exports                    tb_top        left CI  -       not measured
-top_accuracy_block                  tb_top        left CI  -       not measured
-top_accuracy_hier                   tb_top        left CI  132.0   this section
-top_util_block                      tb_top        left CI  41.5    this section
-top_util_hier_l16_t32               tb_top        left CI  144.9   this section
-top_util_hier_l16_t4                tb_top        left CI  28.3    this section
-top_random_all_six                  tb_top        new      231.4   section 8.6
-top_random_post_six                 tb_top        new      114.8   section 8.8
-top_tile_t32_l16_k3                 tb_top        new      113.9   section 8.8
-top_behind_tile_k3                  tb_top        new      146.1   section 8.8
-top_slow_export_responses_k3        tb_top        new      189.1   section 8.8
-==================================  ============  =======  ======  ============
+==================================  ============  =======  ======  ======
+test                                testbench     change   CPU, s  result
+==================================  ============  =======  ======  ======
+engine_random_1                     tb_engine     left CI  23.5    pass
+engine_random_2                     tb_engine     left CI  23.2    pass
+engine_random_3                     tb_engine     left CI  14.6    pass
+engine_tile_long                    tb_engine     left CI  39.0    pass
+engine_tile_levels_ov0              tb_engine     left CI  9.3     pass
+engine_tile_levels_ov10             tb_engine     left CI  10.7    pass
+engine_costbound_l128_t4_r21_hops1  tb_engine     left CI  6.4     pass
+engine_heights_ns_hops1             tb_engine     left CI  12.6    pass
+engine_tile_levels_ov0_hops1        tb_engine     left CI  10.3    pass
+engine_tile_levels_ov10_hops1       tb_engine     left CI  11.2    pass
+engine_max_cost_l2_hops1            tb_engine     left CI  4.6     pass
+engine_max_cost_l3_hops1            tb_engine     left CI  2.5     pass
+engine_max_cost_l4_half_hops1       tb_engine     left CI  1.2     pass
+engine_seeded_hier_hops1            tb_engine     left CI  12.5    pass
+engine_t4_l128_hops1                tb_engine     left CI  11.4    pass
+engine_tile_seeded_hops1            tb_engine     left CI  11.8    pass
+engine_export_flush_hops1           tb_engine     left CI  20.8    pass
+engine_t32_l16_hops16               tb_engine     left CI  8.9     pass
+nodeplane_export_t8_l64             tb_nodeplane  left CI  12.3    pass
+nodeplane_export_t32_l16            tb_nodeplane  left CI  15.8    pass
+nodeplane_export_t6_l85             tb_nodeplane  left CI  12.6    pass
+nodeplane_export_t16_l32            tb_nodeplane  left CI  14.1    pass
+nodeplane_export_t30_l17            tb_nodeplane  left CI  13.9    pass
+nodeplane_export_t10_l51            tb_nodeplane  left CI  14.5    pass
+nodeplane_export_hold_t16_l32       tb_nodeplane  left CI  15.6    pass
+nodeplane_export_done_t8_l64        tb_nodeplane  left CI  11.4    pass
+nodeplane_export_flush_t8_l64       tb_nodeplane  left CI  12.2    pass
+select_random_long                  tb_select     left CI  15.4    pass
+top_last_zigzag_abort               tb_top        left CI  97.0    pass
+top_block_2048x64                   tb_top        left CI  29.1    pass
+top_block_overlap                   tb_top        left CI  7.8     pass
+top_block_t8_l64                    tb_top        left CI  10.7    pass
+top_random_block                    tb_top        left CI  44.5    pass
+top_random_post                     tb_top        left CI  62.8    pass
+top_random_interleave               tb_top        left CI  39.3    pass
+top_tile_k3_ov6                     tb_top        left CI  11.8    pass
+top_hier_max_cost                   tb_top        left CI  18.4    pass
+top_tile_k2_ov4                     tb_top        left CI  7.7     pass
+top_tile_k3_ov0                     tb_top        left CI  9.2     pass
+top_tile_t8_l64                     tb_top        left CI  50.8    pass
+top_tile_t4_l128                    tb_top        left CI  59.5    pass
+top_tile_t32_l16                    tb_top        left CI  42.2    pass
+top_tile_remainder                  tb_top        left CI  9.7     pass
+top_hier_k2_three_levels            tb_top        left CI  59.5    pass
+top_behind_tile                     tb_top        left CI  81.8    pass
+top_slow_export_responses           tb_top        left CI  93.4    pass
+top_write_pressure_tile             tb_top        left CI  9.0     pass
+top_held_exports                    tb_top        left CI  19.7    pass
+top_accuracy_block                  tb_top        left CI  41.4    pass
+top_accuracy_hier                   tb_top        left CI  132.0   pass
+top_util_block                      tb_top        left CI  41.5    pass
+top_util_hier_l16_t32               tb_top        left CI  144.9   pass
+top_util_hier_l16_t4                tb_top        left CI  28.3    pass
+top_random_all_six                  tb_top        new      82.5    pass
+top_random_post_six                 tb_top        new      71.4    pass
+top_tile_t32_l16_k3                 tb_top        new      77.5    pass
+top_behind_tile_k3                  tb_top        new      98.0    pass
+top_slow_export_responses_k3        tb_top        new      136.4   pass
+==================================  ============  =======  ======  ======
 
 8.2.2 Processor time
 ....................
 
-The processor time of CI with the selection is estimated below from the clean eight-core run of
-2026-12-21 (section 8.8), step by step. The whole of .ci/run was not run with the selection, on two cores
-or on eight, because the shared machine was loaded by other work at a load average of 20 to 30 while the
-selection was made.
+The processor time of CI with the selection is estimated below, step by step, from the clean eight-core run
+of 2026-12-21 (section 8.8) and the test times measured in section 8.2.1. The whole of .ci/run was not run
+with the selection, on two cores or on eight.
 
 ========================================  ==========  ==========  ==================================================
 part                                      clean run,  selection,  basis of the estimate
@@ -1831,17 +1819,15 @@ part                                      clean run,  selection,  basis of the e
 test step, builds                         3,830       2,510       14 builds instead of 15. The engine build at
                                                                   ChainHops 1 leaves (829 s), and the one at
                                                                   ChainHops 2 now takes 445 s (section 8.8).
-test step, tests                          4,131       1,500       40 of the 71 top-level tests and 94 of the 172
-                                                                  unit tests. The tests of the table above take
-                                                                  about 1,680 s at the top level and 800 s in the
-                                                                  units, and the coverage tests that left the step
-                                                                  about 300 s.
+test step, tests                          4,131       900         measured in section 8.2.1 under load, 616 s
+                                                                  for 40 of the 71 top-level tests and 287 s for
+                                                                  109 of the 172 unit tests
 second simulator                          1,206       450         16 tests instead of 29, four of them at the top
                                                                   level instead of twelve, at the mean of that run
 coverage step                             2,961       2,961       unchanged
 formal                                    2,434       2,434       unchanged, 22 runs
 mutants, lint, elab, model and the rest   2,731       2,731       unchanged
-total                                     17,293      12,590
+total                                     17,293      11,990
 ========================================  ==========  ==========  ==================================================
 
 On two cores the steps run one after the other, each with both cores, except lint and synthesis lint, which
@@ -1855,29 +1841,30 @@ step           CPU, s      idle core,   wall, s
                            s
 =============  ==========  ===========  ==========
 lint, elab     330         330          330
-test           4,010       150          2,080
+test           3,410       150          1,780
 test-team-sim  450         50           250
 coverage       2,961       150          1,560
 mutants        2,400       100          1,250
 formal         2,434       300          1,370
-total          12,590      1,080        6,840
+total          11,990      1,080        6,540
 =============  ==========  ===========  ==========
 
 The longest chain within a step is the tb_top build of the test step (985 s of processor time, most of it
 compiled two files at a time) followed by top_util_hier, the longest top-level test of CI (134 s in the
 measurement of section 8.2.1), which ends well inside the test step. The estimate of the whole run is about
-114 minutes on two idle cores, above the aim of 90 minutes and with little room below the limit of
+109 minutes on two idle cores, above the aim of 90 minutes and with little room below the limit of
 120 minutes.
 
 The selection takes out what can leave CI without losing a feature, a corner case or a cover point. The
 coverage step (2,961 s), the proofs (2,434 s) and the mutant, lint and synthesis lint steps (2,731 s) are
-left as they were, and together they take about 8,100 s whatever the selection. The following changes would take
-more time off and are not made, because each needs a whole coverage or mutant run to show that nothing is
-lost, and neither could be run on the loaded machine.
+left as they were, and together they take about 8,100 s whatever the selection. The following changes would
+take more time off and are not made, because each needs a whole coverage or mutant run to show that nothing
+is lost, and neither could be run on the loaded machine.
 
 * Running the top-level CI tests in the coverage step's tb_top build (-O1 with counters) and dropping the
-  test step's tb_top build. It saves the 985 s build and costs 0.7 to 1.0 times the
-  top-level tests' time at -O2 (section 8.5 gives 1.7 to 2.0 times for -O1 with counters).
+  test step's tb_top build. It saves the 985 s build and costs 0.7 to 1.0 times the top-level tests' time
+  at -O2 (section 8.5 gives 1.7 to 2.0 times for -O1 with counters). With the 616 s of section 8.2.1 that is
+  about 400 s less.
 * One build with counters of each small unit testbench, for both the test and the coverage step
   (section 8.5, 800 to 1,000 s). The mutant copies would then have to be built with counters too, because
   they take their objects from the test builds through the object cache, and a copy that misses the cache
@@ -2470,9 +2457,9 @@ New tests go into their list, and into dv/tests/ci.select if CI is to run them. 
 second tb_top build (for example one at ChainHops 1) belongs in make regress only, because each distinct
 top-level build adds about 1,000 s of processor time to CI.
 
-make regress DRY_RUN=1 lists 248 tests in 16 builds, and make test DRY_RUN=1 lists 134 tests in 14 builds.
-make regress was not run whole. Its tests that are not in CI were run on 2026-12-22 as described in
-section 8.2.1, with the results given there, and every one that finished passed.
+make regress DRY_RUN=1 lists 248 tests in 16 builds, and make test DRY_RUN=1 lists 149 tests in 14 builds.
+make regress itself was not run. Every one of its tests was run on 2026-12-22 as section 8.2.1
+describes, and all passed but top_tile_edge_groups, the known failure.
 
 8.10 Where each test runs
 -------------------------
@@ -2515,8 +2502,8 @@ cost_rate_l64                       tb_cost       test step
 cost_rate_l128                      tb_cost       test step
 cost_rate_l16                       tb_cost       test step
 cost_slow_consumer                  tb_cost       test step
-cost_widest_frame                   tb_cost       regress only
-cost_tallest_frame                  tb_cost       regress only
+cost_widest_frame                   tb_cost       test step
+cost_tallest_frame                  tb_cost       test step
 cost_flush_first_beat               tb_cost       test step
 cost_few_reads                      tb_cost       test step
 cost_random_a                       tb_cost       test step
@@ -2554,8 +2541,8 @@ engine_costbound_l128_t4_r21        tb_engine     test step
 engine_heights_ns                   tb_engine     test step
 engine_tile_levels_ov0              tb_engine     regress only
 engine_tile_levels_ov10             tb_engine     regress only
-engine_max_cost_l2                  tb_engine     regress only
-engine_max_cost_l3                  tb_engine     regress only
+engine_max_cost_l2                  tb_engine     test step
+engine_max_cost_l3                  tb_engine     test step
 engine_max_cost_l4_half             tb_engine     test step
 engine_seeded_hier                  tb_engine     test step
 engine_costbound_l128_t4_r21_hops1  tb_engine     regress only
@@ -2574,18 +2561,18 @@ model_dpi                           tb_model      test step, second simulator
 nodeplane_t8_l64                    tb_nodeplane  test step, second simulator
 nodeplane_t4_l128                   tb_nodeplane  coverage step
 nodeplane_t32_l16                   tb_nodeplane  test step
-nodeplane_t6_l85                    tb_nodeplane  regress only
-nodeplane_t16_l32                   tb_nodeplane  regress only
-nodeplane_t30_l17                   tb_nodeplane  regress only
-nodeplane_t10_l51                   tb_nodeplane  regress only
+nodeplane_t6_l85                    tb_nodeplane  test step
+nodeplane_t16_l32                   tb_nodeplane  test step
+nodeplane_t30_l17                   tb_nodeplane  test step
+nodeplane_t10_l51                   tb_nodeplane  test step
 nodeplane_period_t8_l64             tb_nodeplane  test step
-nodeplane_period_t4_l128            tb_nodeplane  regress only
-nodeplane_period_t32_l16            tb_nodeplane  regress only
+nodeplane_period_t4_l128            tb_nodeplane  test step
+nodeplane_period_t32_l16            tb_nodeplane  test step
 nodeplane_flush                     tb_nodeplane  test step
 nodeplane_flush_t4_l100             tb_nodeplane  coverage step
-nodeplane_flush_t32_l16             tb_nodeplane  regress only
+nodeplane_flush_t32_l16             tb_nodeplane  test step
 nodeplane_stream_t4_l16             tb_nodeplane  test step
-nodeplane_stream_t8_l24             tb_nodeplane  regress only
+nodeplane_stream_t8_l24             tb_nodeplane  test step
 nodeplane_export_t8_l64             tb_nodeplane  regress only
 nodeplane_export_t4_l128            tb_nodeplane  test step
 nodeplane_export_t32_l16            tb_nodeplane  regress only
@@ -2599,8 +2586,8 @@ nodeplane_export_done_t8_l64        tb_nodeplane  regress only
 nodeplane_export_done_t4_l16        tb_nodeplane  coverage step
 nodeplane_export_flush_t8_l64       tb_nodeplane  regress only
 nodeplane_export_flush_t4_l16       tb_nodeplane  test step
-nodeplane_export_watchdog_t4_l16    tb_nodeplane  regress only
-nodeplane_idle_hold_t8_l32          tb_nodeplane  regress only
+nodeplane_export_watchdog_t4_l16    tb_nodeplane  test step
+nodeplane_idle_hold_t8_l32          tb_nodeplane  test step
 nodeplane_idle_hold_export_t4_l16   tb_nodeplane  test step
 pe_random                           tb_pe         test step
 pe_random_long                      tb_pe         test step, second simulator
@@ -2656,7 +2643,7 @@ select_full_rate                    tb_select     test step
 select_slow_writes                  tb_select     coverage step
 select_random_long                  tb_select     regress only
 select_buffer_wait                  tb_select     coverage step
-select_writes_10pc                  tb_select     regress only
+select_writes_10pc                  tb_select     test step
 select_reset_pulse                  tb_select     test step
 top_regs                            tb_top        coverage step, second simulator
 top_reject                          tb_top        test step
