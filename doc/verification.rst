@@ -2437,7 +2437,7 @@ shortened them for CI. Each keeps the seed and the plusargs of its shorter line,
 iteration count of the longer one, as listed below.
 
 =============================  =========================  ============================================
-regression test                CI test                    length
+regression test                shorter test               length
 =============================  =========================  ============================================
 top_random_all_six             top_random_all             six jobs (+JOBS=6) instead of three
 top_random_post_six            top_random_post            six jobs (+JOBS=6) instead of five
