@@ -2696,6 +2696,7 @@ nodeplane_export_flush_t4_l16       tb_nodeplane  test step
 nodeplane_export_watchdog_t4_l16    tb_nodeplane  test step
 nodeplane_idle_hold_t8_l32          tb_nodeplane  test step
 nodeplane_idle_hold_export_t4_l16   tb_nodeplane  test step
+nodeplane_promote_west_t4_l16       tb_nodeplane  test step
 pe_random                           tb_pe         test step
 pe_random_long                      tb_pe         test step, second simulator
 pe_norm_forwarded                   tb_pe         coverage step
@@ -2807,6 +2808,9 @@ top_tile_t32_l16                    tb_top        regress only
 top_tile_edge                       tb_top        test step
 top_tile_remainder                  tb_top        regress only
 top_tile_edge_groups                tb_top        test step
+top_random_edge_groups              tb_top        test step
+top_random_edge_groups_2            tb_top        regress only
+top_random_edge_groups_hops1        tb_top        regress only
 top_hier_k2_three_levels            tb_top        regress only
 top_seeds_read                      tb_top        test step
 top_behind_tile                     tb_top        regress only
