@@ -20,15 +20,24 @@ row=$(awk -F '\t' -v id="$id" '$1 == id' "$table")
 [ -n "$row" ] || fail "no row $id in $table"
 IFS=$'\t' read -r _ _ file number old new _ <<< "$row"
 
-# One setup per module of the mutated file, or one per parameter set
+# One setup per module of the mutated file, or one per parameter set. A row
+# whose fault is equivalent only at the values that are read has SymbiYosys
+# setups of its own (rowID.sby, rowID.NAME.sby), which replace the module's.
 module=$(basename "$file" .sv)
 configs=()
-for config in dv/mutants/eqy/"$module".eqy dv/mutants/eqy/"$module".*.eqy; do
+for config in dv/mutants/eqy/row"$id".sby dv/mutants/eqy/row"$id".*.sby; do
   if [ -f "$config" ]; then
     configs+=("$config")
   fi
 done
-[ ${#configs[@]} -ne 0 ] || fail "no setup dv/mutants/eqy/$module.eqy"
+if [ ${#configs[@]} -eq 0 ]; then
+  for config in dv/mutants/eqy/"$module".eqy dv/mutants/eqy/"$module".*.eqy; do
+    if [ -f "$config" ]; then
+      configs+=("$config")
+    fi
+  done
+fi
+[ ${#configs[@]} -ne 0 ] || fail "no setup dv/mutants/eqy/$module.eqy or row$id.sby"
 
 # -----------------------------------------------------------------------------
 # Mutated copy
@@ -68,6 +77,7 @@ write_list() {
 }
 write_list "$root" > "$work/gold.f"
 write_list "$root/$work/gate" > "$work/gate.f"
+cp dv/mutants/eqy/*.sv "$work/"
 
 # -----------------------------------------------------------------------------
 # Proof
@@ -77,8 +87,16 @@ write_list "$root/$work/gate" > "$work/gate.f"
 # PROVE_JOBS partitions of a setup are proved at once, one when it is unset.
 status=0
 for config in "${configs[@]}"; do
-  name=$(basename "$config" .eqy | tr -c 'A-Za-z0-9_\n' '_')
-  if (cd "$work" && eqy ${PROVE_JOBS:+-j "$PROVE_JOBS"} -f -d "$name" "$root/$config" > "$name.log" 2>&1) \
+  name=$(basename "$config" | sed 's/\.[a-z]*$//' | tr -c 'A-Za-z0-9_\n' '_')
+  if [[ $config == *.sby ]]; then
+    if (cd "$work" && sby -f -d "$name" "$root/$config" > "$name.log" 2>&1) \
+        && grep -q 'DONE (PASS' "$work/$name.log"; then
+      echo "prove: row $id, $config proved ($(grep -o 'successful proof[^.]*' "$work/$name.log" | tail -1))"
+    else
+      echo "prove: row $id, $config not proved, see $work/$name.log"
+      status=1
+    fi
+  elif (cd "$work" && eqy ${PROVE_JOBS:+-j "$PROVE_JOBS"} -f -d "$name" "$root/$config" > "$name.log" 2>&1) \
       && [ -f "$work/$name/PASS" ]; then
     echo "prove: row $id, $config proved ($(grep -c 'Proved equivalence' "$work/$name.log") partitions)"
   else

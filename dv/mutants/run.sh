@@ -109,11 +109,12 @@ done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort -n > "$results"
 cat "$results"
 awk '{ $1 = ""; sub(/^ /, ""); count[$0]++ } END { for (s in count) printf "mutants: %d %s\n", count[s], s }' "$results"
 
-# The table keeps the last result, except in CI
+# The table keeps the last result, except in CI. A proved row keeps its status
+# unless a test kills it, because its test column may name its proof.
 if [ "$selection" != ci ]; then
   awk -F '\t' -v OFS='\t' 'NR == FNR { id = status = $0; sub(/ .*/, "", id); sub(/^[^ ]+ /, "", status)
       result[id] = status; next }
-    $1 in result && !($8 == "equivalent" && result[$1] == "survived") { $8 = result[$1] }
+    $1 in result && !($8 == "equivalent" && result[$1] != "killed") { $8 = result[$1] }
     { print }' "$results" "$table" > "$table.new"
   mv "$table.new" "$table"
 fi

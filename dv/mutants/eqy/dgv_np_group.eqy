@@ -17,8 +17,19 @@ read_slang -f gate.f --top dgv_np_group --blackboxed-module dgv_np_lanes --black
 prep -top dgv_np_group
 
 # The outer values and the border copies are left unmatched, so they are
-# proved through the lane message registers that read them
+# proved through the lane message registers that read them. The north flag and
+# the row terms of the lane message select are left unmatched too, and the
+# first row is formed from the group index inside each partition that reads
+# it, so that the select knows which group holds row 0.
 [match dgv_np_group]
+gold-nomatch north_group
+gold-nomatch u_msgmem.*in_tile*
+gold-nomatch u_msgmem.*row
+gold-nomatch u_msgmem.*odd
+gate-nomatch north_group
+gate-nomatch u_msgmem.*in_tile*
+gate-nomatch u_msgmem.*row
+gate-nomatch u_msgmem.*odd
 gold-nomatch copy_out*
 gold-nomatch outer_msg*
 gold-nomatch u_msgmem.outer_msg*
@@ -28,6 +39,9 @@ gate-nomatch u_msgmem.outer_msg*
 
 [collect *]
 join *
+
+[partition dgv_np_group]
+amend u_msgmem.first_row
 
 [strategy sat]
 use sat
