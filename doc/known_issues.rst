@@ -73,19 +73,19 @@ listed there at present, top_tile_edge_groups (the first entry below).
    * - The norm ring takes 16 register files per engine, two in each group.
      - Each group keeps the ring of its own four row pairs, two words of 128 bits for each of the 33
        diagonals, which fills two register files of 128 words but holds only 66 of them.
-   * - Three of the 16 mutant rows of the lane group and the store's core are neither killed nor proved
+   * - Two of the 16 mutant rows of the lane group and the store's core are neither killed nor proved
        equivalent, so the unit np_array does not run in CI.
-     - Rows 75, 81 and 82 of dv/mutants/mutants.tsv change values that no lane reads (copy writes in cycles
-       without a write-back beat, outer values of lane edges that carry zero, the north copy of the groups
-       other than group 0). Row 75 changes the contents of the border copy RAM at addresses that the next first pass
-       rewrites before they are read, and row 81 changes the second-pass inputs of PE edges whose results are
-       never stored or read and the belief word of beats with belief_valid low. Neither is equivalent at
-       the group's ports, so the equivalence setups of dv/mutants/eqy cannot prove them, and no test can
-       read values that the design specification leaves undefined. Row 82 was proved for five of the eight
-       groups with one setup per first row before the group took its index as a port, and the setup with
-       the index as a free input has not been run (doc/verification.rst, section 6.2). The other 13 rows are
-       killed by named tests (make mutants MUTANT=id). np_array joins dv/mutants/ci_units.list once
-       every row is killed or proved. The rows of the store's other modules (unit nodeplane) run in CI.
+     - Row 81 of dv/mutants/mutants.tsv sets the second-pass outer values of west and east lane edges that
+       leave the tile and carry zero to ones. The PE takes them into the norm of those edges, which the
+       group captures and writes to its norm ring. A later zigzag reads such a norm only for an edge whose
+       node across lies in the tile, which never holds for an edge that leaves it, but that rule rests on
+       the zigzag fields of the core's planner, so a proof of the group alone cannot show it. Row 82 sets
+       the north copy of the groups other than group 0 to ones. Its proof (make prove MUTANT=82) proved the
+       lane message select for every group index, but one partition (u_seed.value_s4) was still undecided
+       after 21 minutes. No test can kill either row, because the specification leaves these values
+       undefined. Row 75 is proved equivalent at the values that are read (make prove MUTANT=75,
+       doc/verification.rst, section 6.2), and the other 13 rows are killed by named tests (make mutants
+       MUTANT=id). np_array joins dv/mutants/ci_units.list once rows 81 and 82 are killed or proved.
    * - The port timing takes one clock latency at both corners.
      - syn/dgv_top.sdc times every port against a virtual clock whose source latency stands for the tree of
        the neighbouring unit, and gives the unit's own clock the same ideal latency before clock tree

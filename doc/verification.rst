@@ -970,7 +970,8 @@ changed part-select bound or cast width fails the width check.
 
 make mutants [MUTANT=id] runs rows and records their results, and make prove MUTANT=id (dv/mutants/prove.sh,
 an equivalence proof by eqy with one setup per module or parameter set in dv/mutants/eqy) marks a survivor
-equivalent. PROVE_JOBS=N lets the proof run N partitions at once. Where a later test of the unit kills a
+equivalent. A row that is equivalent only at the values that are read has SymbiYosys setups of its own
+(rowID.sby and rowID.NAME.sby), which replace the module's, and its test column names them. PROVE_JOBS=N lets the proof run N partitions at once. Where a later test of the unit kills a
 survivor of its drawn test, a comment line of the table names that test, and the row runs it. A build error
 or a wall-clock time-out is never a kill, but the testbench's cycle watchdog is. A unit's rows join CI
 (dv/mutants/ci_units.list) once every one of them that builds is killed or proved equivalent, and make
@@ -994,7 +995,7 @@ nodeplane  dgv_np_*                                    4     3       0       1  
 pe         dgv_pe                                      10    8       0       0       0         2      yes
 select     dgv_select*                                 20    13      1       0       0         6      yes
 boundary   dgv_boundary*                               5     4       0       0       0         1      yes
-np_array   dgv_np_group, dgv_np_core                   16    13      0       0       3         0      no
+np_array   dgv_np_group, dgv_np_core                   16    13      1       0       2         0      no
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 
 Rows 32 and 33 change the launch gate and the normalization capture of the north and south exports of the
@@ -1044,31 +1045,34 @@ which leaves group 0 without it as before. The rows were mended again when the s
 delay lines came from shared modules (dgv_np_stage_line, dgv_np_delay). Row 84 cleared the belief round-trip
 line outside reset, and that reset moved into dgv_np_delay, so the row now names the core's own reset line,
 that of the groups' idle register. The table below gives the result of each row with make mutants
-MUTANT=id, the test that ran and the CPU time of its build and test in the runner's summary. Rows 76 to 80 and 84 to 90 were run after the shared modules came in. Rows 75, 81 and 82
-were last run on the RTL with the index port before them, and row 83 on the RTL before the index port.
+MUTANT=id, the test that ran and the CPU time of its build and test in the runner's summary, and for row 75
+the processor time of make prove MUTANT=75. The 13 killed rows were run again on this tree, one at a time
+with MUTANT_JOBS=2 make mutants MUTANT=id under taskset -c 2-7 at a load average of about 20 to 27, and each
+was killed. Together they took 1,622 s of processor time (user and system time of the 13 make runs), 1,596 s
+of it in builds. Rows 81 and 82 were last run on the RTL with the index port before the shared modules.
 
 ===  ====================================================  ========  ================================  ======
 row  fault                                                 result    test                              CPU, s
 ===  ====================================================  ========  ================================  ======
-75   copy written in every cycle without a second-pass     survived  nodeplane_export_t8_l64           154
+75   copy written in every cycle without a second-pass     proved    row75.sby and row75.pe.sby        101
      write-back beat
-76   lane edges marked zero when they leave the tile or    killed    nodeplane_export_t8_l64           105
+76   lane edges marked zero when they leave the tile or    killed    nodeplane_export_t8_l64           228
      when their side carries zero
-77   lane edges decoded for row first_row − r              killed    nodeplane_export_t8_l64           110
-78   zigzag start seen on every valid beat                 killed    nodeplane_export_t8_l64           149
-79   north copy in group 7 instead of group 0              killed    nodeplane_export_t8_l64           357
-80   copy read enable cleared outside reset                killed    nodeplane_export_t8_l64           64
+77   lane edges decoded for row first_row − r              killed    nodeplane_export_t8_l64           70
+78   zigzag start seen on every valid beat                 killed    nodeplane_export_t8_l64           89
+79   north copy in group 7 instead of group 0              killed    nodeplane_export_t8_l64           227
+80   copy read enable cleared outside reset                killed    nodeplane_export_t8_l64           88
 81   outer values of edges marked zero set to ones         survived  nodeplane_export_t8_l64           86
 82   north copy of the groups but group 0 set to ones      survived  nodeplane_export_done_t4_l16      335
-83   belief fields taken in every cycle but the one a      killed    engine_t32_l16_hops16             50
+83   belief fields taken in every cycle but the one a      killed    engine_t32_l16_hops16             258
      round trip after a first beat
-84   groups' idle register held set outside reset          killed    engine_edge                       854
-85   export records counted on zero sides                  killed    nodeplane_export_watchdog_t4_l16  357
-86   merge subtracts the current export beats              killed    nodeplane_export_watchdog_t4_l16  43
-87   export counters cleared only by a reset in a flush    killed    nodeplane_export_watchdog_t4_l16  49
-88   groups idle when any group is idle                    killed    nodeplane_idle_hold_t8_l32        40
-89   north and south records counted by rows               killed    nodeplane_export_watchdog_t4_l16  41
-90   merge only when a start and a promotion meet          killed    nodeplane_export_t8_l64           44
+84   groups' idle register held set outside reset          killed    engine_edge                       292
+85   export records counted on zero sides                  killed    nodeplane_export_watchdog_t4_l16  236
+86   merge subtracts the current export beats              killed    nodeplane_export_watchdog_t4_l16  26
+87   export counters cleared only by a reset in a flush    killed    nodeplane_export_watchdog_t4_l16  29
+88   groups idle when any group is idle                    killed    nodeplane_idle_hold_t8_l32        26
+89   north and south records counted by rows               killed    nodeplane_export_watchdog_t4_l16  28
+90   merge only when a start and a promotion meet          killed    nodeplane_export_t8_l64           25
 ===  ====================================================  ========  ================================  ======
 
 Rows 85 to 87 and 89 stall the export order, so no tile ends. With the default watchdog of 4,000,000 cycles
@@ -1082,24 +1086,80 @@ zigzag's fields arrive while beliefs are still returning, which needs a round tr
 At 16 register hops and L = 16 a_belief_info_held of dgv_np_array_checker catches it. The copies of rows 79
 and 85 compile most of the testbench's generated code again, which takes 357 s and 352 s of their CPU time.
 
-Rows 75, 81 and 82 change values that no lane reads. In row 75 the copy of the border edges is also written
-in cycles without a write-back beat, at the address of the last beat. The first pass of every zigzag writes
-each disparity before its second pass reads it, so no read returns such a value, but the copy RAM holds
-other contents, so the row is not equivalent at the group's ports. In row 81 the outer values of lane edges
-that leave the tile and carry zero are ones in the second pass. The PE takes them into the second-pass
-recursion of those edges, whose results are never stored or read (design specification, section 2.3), and
-into the belief word of second-pass beats, for which belief_valid is low. The row is therefore equivalent
-only at selection, and no setup of dv/mutants/eqy can prove it. In row 82 the north copy of every group but
-group 0 reads ones, where no lane of those groups has a north edge outside the tile.
+Rows 75, 81 and 82 change values that no lane reads. Row 82 sets the north copy of every group but group 0
+to ones. The lane message select takes the north copy only for the north edge of row 0 of the tile, which
+lies in group 0, so the row is expected to be equivalent at the group's ports. dv/mutants/eqy/dgv_np_group.eqy
+checks it with the group index as a free input, so one proof covers every group of the array. The PEs and the register
+file macros are black boxes, whose ports are matched. No part that takes the first row is boxed, and the
+first row, the north flag and the row terms of the select are left unmatched, so that the select's
+partition forms the first row from the index and knows which group holds row 0. With the cost, norm,
+record and seed parts boxed, the first row was an input of those boxes, and the select's partition took it
+and the index as unrelated inputs and was not proved. In the run of make prove MUTANT=82 (PROVE_JOBS=3)
+with the setup as it stands, 1,128 partitions were proved, the select's partition (u_msgmem.lane_next)
+among them, and the partition of the seed distances (u_seed.value_s4) was still in its induction step after
+21 minutes, when the run was left. Row 82 therefore stays survived, and it is not proved.
 
-The setup dv/mutants/eqy/dgv_np_group.eqy proves the group with its index as a free input, so one proof
-covers every group of the array. The lanes, norms, cost, record and seed parts and the register file macros
-are black boxes, whose ports are matched. Before the index port, one setup per first row proved row 82 for
-the first rows 0, 16, 24 and 32 in about 4.5 min each (make prove MUTANT=82 PROVE_JOBS=2, stopped for the
-change) and for row 8 in 191 s of processor time. The setup with the free index has not been run yet, so the
-row is not marked equivalent.
+Row 75 also writes both border copies in every cycle whose write-back beat has valid and second low, at the
+address that the beat holds. Such a word is rewritten by the next first pass before any read whose value a
+PE uses, but the copy RAMs hold other contents, so the row is equivalent only at the values that are read.
+Two SymbiYosys setups of its own (dv/mutants/eqy/row75.sby and row75.pe.sby, which make prove MUTANT=75 runs
+in place of the module's setup) prove that by k-induction.
 
-The unit np_array stays out of dv/mutants/ci_units.list while rows 75 and 81 are neither killed nor proved,
+* row75.sby (dgv_np_group_copy_proof.sv) holds the original group with its PEs, message banks, norm, cost,
+  record and seed parts and macros as black boxes with free outputs. For one copy address, chosen freely and
+  held, it tracks whether the mutant's word differs from the original's, which holds from an extra write
+  until the next write-back of a first-pass beat at that address. It asserts that a differing word is read
+  only for a bypass beat, one of the first PeBypassBeats beats of a second pass as the lanes' own decode
+  marks it (port_beat.bypass of dgv_np_lanes), and that every second-pass beat at stage 4 takes the word of
+  its own read. The setup restates the row's write enable. Helper assertions tie the group's beat stages,
+  its write-back line and the lanes' beat counters to a copy of the port stream.
+* row75.pe.sby (dgv_pe_bypass_proof.sv) compares two PEs that start in the same state and take the same
+  inputs, except for messages that differ on second-pass beats that reach stage 1 as bypass beats or with
+  valid low. It proves that the recursion, threshold, bypass copies, sums, norm inputs and parameters stay
+  equal, that the output messages of valid beats are equal, and that the belief is equal for valid
+  first-pass beats. The norm products are cut, because they are loaded from the sums and the reciprocal
+  alone.
+
+Together they show that the group's messages of valid beats, its norms and its beliefs with belief_valid
+high equal those of the original. Every reader of the messages in the group and the core (bank and copy
+writes, the record and export captures) takes them with a valid write-back beat. Values of beats with valid
+low are not compared. They can differ after a reset that stops a zigzag in its first bypass beats, until
+the next zigzag.
+
+The setups and what each assumes are listed below. Each assumption is written in its setup with the rule of
+the specification that it rests on. The run times are those of make prove MUTANT=75 on the shared
+eight-core machine at a load average of about 27, in seconds of wall-clock and processor time. It took
+414 s and 101 s of processor time in all.
+
+==================  ==========================================  ===================================  ==========  =============
+proof               assumes                                     compares                             depth       wall, CPU s
+==================  ==========================================  ===================================  ==========  =============
+dgv_np_group.eqy    every input free, the group index           every matched signal of the group,   not         over 1,300
+(row 82)            included                                    its ports among them, by partition   decided     wall
+                                                                                                     (induction,
+                                                                                                     5 steps)
+row75.sby           a trace that starts in reset, valid low     copy words at one free address,      unbounded   14, 2
+                    in reset, valid beats in whole zigzags      original against row 75, where a     (k-
+                    (L first-pass beats over every d, then      lane reads them                      induction,
+                    L second-pass beats back at once, last                                           12 steps)
+                    on the final beat), L from 16 to 128 and
+                    set per zigzag, other fields free
+row75.pe.sby        both PEs in the same state at the start,    PE state, messages of valid beats,   unbounded   395, 98
+                    messages that differ only on bypass or      beliefs of valid first-pass beats    (k-
+                    invalid second-pass beats                                                        induction,
+                                                                                                     2 steps)
+==================  ==========================================  ===================================  ==========  =============
+
+Row 81 remains open. In the second pass it sets the outer values of west and east lane edges that leave the
+tile and carry zero to ones. The PE takes them into the second-pass recursion, sum and norm of those edges
+and into the belief of second-pass beats, for which belief_valid is low. The bank write masks leave those
+edges' messages out, but their norms are captured and written to the norm ring with the others. A later
+zigzag reads a captured or ring norm only for a lane edge whose node across lies in the tile, which never
+holds for an edge that leaves it. That rule rests on the zigzag fields that the core's planner sends
+(col_ok, east_in, west_in), so a proof of the group alone cannot show it, and no setup for it has been
+written. No test can kill the row, because the specification leaves these values undefined (section 2.3).
+
+The unit np_array stays out of dv/mutants/ci_units.list while rows 81 and 82 are neither killed nor proved,
 and doc/known_issues.rst lists them.
 
 make mutants-ci MUTANT_JOBS=3 killed all 37 rows of the eight units in CI in 801 s on a shared eight-core

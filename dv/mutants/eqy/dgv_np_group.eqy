@@ -4,44 +4,43 @@
 
 # gold.f and gate.f are written by prove.sh into the folder it runs in. The
 # group index is a free input, so the proof covers every group of the array.
-# The lanes, norms, cost, record and seed parts and the register file macros
-# are read as black boxes, so their ports are matched and the proof covers the
-# group's own logic and its message memory. The RAM wrappers are not boxed,
-# because a box takes the widths of the default parameters.
+# The PEs and the register file macros are read as black boxes, so their ports
+# are matched. No part that takes the first row is boxed, so that the first
+# row is formed from the index inside every partition that reads it. The RAM
+# wrappers are not boxed, because a box takes the widths of the default
+# parameters.
 [gold]
-read_slang -f gold.f --top dgv_np_group --blackboxed-module dgv_np_lanes --blackboxed-module dgv_np_norm --blackboxed-module dgv_np_group_cost --blackboxed-module dgv_np_group_records --blackboxed-module dgv_np_group_seed --blackboxed-module fakeregfile_128x64
+read_slang -f gold.f --top dgv_np_group --blackboxed-module dgv_pe --blackboxed-module fakeregfile_128x64
 prep -top dgv_np_group
 
 [gate]
-read_slang -f gate.f --top dgv_np_group --blackboxed-module dgv_np_lanes --blackboxed-module dgv_np_norm --blackboxed-module dgv_np_group_cost --blackboxed-module dgv_np_group_records --blackboxed-module dgv_np_group_seed --blackboxed-module fakeregfile_128x64
+read_slang -f gate.f --top dgv_np_group --blackboxed-module dgv_pe --blackboxed-module fakeregfile_128x64
 prep -top dgv_np_group
 
 # The outer values and the border copies are left unmatched, so they are
-# proved through the lane message registers that read them. The north flag and
-# the row terms of the lane message select are left unmatched too, and the
-# first row is formed from the group index inside each partition that reads
-# it, so that the select knows which group holds row 0.
+# proved through the lane message registers that read them. The first row, the
+# north flag and the row terms of the lane message select are left unmatched
+# too, so that the select's partition knows which group holds row 0.
 [match dgv_np_group]
+gold-nomatch *first_row
 gold-nomatch north_group
 gold-nomatch u_msgmem.*in_tile*
 gold-nomatch u_msgmem.*row
 gold-nomatch u_msgmem.*odd
+gold-nomatch copy_out*
+gold-nomatch outer_msg*
+gold-nomatch u_msgmem.outer_msg*
+gate-nomatch *first_row
 gate-nomatch north_group
 gate-nomatch u_msgmem.*in_tile*
 gate-nomatch u_msgmem.*row
 gate-nomatch u_msgmem.*odd
-gold-nomatch copy_out*
-gold-nomatch outer_msg*
-gold-nomatch u_msgmem.outer_msg*
 gate-nomatch copy_out*
 gate-nomatch outer_msg*
 gate-nomatch u_msgmem.outer_msg*
 
 [collect *]
 join *
-
-[partition dgv_np_group]
-amend u_msgmem.first_row
 
 [strategy sat]
 use sat
