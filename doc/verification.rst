@@ -1134,7 +1134,7 @@ eight-core machine at a load average of about 27, in seconds of wall-clock and p
 ==================  ==========================================  ===================================  ==========  =============
 proof               assumes                                     compares                             depth       wall, CPU s
 ==================  ==========================================  ===================================  ==========  =============
-dgv_np_group.eqy    every input free, the group index           every matched signal of the group,   not         over 1,300
+dgv_np_group.eqy    every input free, the group index           every matched signal of the group,   not         over 2,300
 (row 82)            included                                    its ports among them, by partition   decided     wall
                                                                                                      (induction,
                                                                                                      5 steps)
