@@ -1136,7 +1136,7 @@ proof               assumes                                     compares        
 ==================  ==========================================  ===================================  ==========  =============
 dgv_np_group.eqy    every input free, the group index           every matched signal of the group,   not         over 2,300
 (row 82)            included                                    its ports among them, by partition   decided     wall
-                                                                                                     (induction,
+                                                                                                     (induction
                                                                                                      5 steps)
 row75.sby           a trace that starts in reset, valid low     copy words at one free address,      unbounded   14, 2
                     in reset, valid beats in whole zigzags      original against row 75, where a     (k-
