@@ -137,13 +137,9 @@ export PRE_DETAIL_ROUTE_TCL = $(PROJECT_ROOT)/syn/macro_pin_keepout.tcl
 export MAX_ROUTING_LAYER    = M7
 endif
 
-# Its ports keep the common clock latency of 150 ps. Its tree reached its
-# registers at 172 to 446 ps at WC and 114 to 263 ps at BC, but with a port
-# latency of 300 or 450 ps its outputs missed hold at BC after routing
-# by up to 7 and 15 ps.
-
-# At 150 ps its least hold slack was 9 ps at BC, at register-file write
-# pins, whose clocks the tree reaches first, so hold repair aims 20 ps higher
+# With the port latency of syn/dgv_top.sdc its least hold slack was 9 ps at
+# BC, at register-file write pins, whose clocks the tree reaches first, so
+# hold repair aims 20 ps higher
 ifeq ($(DESIGN_NAME),dgv_np_group)
 export HOLD_SLACK_MARGIN    = 20
 endif
@@ -200,15 +196,10 @@ export MAX_ROUTING_LAYER    = M7
 export PRE_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/upper_layer_rc.tcl
 endif
 
-# The tree balances the core's registers against the group's own tree of
-# 446 to 504 ps at WC. It reached them at up to 698 ps at 16 rows, and at 470
-# to 976 ps at 64 rows, but at about 460 ps at BC. One port latency of 600 ps
-# splits the hold that the ports make up between the inputs at WC and the
-# outputs at BC. Repair met hold with 60 ps in hand before routing, and the
-# routed wires then took up to 93 ps of it at the outputs at BC, so repair
-# keeps 100 ps in hand.
+# With the port latency of syn/dgv_top.sdc, repair met hold with 60 ps in
+# hand before routing, and the routed wires then took up to 93 ps of it at
+# the outputs at BC, so repair keeps 100 ps in hand
 ifneq ($(filter dgv_np_array_flat dgv_np_array16_flat,$(DESIGN_NAME)),)
-export PORT_CLOCK_LATENCY   = 600
 export HOLD_SLACK_MARGIN    = 100
 endif
 
