@@ -196,9 +196,9 @@ export MAX_ROUTING_LAYER    = M7
 export PRE_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/upper_layer_rc.tcl
 endif
 
-# With the port latency of syn/dgv_top.sdc, repair met hold with 60 ps in
-# hand before routing, and the routed wires then took up to 93 ps of it at
-# the outputs at BC, so repair keeps 100 ps in hand
+# With one port latency of 600 ps, repair met hold with 60 ps in hand before
+# routing, and the routed wires then took up to 93 ps of it at the outputs at
+# BC, so repair keeps 100 ps in hand
 ifneq ($(filter dgv_np_array_flat dgv_np_array16_flat,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN    = 100
 endif

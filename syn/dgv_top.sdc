@@ -12,32 +12,42 @@ set output_delay_min   50
 set port_clock_latency 150
 
 # -----------------------------------------------------------------------------
-# Port latency per unit
+# Port reference per unit
 # -----------------------------------------------------------------------------
 
-# Both corners read this one file, so the port latency of a unit is a single
-# value between the insertion delay of its neighbours' trees at WC and at BC.
-# Below it the inputs fall short of hold at WC, above it the outputs fall
-# short of hold at BC, and hold repair makes up the rest.
+# Ports are timed against a virtual clock that reaches the registers of the
+# neighbouring unit at the insertion delay of its tree, which in a balanced
+# design matches the tree of this unit. Its one latency holds at both
+# corners, although every tree is shorter at BC. Where the two corners
+# differ by far, the ports are timed instead against the clock at a register
+# of the unit, which follows the corner.
 #
-# The lane group keeps the default. Its tree reaches its registers at 172 to
-# 446 ps at WC and 114 to 263 ps at BC, but with 300 and 450 ps its routed
-# outputs missed hold at BC by up to 7 and 15 ps.
+# The tree of the store unit balances its core against the tree inside each
+# lane group, and reaches the registers of the core at 885 to 935 ps at WC
+# and 510 to 555 ps at BC (make pnr UNIT=dgv_np_array_flat). Against one
+# latency of 600 ps every input took up to 400 ps of hold buffers at WC, and
+# these buffers made the setup misses of the port paths. Any register of the
+# core's sequencer stands for all, and the first is taken.
 #
-# The tree of the store unit balances the core's registers against the tree
-# inside each lane group, 446 to 504 ps at WC. It reached them at up to
-# 698 ps at 16 rows and at 470 to 976 ps at 64 rows, but at about 460 ps at
-# BC, and 600 ps lies between the two.
-set unit_port_latency {
-  dgv_np_array_flat    600
-  dgv_np_array16_flat  600
+# The lane group keeps the virtual clock at the default latency. Its tree
+# reaches its registers at 172 to 446 ps at WC and 114 to 263 ps at BC, but
+# with 300 and 450 ps its routed outputs missed hold at BC by up to 7 and
+# 15 ps.
+set unit_reference {
+  dgv_np_array_flat    u_np_array.u_core.u_seq.*/CLK
+  dgv_np_array16_flat  u_np_array.u_core.u_seq.*/CLK
 }
 
-# Layout names its unit and synthesis takes the default. Before the clock
-# tree clk carries the same latency as the ports, so the value does not
-# change the port timing of synthesis.
-if {[info exists ::env(DESIGN_NAME)] && [dict exists $unit_port_latency $::env(DESIGN_NAME)]} {
-  set port_clock_latency [dict get $unit_port_latency $::env(DESIGN_NAME)]
+# Only layout names its unit, so synthesis times every unit against the
+# virtual clock
+set reference_pin {}
+if {[info exists ::env(DESIGN_NAME)] && [dict exists $unit_reference $::env(DESIGN_NAME)]} {
+  set reference_pattern [dict get $unit_reference $::env(DESIGN_NAME)]
+  set reference_pins    [get_pins -quiet -hierarchical $reference_pattern]
+  if {[llength $reference_pins] == 0} {
+    error "no reference register $reference_pattern in $::env(DESIGN_NAME)"
+  }
+  set reference_pin [lindex $reference_pins 0]
 }
 
 # -----------------------------------------------------------------------------
@@ -46,16 +56,16 @@ if {[info exists ::env(DESIGN_NAME)] && [dict exists $unit_port_latency $::env(D
 
 create_clock -name clk -period $clock_period [get_ports $clock_port]
 
-# Ports are timed against a virtual clock that reaches the registers of the
-# neighbouring unit at the insertion delay of its tree, which in a balanced
-# design matches the tree of this unit. A source latency is used because the
-# flow drops the ideal latency of every clock once clocks are propagated.
-create_clock -name port_clk -period $clock_period
-set_clock_latency -source $port_clock_latency [get_clocks port_clk]
-
-# The same latency as an ideal network latency on clk keeps registers and
-# ports aligned before clock tree synthesis, and the real tree replaces it
-set_clock_latency $port_clock_latency [get_clocks clk]
+# A source latency is used because the flow drops the ideal latency of every
+# clock once clocks are propagated. The same latency as an ideal network
+# latency on clk keeps registers and ports aligned before clock tree
+# synthesis, and the real tree replaces it. An ideal clock reaches a
+# reference register at no latency, so there clk takes none.
+if {$reference_pin eq ""} {
+  create_clock -name port_clk -period $clock_period
+  set_clock_latency -source $port_clock_latency [get_clocks port_clk]
+  set_clock_latency $port_clock_latency [get_clocks clk]
+}
 
 # -----------------------------------------------------------------------------
 # Ports
@@ -63,7 +73,13 @@ set_clock_latency $port_clock_latency [get_clocks clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports $clock_port]]
 
-set_input_delay  -max $input_delay_max  -clock port_clk $data_inputs
-set_input_delay  -min $input_delay_min  -clock port_clk $data_inputs
-set_output_delay -max $output_delay_max -clock port_clk [all_outputs]
-set_output_delay -min $output_delay_min -clock port_clk [all_outputs]
+if {$reference_pin eq ""} {
+  set port_reference [list -clock port_clk]
+} else {
+  set port_reference [list -clock clk -reference_pin $reference_pin]
+}
+
+set_input_delay  -max $input_delay_max  {*}$port_reference $data_inputs
+set_input_delay  -min $input_delay_min  {*}$port_reference $data_inputs
+set_output_delay -max $output_delay_max {*}$port_reference [all_outputs]
+set_output_delay -min $output_delay_min {*}$port_reference [all_outputs]
