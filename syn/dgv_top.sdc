@@ -34,8 +34,8 @@ set port_clock_latency 150
 # with 300 and 450 ps its routed outputs missed hold at BC by up to 7 and
 # 15 ps.
 set unit_reference {
-  dgv_np_array_flat    u_np_array.u_core.u_seq.*/CLK
-  dgv_np_array16_flat  u_np_array.u_core.u_seq.*/CLK
+  dgv_np_array_flat    *u_core.u_seq.*/CLK
+  dgv_np_array16_flat  *u_core.u_seq.*/CLK
 }
 
 # Only layout names its unit, so synthesis times every unit against the
