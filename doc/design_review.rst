@@ -156,10 +156,10 @@ severity, the fix, and the test or run that covers it.
        a column of two groups with the core are laid out before the full column.
      - make pnr UNIT=dgv_np_group: one group of 1,303 signal pins with its eight dgv_pe layouts and 58
        register files on a die of 206 by 458.6 µm routes with no DRC violation and no unrouted net, with
-       setup slack of +455 ps at WC and +1,252 ps at BC and hold slack of +47 ps and +20 ps, and make
-       equiv UNIT=dgv_np_group passes; the two-group column (make pnr UNIT=dgv_np_array16_flat) routes with
-       no DRC violation and no unrouted net, misses setup at WC only at the groups' rst_n pins (Known
-       Issues, section 1), and make equiv UNIT=dgv_np_array16_flat passes;
+       setup slack of +491 ps at WC and +1,300 ps at BC and hold slack of +40 ps and +22 ps, and make
+       equiv UNIT=dgv_np_group passes; the two-group column and the full unit (make pnr
+       UNIT=dgv_np_array16_flat and UNIT=dgv_np_array_flat) route with no DRC violation, no unrouted net
+       and no negative slack at WC and BC, and make equiv passes for both;
        engine_tile_seeded, engine_seeded_hier, top_hier_k2, top_half_res_hier and top_hier_max_cost,
        bit-exact
    * - S1

@@ -28,44 +28,6 @@ listed there at present, top_tile_edge_groups (the first entry below).
        an assumption of the checker that they break. The cause has not been found, so a data fault in
        tiles whose last row is in the last lane group cannot be ruled out. Every other test of the store,
        the engine and the top level passes on this RTL.
-   * - The node-plane store and message array miss setup at WC at the reset pins of the lane groups, as a
-       column of two groups and at 64 rows.
-     - The unit places the layout of the lane group (make pnr UNIT=dgv_np_group, which routes clean and
-       which make equiv proves equal to its RTL) as a hard block beside a strip that holds the core. Two
-       groups stand in one column with the ports on the west edge (dgv_np_array16_flat, 365 by 960 µm).
-       Eight groups fold into two half-columns of four on either side of the strip, with the ports as M7
-       pins over the middle of the strip (dgv_np_array_flat, 634 by 1,895 µm). Both route with no DRC
-       violation and no unrouted net (make pnr UNIT=dgv_np_array16_flat and UNIT=dgv_np_array_flat), and
-       make equiv passes for both. Both were laid out again on the final RTL of this release, after the
-       shared stage and delay modules, and proved equal to it (make equiv UNIT=dgv_np_array16_flat and
-       UNIT=dgv_np_array_flat). There the two-group column misses setup at WC by 206 ps (total −2,125 ps,
-       at the groups' rst_n pins) and meets hold with +58 ps at WC and +26 ps at BC, and the full unit,
-       the best figure, misses setup at WC by 78 ps (total −2,270 ps, worst from the input horiz_side to
-       the horizontal import's column count in the core, whose clock tree reaches it at about 870 ps) and
-       meets hold with +33 ps at WC and +4 ps at BC. The figures that follow are those of the first
-       layouts, on the RTL before the shared modules. In all of these layouts rst_n ran unregistered from the unit's port to every group. It arrived
-       1,100 ps after the clock edge (port latency 600 ps and input delay 500 ps), and the group's timing
-       model asked for it 1,200 to 1,400 ps before the group's clock edge for its own reset fan-out, which
-       left the unit about 220 ps for its wires. At 16 rows the rst_n pins of the two groups miss setup
-       at WC by 211 and 207 ps, two outputs miss hold at BC by up to 13 ps against the single port latency,
-       and every other path meets. At 64 rows the rst_n pins of groups 0, 7 and 3 miss by
-       79, 52 and 21 ps, two groups of registers in the core (the horizontal import's written counts and
-       the cost write word) miss by up to 56 ps, and eight outputs of the update count miss hold at BC by
-       up to 20 ps, where hold repair reached its limit of buffers. Every chain input of every group meets
-       setup with 650 ps or more at ChainHops = 2, and the one-cycle paths between abutting groups meet
-       setup with 266 ps and hold with 216 ps. The reset now reaches each group through a chain of
-       ChainHops registers of its own, like every chain stream, so the groups' rst_n pins are timed from a
-       register at the group's edge (specification, section 4.8.1). The core no longer subtracts the import ring's
-       counts after horiz_side picks a side, and the cost write word has no enable from the port's handshake
-       (specification, section 4.8.1), which were the paths that missed setup in the core. Neither unit has
-       been laid out again on that RTL, and the unit's ports still need a latency that suits both corners. A trial layout of
-       the group made before it took its index as a port asked for rst_n 732 ps before its clock, and the
-       folded unit built from it met setup with 146 ps to spare and missed hold at BC by 33 ps. The first
-       layout at 64 rows, with eight groups in a single column 3.7 mm tall and the ports on its west edge,
-       was stopped after clock tree synthesis, where rst_n missed setup by 805 ps at the farthest group and
-       the clock tree reached its sinks at 1,047 to 1,504 ps. The store and array organized by function,
-       which the lane groups replace, did not route in the release before (at 16 rows detailed routing
-       ended with 8,527 violations, and at 64 rows setup missed by 3,762 ps after clock tree synthesis).
    * - The export stream holds 1,792 data flops at ChainHops = 2, 1,536 more than with a one-cycle read.
      - A drain word comes back 2 · ChainHops + 3 cycles after its grant, so the output buffer of the export
        stream holds 2 · ChainHops + 4 beats of 128 bits, and the north and south words, which are read in
@@ -90,22 +52,24 @@ listed there at present, top_tile_edge_groups (the first entry below).
        the index as a free input has not been run (doc/verification.rst, section 6.2). The other 13 rows are
        killed by named tests (make mutants MUTANT=id). np_array joins dv/mutants/ci_units.list once
        every row is killed or proved. The rows of the store's other modules (unit nodeplane) run in CI.
-   * - The port timing takes one clock latency at both corners.
-     - syn/dgv_top.sdc times every port against a virtual clock whose source latency stands for the tree of
-       the neighbouring unit, and gives the unit's own clock the same ideal latency before clock tree
-       synthesis. It is 150 ps by default, 440 ps for the store, 470 ps for the array and 450 ps for the two
-       as one unit (syn/config.mk). The lane group keeps 150 ps, although its tree reaches its registers
-       after 172 to 446 ps at WC, because with 300 and 450 ps set in syn/config.mk its outputs missed hold
-       at BC after routing by up to 7 and 15 ps (the flow of make pnr UNIT=dgv_np_group, run on the
-       group's RTL before its index port). A tree is shorter at BC than at WC, so outputs of a large unit
-       can miss hold at BC before repair. At 16 rows the store and array had 578 hold misses after clock tree
-       synthesis (worst −119 ps, at the done output), which repair closed with 3,860 buffers, where the store
-       alone had shown 21,286 (worst −714 ps) against an ideal clock.
+   * - Every unit but the store times its ports against one clock latency at both corners.
+     - syn/dgv_top.sdc times the ports against a virtual clock whose source latency of 150 ps stands for the
+       tree of the neighbouring unit, at WC and at BC alike, although every tree is shorter at BC. The lane
+       group keeps it, although its tree reaches its registers after 172 to 446 ps at WC and 114 to 263 ps
+       at BC, because with 300 and 450 ps its outputs missed hold at BC after routing by up to 7 and 15 ps
+       (make pnr UNIT=dgv_np_group, on the group's RTL before its index port). The store unit times its
+       ports against the clock at a register of its core's sequencer instead, which follows the corner.
+       Its tree reaches the core's registers at 885 to 935 ps at WC and 510 to 555 ps at BC, and against
+       one latency of 600 ps at both corners every input took up to 400 ps of hold buffers at WC, on which
+       the port paths then missed setup (−22 ps on the RTL of this release before the reset registers,
+       against +108 ps with the reference, make pnr UNIT=dgv_np_array_flat). The store unit's hold repair
+       keeps 100 ps in hand, which was set for the single latency, and it inserts about 60,000 hold buffers
+       at 64 rows and reaches its limit of buffers after clock tree synthesis. A smaller margin has not been
+       tried.
    * - The engines and dgv_top have not been laid out whole.
      - The engine's own logic is the engine control (dgv_engine_ctrl), which routes clean as a unit (make pnr
        UNIT=dgv_engine_ctrl_flat), and dgv_engine and dgv_top hold no logic of their own. Their layouts would
-       be floorplans of their units as hard blocks, and neither can be built while the store and the message
-       array do not route.
+       be floorplans of their units as hard blocks, and have not been built, although every unit now routes.
    * - Hold slack at the fast corner is 12 to 34 ps in the routed units.
      - make pnr-table. No unit misses, but the margin is thin. The port timing of syn/dgv_top.sdc gives the
        neighbouring unit's clock a latency of 150 ps, while the trees of the deeper units reach their

@@ -2020,6 +2020,56 @@ The memory of the 1280x800 job was read from the process list while it ran. make
 gate-reset read the netlist of make synth, so a change of the RTL needs all three, about 18 minutes in all
 at this load.
 
+The layout runs of the store unit below were made on 2026-12-22 on four of the eight cores of the shared
+machine (NUM_CORES=2), at a load average of about 25, and two runs at most at a time. Each make pnr run
+includes the synthesis of its unit. The RTL is named by its commit on the store branch: a4f8674 is this
+release's RTL, and 03489b4 registers the reset at the edge of each lane group. The PE and the lane group
+are the same on both. The first three runs of the store unit time its ports against one latency of 600 ps,
+and the others against the clock at a register of its core (syn/dgv_top.sdc).
+
+==========================================  =======  ==============================  ===========  =======  ==========
+run                                         RTL      result                          wall         CPU, s   memory, GB
+==========================================  =======  ==============================  ===========  =======  ==========
+make pnr UNIT=dgv_pe                        a4f8674  met, +635 ps setup at WC,       1 min 16 s   89       0.4
+                                                     +21 ps hold at BC
+make pnr-abstract TOP=dgv_pe                a4f8674  written                         9 s          9        0.2
+make pnr UNIT=dgv_np_group                  a4f8674  met, +491 ps setup at WC,       7 min 30 s   355      2.2
+                                                     +22 ps hold at BC
+make equiv UNIT=dgv_np_group                a4f8674  passed                          1 min 10 s   46       0.5
+make pnr UNIT=dgv_np_array_flat             a4f8674  missed, −22 ps setup at WC,     14 min 33 s  599      3.4
+                                                     +12 ps hold at BC
+make pnr UNIT=dgv_np_array_flat             a4f8674  met, +108 ps setup at WC,       13 min 32 s  570      3.4
+                                                     +34 ps hold at BC
+make pnr UNIT=dgv_np_array16_flat           a4f8674  met, +290 ps setup at WC,       7 min 0 s    311      2.0
+                                                     +41 ps hold at BC
+make pnr UNIT=dgv_np_group                  03489b4  met, as on a4f8674              8 min 47 s   351      2.2
+make pnr-abstract TOP=dgv_np_group          03489b4  written                         26 s         22       0.9
+make equiv UNIT=dgv_np_group                03489b4  passed                          1 min 8 s    46       0.5
+make pnr UNIT=dgv_np_array16_flat           03489b4  met, +445 ps setup at WC,       8 min 42 s   298      2.0
+                                                     +37 ps hold at BC
+make equiv UNIT=dgv_np_array16_flat         03489b4  passed                          1 min 28 s   51       0.4
+make pnr UNIT=dgv_np_array_flat             03489b4  met, +278 ps setup at WC,       14 min 58 s  598      3.3
+                                                     +33 ps hold at BC
+make equiv UNIT=dgv_np_array_flat           03489b4  passed                          2 min 24 s   87       0.6
+==========================================  =======  ==============================  ===========  =======  ==========
+
+Every layout above routes with no DRC violation and no unrouted net. The miss of the first run at 64 rows
+runs from the input desc[1021] to the sequencer's ring_base[5] through about 25 hold buffers, which the
+single port latency called for at WC. The time of each stage of the runs on 03489b4 and of the PE, wall and
+processor time, is given below. Synthesis took 1 to 14 s of each run, and the flow's own steps between
+the stages take the rest.
+
+===========================  ==============  ==============  ====================  ==================
+stage                        dgv_pe          dgv_np_group    dgv_np_array16_flat   dgv_np_array_flat
+===========================  ==============  ==============  ====================  ==================
+floorplan and supply grid    2 s, 2 s        12 s, 7 s       11 s, 7 s             18 s, 12 s
+placement                    6 s, 9 s        70 s, 51 s      65 s, 43 s            173 s, 118 s
+clock tree                   4 s, 6 s        66 s, 41 s      42 s, 25 s            136 s, 75 s
+global routing               2 s, 4 s        70 s, 37 s      53 s, 39 s            90 s, 64 s
+detailed routing and fill    3 s, 5 s        128 s, 110 s    137 s, 73 s           211 s, 151 s
+final reports and GDS        5 s, 6 s        47 s, 39 s      78 s, 50 s            125 s, 106 s
+===========================  ==============  ==============  ====================  ==================
+
 8.8 Processor time of a clean run
 ---------------------------------
 

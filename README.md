@@ -121,14 +121,14 @@ synthesis is unchanged.
 | post-filter / upsampler | +213 ps / +261 ps, +347 ps in the layout estimate | `make synth TOP=dgv_postfilter_flat FILELIST=dv/unit/post/post_flat.f` / `TOP=dgv_upsample_flat FILELIST=dv/unit/post/post_flat.f` |
 
 The layout runs unit by unit, because the design is far past 40,000 cells (syn/pnr_units.txt). Each unit's
-ports are timed against a clock that reaches the neighbouring unit after 150 ps (syn/dgv_top.sdc). The
-units below reached every net routed with no DRC violation and no negative slack at the WC and BC corners
+ports are timed against a clock that reaches the neighbouring unit after 150 ps, and those of the store unit
+against the clock at a register of its core, which follows the corner (syn/dgv_top.sdc). The units below reached every net routed with no DRC violation and no negative slack at the WC and BC corners
 with those constraints, and each routed netlist was proved equal to its RTL (`make equiv`). Slacks are in ps.
 
 | unit | cells | macros | area, µm² | util. | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
 | dgv_pe | 8,054 | 0 | 1,080 | 42.2 % | +635 | +67 | +1,360 | +21 | 0 | 0 |
-| dgv_np_group | 91,507 | 66 | 51,039 | 55.6 % | +455 | +47 | +1,252 | +20 | 0 | 0 |
+| dgv_np_group | 90,592 | 66 | 50,959 | 55.5 % | +491 | +40 | +1,300 | +22 | 0 | 0 |
 | dgv_regs_flat | 33,239 | 0 | 4,696 | 42.9 % | +746 | +54 | +1,198 | +29 | 0 | 0 |
 | dgv_sched_flat | 8,785 | 0 | 1,160 | 17.3 % | +431 | +78 | +1,311 | +25 | 0 | 0 |
 | dgv_dma_flat | 65,976 | 0 | 9,285 | 43.0 % | +1,202 | +22 | +1,369 | +34 | 0 | 0 |
@@ -143,20 +143,21 @@ with those constraints, and each routed netlist was proved equal to its RTL (`ma
 The store and the message array of an engine are built as eight lane groups beside a core
 (doc/specification.rst, section 4.8). A lane group routes clean as a unit of its own (dgv_np_group above,
 with its eight dgv_pe layouts and 58 register files as macros on a die of 206 by 458.6 µm). The unit of
-groups and core, with copies of that one group layout as hard blocks, routes with no DRC violation and no
-unrouted net as a column of two groups (`make pnr UNIT=dgv_np_array16_flat`) and at the full 64 rows in two
-half-columns of four groups around the core (`make pnr UNIT=dgv_np_array_flat`), and both routed netlists
-pass `make equiv`. Both miss timing, so they are not in the table. The table below gives their figures.
+groups and core places copies of that one group layout as hard blocks, as a column of two groups
+(`make pnr UNIT=dgv_np_array16_flat`) and at the full 64 rows in two half-columns of four groups around the
+core (`make pnr UNIT=dgv_np_array_flat`). The table below gives both. Each routes with no DRC violation, no
+unrouted net and no negative slack at WC and BC, and each routed netlist passes `make equiv`.
 
 | unit | cells | macros | area, µm² | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|
-| dgv_np_array16_flat (365 × 960 µm) | 90,624 | 26 | 203,405 | −206 | +58 | +700 | +26 | 0 | 0 |
-| dgv_np_array_flat (634 × 1,895 µm) | 158,443 | 32 | 778,090 | −78 | +33 | +768 | +4 | 0 | 0 |
+| dgv_np_array16_flat (365 × 960 µm) | 89,928 | 26 | 203,056 | +445 | +47 | +1,071 | +37 | 0 | 0 |
+| dgv_np_array_flat (634 × 1,895 µm) | 155,989 | 32 | 777,442 | +278 | +28 | +886 | +33 | 0 | 0 |
 
-Both were laid out again on the final RTL of this release and proved equal to it. Setup misses at WC at the
-reset pins of the groups, which the reset reaches unregistered from the unit's port, and at 64 rows also from
-the horizontal import's inputs to its column count in the core, where the core's clock tree is longest. Earlier layouts of the store and array, organized by function across all
-64 rows, did not route. doc/known_issues.rst gives the figures of each attempt.
+These layouts were made on the RTL in which the reset reaches each group through ChainHops registers of its
+own (store commit 03489b4), with the group layout made on the same RTL. The layouts of this release before
+it missed setup at WC by 206 ps and 78 ps, at the groups' rst_n pins and at the core's port inputs, whose
+hold buffers the single port latency had made long. The worst setup path of the full unit now runs between
+abutting groups (group 4 to group 3). doc/verification.rst, section 8.7, lists every run with its time.
 
 The table is printed by `make pnr-table` after `make pnr UNIT=<unit>`. The synthesized netlist of dgv_top
 runs a 64x32 block job bit-exact to the model (`make gate-sim`), and, started from unknown values, leaves
@@ -166,9 +167,9 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 
 This is not release 1.0. The store and the message array are built as eight lane groups beside a core. A
 lane group of 1,303 signal pins, within the budget of about 1,000 to 1,400 of the design specification,
-routes clean and is proved equal to its RTL, and the unit of groups and core routes with no DRC violation
-at 16 and 64 rows and is proved equal to its RTL, but it misses setup at WC, by 78 ps at 64 rows, at the
-reset pins of the lane groups and a few inputs of the core. One new top-level test, top_tile_edge_groups,
+routes clean and is proved equal to its RTL, and the unit of groups and core routes clean at 16 and 64 rows,
+with +278 ps of setup slack at WC and +33 ps of hold slack at BC at 64 rows, and is proved equal to its RTL.
+The engines and dgv_top have not been laid out whole. One new top-level test, top_tile_edge_groups,
 fails in its last job, where the store checker reports an import beat of no tile, and its cause has not been
 found. Three mutant rows of the lane group are not killed, so the unit has not joined the mutants of CI.
 .ci/run takes more than 8,000 s of processor time and more than two hours on two cores. The whole design,
