@@ -63,9 +63,10 @@ listed there at present, top_tile_edge_groups (the first entry below).
        one latency of 600 ps at both corners every input took up to 400 ps of hold buffers at WC, on which
        the port paths then missed setup (−22 ps on the RTL of this release before the reset registers,
        against +108 ps with the reference, make pnr UNIT=dgv_np_array_flat). The store unit's hold repair
-       keeps 100 ps in hand, which was set for the single latency, and it inserts about 60,000 hold buffers
-       at 64 rows and reaches its limit of buffers after clock tree synthesis. A smaller margin has not been
-       tried.
+       keeps 100 ps in hand, which was set for the single latency. At 64 rows it inserts about 60,000 hold
+       buffers and reaches its limit of buffers after clock tree synthesis and again after global routing,
+       and the least hold slack at WC is then 12 ps, between two registers of a group's data chain. A
+       smaller margin has not been tried.
    * - The engines and dgv_top have not been laid out whole.
      - The engine's own logic is the engine control (dgv_engine_ctrl), which routes clean as a unit (make pnr
        UNIT=dgv_engine_ctrl_flat), and dgv_engine and dgv_top hold no logic of their own. Their layouts would

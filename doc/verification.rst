@@ -2021,10 +2021,12 @@ gate-reset read the netlist of make synth, so a change of the RTL needs all thre
 at this load.
 
 The layout runs of the store unit below were made on 2026-12-22 on four of the eight cores of the shared
-machine (NUM_CORES=2), at a load average of about 25, and two runs at most at a time. Each make pnr run
+machine (NUM_CORES=2), two runs at most at a time, at a load average of about 25 except for the runs on
+78f869b, which ran at a load average of about 5. Each make pnr run
 includes the synthesis of its unit. The RTL is named by its commit on the store branch: a4f8674 is this
-release's RTL, and 03489b4 registers the reset at the edge of each lane group. The PE and the lane group
-are the same on both. The first three runs of the store unit time its ports against one latency of 600 ps,
+release's RTL, 03489b4 registers the reset at the edge of each lane group, and 78f869b also keeps the
+core's port inputs off its long paths and rebuilds the group's beat stages, which synthesis maps to the
+same netlist. The PE is the same on all three, and the lane group on the first two. The first three runs of the store unit time its ports against one latency of 600 ps,
 and the others against the clock at a register of its core (syn/dgv_top.sdc).
 
 ==========================================  =======  ==============================  ===========  =======  ==========
@@ -2051,23 +2053,32 @@ make equiv UNIT=dgv_np_array16_flat         03489b4  passed                     
 make pnr UNIT=dgv_np_array_flat             03489b4  met, +278 ps setup at WC,       14 min 58 s  598      3.3
                                                      +33 ps hold at BC
 make equiv UNIT=dgv_np_array_flat           03489b4  passed                          2 min 24 s   87       0.6
+make pnr UNIT=dgv_np_group                  78f869b  met, as on a4f8674              3 min 24 s   313      2.2
+make pnr-abstract TOP=dgv_np_group          78f869b  written                         19 s         22       0.9
+make equiv UNIT=dgv_np_group                78f869b  passed                          32 s         40       0.5
+make pnr UNIT=dgv_np_array16_flat           78f869b  met, +419 ps setup at WC,       3 min 18 s   274      2.0
+                                                     +33 ps hold at BC
+make equiv UNIT=dgv_np_array16_flat         78f869b  passed                          39 s         51       0.5
+make pnr UNIT=dgv_np_array_flat             78f869b  met, +303 ps setup at WC,       5 min 54 s   540      3.3
+                                                     +21 ps hold at BC
+make equiv UNIT=dgv_np_array_flat           78f869b  passed                          1 min 6 s    79       0.6
 ==========================================  =======  ==============================  ===========  =======  ==========
 
 Every layout above routes with no DRC violation and no unrouted net. The miss of the first run at 64 rows
 runs from the input desc[1021] to the sequencer's ring_base[5] through about 25 hold buffers, which the
-single port latency called for at WC. The time of each stage of the runs on 03489b4 and of the PE, wall and
-processor time, is given below. Synthesis took 1 to 14 s of each run, and the flow's own steps between
+single port latency called for at WC. The time of each stage of the runs on 78f869b and of the PE, wall and
+processor time, is given below. Synthesis took 1 to 10 s of each run, and the flow's own steps between
 the stages take the rest.
 
 ===========================  ==============  ==============  ====================  ==================
 stage                        dgv_pe          dgv_np_group    dgv_np_array16_flat   dgv_np_array_flat
 ===========================  ==============  ==============  ====================  ==================
-floorplan and supply grid    2 s, 2 s        12 s, 7 s       11 s, 7 s             18 s, 12 s
-placement                    6 s, 9 s        70 s, 51 s      65 s, 43 s            173 s, 118 s
-clock tree                   4 s, 6 s        66 s, 41 s      42 s, 25 s            136 s, 75 s
-global routing               2 s, 4 s        70 s, 37 s      53 s, 39 s            90 s, 64 s
-detailed routing and fill    3 s, 5 s        128 s, 110 s    137 s, 73 s           211 s, 151 s
-final reports and GDS        5 s, 6 s        47 s, 39 s      78 s, 50 s            125 s, 106 s
+floorplan and supply grid    2 s, 2 s        5 s, 6 s        5 s, 6 s              8 s, 9 s
+placement                    6 s, 9 s        25 s, 45 s      27 s, 42 s            59 s, 105 s
+clock tree                   4 s, 6 s        20 s, 36 s      16 s, 28 s            36 s, 60 s
+global routing               2 s, 4 s        17 s, 30 s      17 s, 30 s            34 s, 61 s
+detailed routing and fill    3 s, 5 s        53 s, 99 s      32 s, 60 s            74 s, 138 s
+final reports and GDS        5 s, 6 s        28 s, 36 s      40 s, 48 s            75 s, 99 s
 ===========================  ==============  ==============  ====================  ==================
 
 8.8 Processor time of a clean run

@@ -150,14 +150,16 @@ unrouted net and no negative slack at WC and BC, and each routed netlist passes 
 
 | unit | cells | macros | area, µm² | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|
-| dgv_np_array16_flat (365 × 960 µm) | 89,928 | 26 | 203,056 | +445 | +47 | +1,071 | +37 | 0 | 0 |
-| dgv_np_array_flat (634 × 1,895 µm) | 155,989 | 32 | 777,442 | +278 | +28 | +886 | +33 | 0 | 0 |
+| dgv_np_array16_flat (365 × 960 µm) | 89,870 | 26 | 203,024 | +419 | +57 | +1,290 | +33 | 0 | 0 |
+| dgv_np_array_flat (634 × 1,895 µm) | 155,572 | 32 | 777,448 | +303 | +12 | +1,128 | +21 | 0 | 0 |
 
-These layouts were made on the RTL in which the reset reaches each group through ChainHops registers of its
-own (store commit 03489b4), with the group layout made on the same RTL. The layouts of this release before
-it missed setup at WC by 206 ps and 78 ps, at the groups' rst_n pins and at the core's port inputs, whose
-hold buffers the single port latency had made long. The worst setup path of the full unit now runs between
-abutting groups (group 4 to group 3). doc/verification.rst, section 8.7, lists every run with its time.
+These layouts and the group layout that they place were made on store commit 78f869b, in which the reset
+reaches each group through ChainHops registers of its own and the core's port inputs are kept off its long
+paths. The layouts of this release before it missed setup at WC by 206 ps and 78 ps, at the groups' rst_n
+pins and at the core's port inputs, whose hold buffers the single port latency had made long. The worst
+setup path of the full unit now runs between abutting groups (group 3 to group 4), and its least hold
+slack, 12 ps at WC, lies between two registers of a group's data chain. doc/verification.rst, section 8.7,
+lists every run with its time.
 
 The table is printed by `make pnr-table` after `make pnr UNIT=<unit>`. The synthesized netlist of dgv_top
 runs a 64x32 block job bit-exact to the model (`make gate-sim`), and, started from unknown values, leaves
@@ -168,7 +170,7 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 This is not release 1.0. The store and the message array are built as eight lane groups beside a core. A
 lane group of 1,303 signal pins, within the budget of about 1,000 to 1,400 of the design specification,
 routes clean and is proved equal to its RTL, and the unit of groups and core routes clean at 16 and 64 rows,
-with +278 ps of setup slack at WC and +33 ps of hold slack at BC at 64 rows, and is proved equal to its RTL.
+with +303 ps of setup slack at WC and +21 ps of hold slack at BC at 64 rows, and is proved equal to its RTL.
 The engines and dgv_top have not been laid out whole. One new top-level test, top_tile_edge_groups,
 fails in its last job, where the store checker reports an import beat of no tile, and its cause has not been
 found. Three mutant rows of the lane group are not killed, so the unit has not joined the mutants of CI.
