@@ -122,8 +122,9 @@ synthesis is unchanged.
 
 The layout runs unit by unit, because the design is far past 40,000 cells (syn/pnr_units.txt). Each unit's
 ports are timed against a clock that reaches the neighbouring unit after 150 ps, and those of the store unit
-against the clock at a register of its core, which follows the corner (syn/dgv_top.sdc). The units below reached every net routed with no DRC violation and no negative slack at the WC and BC corners
-with those constraints, and each routed netlist was proved equal to its RTL (`make equiv`). Slacks are in ps.
+against the clock at a register of its core, which follows the corner (syn/dgv_top.sdc). The units below
+reached every net routed with no DRC violation and no negative slack at the WC and BC corners with those
+constraints, and each routed netlist was proved equal to its RTL (`make equiv`). Slacks are in ps.
 
 | unit | cells | macros | area, µm² | util. | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
