@@ -134,16 +134,17 @@ latency, so their port timing in synthesis is unchanged.
 | post-filter / upsampler | +213 ps / +261 ps, +347 ps in the layout estimate | `make synth TOP=dgv_postfilter_flat FILELIST=dv/unit/post/post_flat.f` / `TOP=dgv_upsample_flat FILELIST=dv/unit/post/post_flat.f` |
 
 The layout runs unit by unit, because the design is far past 40,000 cells (syn/pnr_units.txt). Each unit's
-ports are timed against a clock that reaches the neighbouring unit after 150 ps (syn/dgv_top.sdc). The
-units below reached every net routed with no DRC violation and no negative slack at the WC and BC corners
-with those constraints, and each routed netlist was proved equal to its RTL (`make equiv`). Slacks are in ps.
+ports are timed against a clock that reaches the neighbouring unit after 150 ps, and those of the store unit
+against the clock at a register of its core, which follows the corner (syn/dgv_top.sdc). The units below
+reached every net routed with no DRC violation and no negative slack at the WC and BC corners with those
+constraints, and each routed netlist was proved equal to its RTL (`make equiv`). Slacks are in ps.
 The dgv_regs_flat row was laid out again after the register block's descriptor check was changed to round
 its scratch pages through a carry, and its routed netlist passes `make equiv UNIT=dgv_regs_flat`.
 
 | unit | cells | macros | area, µm² | util. | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
 | dgv_pe | 8,054 | 0 | 1,080 | 42.2 % | +635 | +67 | +1,360 | +21 | 0 | 0 |
-| dgv_np_group | 91,507 | 66 | 51,039 | 55.6 % | +455 | +47 | +1,252 | +20 | 0 | 0 |
+| dgv_np_group | 90,592 | 66 | 50,959 | 55.5 % | +491 | +40 | +1,300 | +22 | 0 | 0 |
 | dgv_regs_flat | 33,015 | 0 | 4,681 | 43.0 % | +735 | +53 | +1,220 | +24 | 0 | 0 |
 | dgv_sched_flat | 8,785 | 0 | 1,160 | 17.3 % | +431 | +78 | +1,311 | +25 | 0 | 0 |
 | dgv_dma_flat | 65,976 | 0 | 9,285 | 43.0 % | +1,202 | +22 | +1,369 | +34 | 0 | 0 |
@@ -158,20 +159,23 @@ its scratch pages through a carry, and its routed netlist passes `make equiv UNI
 The store and the message array of an engine are built as eight lane groups beside a core
 (doc/specification.rst, section 4.8). A lane group routes clean as a unit of its own (dgv_np_group above,
 with its eight dgv_pe layouts and 58 register files as macros on a die of 206 by 458.6 µm). The unit of
-groups and core, with copies of that one group layout as hard blocks, routes with no DRC violation and no
-unrouted net as a column of two groups (`make pnr UNIT=dgv_np_array16_flat`) and at the full 64 rows in two
-half-columns of four groups around the core (`make pnr UNIT=dgv_np_array_flat`), and both routed netlists
-pass `make equiv`. Both miss timing, so they are not in the table. The table below gives their figures.
+groups and core places copies of that one group layout as hard blocks, as a column of two groups
+(`make pnr UNIT=dgv_np_array16_flat`) and at the full 64 rows in two half-columns of four groups around the
+core (`make pnr UNIT=dgv_np_array_flat`). The table below gives both. Each routes with no DRC violation, no
+unrouted net and no negative slack at WC and BC, and each routed netlist passes `make equiv`.
 
 | unit | cells | macros | area, µm² | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|
-| dgv_np_array16_flat (365 × 960 µm) | 90,624 | 26 | 203,405 | −206 | +58 | +700 | +26 | 0 | 0 |
-| dgv_np_array_flat (634 × 1,895 µm) | 158,443 | 32 | 778,090 | −78 | +33 | +768 | +4 | 0 | 0 |
+| dgv_np_array16_flat (365 × 960 µm) | 89,870 | 26 | 203,024 | +419 | +57 | +1,290 | +33 | 0 | 0 |
+| dgv_np_array_flat (634 × 1,895 µm) | 155,572 | 32 | 777,448 | +303 | +12 | +1,128 | +21 | 0 | 0 |
 
-Both were laid out again on the final RTL of this release and proved equal to it. Setup misses at WC at the
-reset pins of the groups, which the reset reaches unregistered from the unit's port, and at 64 rows also from
-the horizontal import's inputs to its column count in the core, where the core's clock tree is longest. Earlier layouts of the store and array, organized by function across all
-64 rows, did not route. doc/known_issues.rst gives the figures of each attempt.
+These layouts and the group layout that they place were made on store commit 78f869b, in which the reset
+reaches each group through ChainHops registers of its own and the core's port inputs are kept off its long
+paths. The layouts of this release before it missed setup at WC by 206 ps and 78 ps, at the groups' rst_n
+pins and at the core's port inputs, whose hold buffers the single port latency had made long. The worst
+setup path of the full unit now runs between abutting groups (group 3 to group 4), and its least hold
+slack, 12 ps at WC, lies between two registers of a group's data chain. doc/verification.rst, section 8.7,
+lists every run with its time.
 
 The table is printed by `make pnr-table` after `make pnr UNIT=<unit>`. The synthesized netlist of dgv_top
 runs a 64x32 block job bit-exact to the model (`make gate-sim`), and, started from unknown values, leaves
@@ -181,12 +185,12 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 
 This is not release 1.0. The store and the message array are built as eight lane groups beside a core. A
 lane group of 1,303 signal pins, within the budget of about 1,000 to 1,400 of the design specification,
-routes clean and is proved equal to its RTL, and the unit of groups and core routes with no DRC violation
-at 16 and 64 rows and is proved equal to its RTL, but it misses setup at WC, by 78 ps at 64 rows, at the
-reset pins of the lane groups and a few inputs of the core. One new top-level test, top_tile_edge_groups,
+routes clean and is proved equal to its RTL, and the unit of groups and core routes clean at 16 and 64 rows,
+with +303 ps of setup slack at WC and +21 ps of hold slack at BC at 64 rows, and is proved equal to its RTL.
+The engines and dgv_top have not been laid out whole. One new top-level test, top_tile_edge_groups,
 failed in its last job, where the store checker reported an import beat of no tile. The store lost the west
 records of the next tile when it took their last beat in the cycle of that tile's promotion, and the test
-passes since the fix (doc/design_review.rst, case T1). Three mutant rows of the lane group are not killed,
+passes since the fix (doc/design_review.rst, case T1). Two mutant rows of the lane group are not killed,
 so the unit has not joined the mutants of CI.
 .ci/run takes more than 8,000 s of processor time and more than two hours on two cores. The whole design,
 synthesized on the lane groups, meets 400 MHz in the layout estimate with 26 ps to spare.
