@@ -54,6 +54,27 @@ listed there at present.
        buffers and reaches its limit of buffers after clock tree synthesis and again after global routing,
        and the least hold slack at WC is then 12 ps, between two registers of a group's data chain. A
        smaller margin has not been tried.
+   * - np_beat_t repeats the fields of np_group_beat_t instead of holding it.
+     - The core's beat keeps the group's beat fields in its upper bits and its index below them, so the core
+       sends the upper bits as the group's beat and the group pads them with a zero index, and neither
+       copies a field by name. The two struct definitions in rtl/dgv_np_pkg.sv still list the same six
+       fields, so a field added to one must be added to the other in the same place. Nesting the group's
+       beat as a member would rename about 200 field accesses in 15 files and was not done.
+   * - The outer north edge of the top lane group and the outer south edge of the bottom group are unread.
+     - The eight groups are one netlist, so the top group drives a north edge and the bottom group a south
+       edge that no group across reads, and no checker reads them either. Each has one lint waiver with its
+       reason in rtl/lint_waivers.vlt.
+   * - The store checker's rule on the next tile's west records finds the promotion from done.
+     - a_next_west_loaded (dgv_nodeplane_checker) checks that a tile whose west records were all taken by
+       its promotion starts with its west side loaded. The checker sees no promote signal, so it takes
+       done with a second tile queued as the promotion, which holds while the sequencer reports done in the
+       cycle after finish. The rule does not check the converse, that a tile whose west records are
+       incomplete at its promotion starts with its west side not loaded.
+   * - make framerate-team-sim has not been run on the final RTL of this release.
+     - The 1280x800 figure of the README (32.11 frames/s) was measured on the lane groups before their
+       shared exit bus. This release's changes to the store (the registered group reset, the core's port
+       paths and the record control's promotion fix) are not meant to move a transfer in normal operation,
+       but the 1280x800 job was not run again to show it.
    * - The engines and dgv_top have not been laid out whole.
      - The engine's own logic is the engine control (dgv_engine_ctrl), which routes clean as a unit (make pnr
        UNIT=dgv_engine_ctrl_flat), and dgv_engine and dgv_top hold no logic of their own. Their layouts would
@@ -65,28 +86,25 @@ listed there at present.
        195 ps). Every unit met with that figure, but it is below their own trees. The cost channel's tree
        reaches its registers after 422 to 453 ps, and hold repair added 5,009 buffers to its layout (make
        pnr UNIT=dgv_cost_flat).
-   * - The whole design misses 400 MHz in synthesis before buffering by 29 ps, and its latest paths join
-       registers of different lane groups.
-     - make synth on the final RTL of this release (2,438,792 cells, 498,614 registers, 687,861 µm², 1,240
-       macros) meets the clock with +26 ps in its layout estimate, and misses it before buffering at four
-       endpoints of the register block's descriptor check (add_value[22] to [25], worst −29 ps), which
-       met with +746 ps in the register block's own layout on that RTL (make pnr UNIT=dgv_regs_flat). The
-       check has since been restructured. Each scratch region's page count is now rounded up by a carry
-       into the page total, so no adder lies between the product register and add_value, and the check's
-       reason codes and cycle counts are unchanged. With this release's constraints, make synth
-       TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f gives the register block +303 ps before
-       buffering and +363 ps in the layout estimate, against +30 ps and +104 ps on the RTL before the
-       change, with +1,149 ps at add_value. The whole design has not been synthesized again on the new
-       check, so the figures of this entry are still those of the RTL before it. Runs of the same design
-       differ by some tens of ps. A run on the RTL before the shared stage and delay modules
-       missed by 93 ps before buffering at the store core's export-order count (export_current, from the
-       export buffer's tags through a 20-bit carry chain) with +19 ps in the estimate, and a run before
-       the lane group's shared exit bus met with +7 ps. The latest path of the estimate starts at the seed
-       unit's ramp_s3 register of group 7 and ends at value_s4 in group 5, because synthesis joins equal
-       registers of different groups, as it does with the PE's sum_start registers of several lanes. A
-       lane group laid out as a hard block keeps its own registers, so these paths do not exist in the
-       unit's layout, but the whole-design figure rests on them. No layout of the whole design has been
-       made, so the estimate is the only whole-design figure.
+   * - The whole design meets 400 MHz in synthesis before buffering with 9 ps to spare, and an earlier run
+       missed by 130 ps at the read DMA.
+     - make synth on the final RTL of this release (2,438,787 cells, 498,209 registers, 687,846 µm²) meets
+       the clock before buffering with +8.9 ps, at the scheduler's update count, and with +29 ps in its
+       layout estimate. The register block's descriptor check, which missed by 29 ps in the release before,
+       now rounds each scratch region up by a carry into the page total, so no adder lies between the
+       product register and add_value (+1,149 ps there in make synth TOP=dgv_regs_flat FILELIST=dv/unit/
+       regs/regs_rtl.f). A run on the RTL before the lane groups' registered reset and the core's port paths
+       of this release missed by 130 ps before buffering (total −10,348 ps, +39 ps in the estimate) at the
+       read DMA's slot tags, client numbers and AR registers. That path starts at the read pointer of a
+       client's pending queue, which drives 54 loads of the queue's read multiplexer before buffering, and
+       runs through the hazard compare and the AR arbiter into the load enable of every slot register. The
+       read DMA is unchanged in this release, so the difference between the two runs is the variation of
+       synthesis itself, and a later run can miss again. A registered head of each pending queue would take
+       the multiplexer off that path. Synthesis also joins equal registers of different lane groups, so
+       some whole-design paths run between groups (the seed unit's ramp_s3 of group 7 to value_s4 of group
+       5 in the release before). A lane group laid out as a hard block keeps its own registers, so these
+       paths do not exist in the unit's layout. No layout of the whole design has been made, so the
+       estimate is the only whole-design figure.
    * - The cost channel misses its rate at L = 16 on levels 1 and 2.
      - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
        each need a fresh fill bound by read latency (cost_rate_l16). At T = 32 it costs no utilization

@@ -2404,11 +2404,33 @@ make framerate-team-sim                 passed, 12,458,604 cycles,    1 h 21 min
 ======================================  ============================  ============  =======  ==========
 
 The runs above were made on the RTL before the lane group's shared exit bus, its index port and the
-store's shared stage and delay modules. On the final RTL of this release make synth (three threads, 539 s
-wall, 924 s of processor time, 13.3 GB) gives 2,438,792 cells and misses the clock before buffering by
-29 ps at four endpoints of the register block, with +26 ps in the layout estimate, and make gate-sim
-(bit-exact in 5,473 cycles) and make gate-reset pass on its netlist. make framerate-team-sim was not run
-again on the final RTL. top_util_hier gives 87.94 % on it.
+store's shared stage and delay modules. The runs below were made on 2026-12-22 on the eight-core machine,
+the synthesis runs on three threads. c8420f2 is the final RTL of this release, and 9507001 the tree before
+the lane groups' registered reset and the core's port paths. The register block's layout ran on the RTL of
+its new descriptor check, which c8420f2 holds unchanged, and the proof of mutant row 75 was run again on
+the final RTL because the group's beat stages changed after it was written.
+
+======================================  =======  ============================  ============  =======  ==========
+run                                     RTL      result                        wall          CPU, s   memory, GB
+======================================  =======  ============================  ============  =======  ==========
+make synth                              9507001  missed, −130 ps before        11 min 27 s   518      12.5
+                                                 buffering (read DMA), +39 ps
+                                                 in the layout estimate
+make synth                              c8420f2  met, +8.9 ps before           3 min 31 s    483      12.0
+                                                 buffering, +29 ps in the
+                                                 layout estimate
+make gate-sim                           c8420f2  passed, 64x32 block job       1 min 10 s    105      3.8
+                                                 bit-exact in 5,473 cycles
+make gate-reset                         c8420f2  passed                        9 s           25       3.6
+make pnr UNIT=dgv_regs_flat             c8420f2  met, +735 ps setup at WC,     about 3 min
+                                                 +24 ps hold at BC
+make equiv UNIT=dgv_regs_flat           c8420f2  passed
+make prove MUTANT=75                    c8420f2  equivalent, both setups
+                                                 proved by k-induction
+======================================  =======  ============================  ============  =======  ==========
+
+The processor time and memory of the last three runs were not recorded. make framerate-team-sim was not
+run again on the final RTL (doc/known_issues.rst).
 
 The memory of the 1280x800 job was read from the process list while it ran. make gate-sim and make
 gate-reset read the netlist of make synth, so a change of the RTL needs all three, about 18 minutes in all

@@ -65,11 +65,11 @@ doc/known_issues.rst lists what is open):
 
 The test command is `make test`. It runs the CI test step, the tests of dv/tests/ci.select, and `make coverage`
 runs the rest of CI's tests, those of dv/coverage/*.select, in builds with coverage counters that check them
-too. Between them they run every unit testbench, the engine at its default of two chain hops and 46 of the
-71 top-level tests, among them a test of every corner case that the verification plan lists and the
-utilization measurement. `make regress` runs every test of every list, the 25 top-level tests that left CI for
-their length, the engine at one and at 16 chain hops and five top-level tests at their lengths before they
-were shortened for CI (doc/verification.rst, sections 8.2 and 8.9). `make test SUITE=<suite>` and
+too. Between them they run every unit testbench, the engine at its default of two chain hops and 47 of the
+74 top-level tests, among them a test of every corner case that the verification plan lists and the
+utilization measurement. `make regress` runs every test of every list: also the 27 top-level tests that do
+not run in CI, among them the store at one chain hop, the engine at one and at 16 chain hops, and five
+top-level tests at their lengths before they were shortened for CI (doc/verification.rst, sections 8.2 and 8.9). `make test SUITE=<suite>` and
 `make test TEST=<test>` run a whole list or one test of any list.
 
 `.ci/run` installs what it needs and runs seven steps: lint, test, the tests of dv/tests/team_sim.select in
@@ -113,22 +113,21 @@ design were measured before that rebuild and have not been measured since.
 
 Synthesis runs at the slow corner with a 2.5 ns clock. Each unit figure is the worst setup slack of the timing
 report before buffering, with the layout estimate of synthesis where the two differ. The figures of the
-whole design, the register block, the engine control and the lane group were measured on this release's RTL,
-and those of the scheduler, pyramid, selection and boundary unit on the release before with this release's
-constraints. The whole-design figure predates the last change to the register block's descriptor check
-(doc/known_issues.rst). The others are from the release before, whose RTL those units keep. Before the
-clock tree the constraints of this release give the unit's clock and the clock of its ports the same 150 ps
-latency, so their port timing in synthesis is unchanged.
+whole design, the register block and the lane group were measured on the final RTL of this release, those of
+the engine control on this release's RTL before its store changes, and those of the scheduler, pyramid,
+selection and boundary unit on the release before with this release's constraints. The others are from the
+release before, whose RTL those units keep. Before the clock tree the constraints give the unit's clock and
+the clock of its ports the same 150 ps latency, so their port timing in synthesis is unchanged.
 
 | unit | worst slack | measured by |
 |---|---|---|
-| whole design (2,438,792 cells, 498,614 registers, 687,861 µm², 1,240 macros) | −29 ps before buffering at four endpoints of the register block, +26 ps in the layout estimate (see doc/known_issues.rst) | `make synth` |
+| whole design (2,438,787 cells, 498,209 registers, 687,846 µm²) | +8.9 ps before buffering, +29 ps in the layout estimate; an earlier run on this release's RTL before its store changes missed by 130 ps at the read DMA (see doc/known_issues.rst) | `make synth` |
 | register block (29,906 cells, 8,282 registers) | +303 ps, +363 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` |
 | scheduler | +210 ps, +323 ps in the layout estimate | `make synth TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
 | engine control (5,033 cells) | +971 ps, +1,018 ps in the layout estimate | `make synth TOP=dgv_engine_ctrl_flat FILELIST=dv/unit/engine/engine_ctrl_flat.f` |
 | both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
 | cost channel / pyramid | +154 ps, +257 ps in the layout estimate / +199 ps, +80 ps in the layout estimate | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
-| lane group of the store and array (8 rows and their PEs, 102,854 cells, 19,304 registers, 58 macros, 1,303 signal pins) | +100 ps, +65 ps in the layout estimate | `make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f` |
+| lane group of the store and array (8 rows and their PEs, 102,758 cells, 19,304 registers, 58 macros, 1,303 signal pins) | +124 ps, +76 ps in the layout estimate | `make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f` |
 | selection | +238 ps, +289 ps in the layout estimate | `make synth TOP=dgv_select_flat FILELIST=dv/unit/select/select_flat.f` |
 | boundary unit | +99 ps, +131 ps in the layout estimate | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
 | post-filter / upsampler | +213 ps / +261 ps, +347 ps in the layout estimate | `make synth TOP=dgv_postfilter_flat FILELIST=dv/unit/post/post_flat.f` / `TOP=dgv_upsample_flat FILELIST=dv/unit/post/post_flat.f` |
