@@ -1110,9 +1110,14 @@ np_array   dgv_np_group, dgv_np_core                   16    13      1       0  
 
 Rows 32 and 33 change the launch gate and the normalization capture of the north and south exports of the
 store. Both need a tile with neighbours and a held export ready, which only the export tests of section 4.2
-give. Row 32 is killed by nodeplane_export_hold_t32_l16 and nodeplane_export_hold_t16_l32, in which the store
-checker flags a north or south export captured into a slot that is still to be sent, and survives the other
-export tests. Row 33 survives every nodeplane test. Against the unchanged store it changed neither the checks
+give. Row 32 was killed by nodeplane_export_hold_t32_l16 and nodeplane_export_hold_t16_l32, in which the store
+checker flags a north or south export captured into a slot that is still to be sent, and survived the other
+export tests. On the final RTL of this release, whose store opens its ports 2 · ChainHops + 1 cycles after
+reset, nodeplane_export_hold_t32_l16 no longer reaches a full slot and the row survives it, so the row now
+names nodeplane_export_hold_t16_l32. On that RTL the row is killed by nodeplane_export_hold_t16_l32,
+nodeplane_export_t32_l16 and nodeplane_export_t10_l51 and survives nodeplane_export_t16_l32,
+nodeplane_export_t30_l17 and nodeplane_export_t8_l64 (make mutants on copies of the row with each test,
+2026-12-22). Row 33 survives every nodeplane test. Against the unchanged store it changed neither the checks
 nor the end time of the thirteen export tests, nor of eight further runs at T = 4 to 32, L = 16 to 128, OV = 0
 to 6 and holds of up to 5000 cycles.
 
