@@ -131,27 +131,13 @@ listed there at present.
        which no longer draws constants inside brackets or cast widths. Rows 37, 44, 45, 46, 61 and 63 change
        the sign inside a cast width through the add and subtract operators, which still can. The simulator's
        width check refuses all ten, and every unit has killed rows besides them (make mutants).
-   * - CI from a clean checkout takes more than 8,000 s of processor time.
-     - A clean clone of this release's tree took 17,293 s of processor time and 40 min 3 s on eight idle cores
-       (2026-12-21). Since then, generated files that hold a long testbench coroutine compile at -O0 (about
-       700 s off the two engine builds and 130 s off four unit builds), the selection and node-plane coverage
-       builds run at -O1 (about 210 s), and four top-level tests are shorter (about 130 s). A clean eight-core
-       run of this release's tree took 16,255 s and 37 min 51 s (2026-12-22, doc/verification.rst, section
-       8.8), with three engine testbench builds (ChainHops 1, 2 and 16) and seven more tests than before. The top level's builds and tests in both simulators and the proofs alone take about 8,400 s, so
-       8,000 s cannot be reached without fewer or shorter top-level tests or proofs. A two-core run of this
-       tree (2026-12-21) was stopped after 46 min with 5,401 s spent, lint, synthesis lint and formal passed and
-       10 of the 15 test builds done, so a whole two-core run is expected to take more than two hours.
-       make test now runs the CI selection of doc/verification.rst, section 8.2, and CI has not been timed
-       with it.
-   * - The formal step runs past its limits on a heavily loaded machine.
-     - In the CI run of section 8.2, at a load average of 15 to 60, sched_tiles and regs_cover passed the
-       2,400 s limit of .ci/run with a small share of a core, so that run failed. Both passed in 725 s and
-       714 s when run again on the same commit at a load average of about 5 (make formal), and all 19 runs
-       passed in 1,395 s in a second CI run at a load average of 10 to 13, whose later steps had not ended
-       when this release was landed. .ci/run now gives each proof 1,800 s and runs the proofs on cores of
-       their own (doc/verification.rst, section 8.2), and has not been timed in that form. On the shared
-       machine at a load average of about 28, regs_cover alone took 2,406 s of wall-clock time for 338 s of
-       process time (make formal, 2026-12-22), so a loaded machine can still end a proof at that limit.
+   * - The formal step can run past its limits on a heavily loaded machine.
+     - .ci/run gives each proof 1,800 s of wall-clock time. On two cores with nothing else running, the 23
+       proof runs passed in 699 s, the longest (sched_tiles) in 304 s (doc/verification.rst, section 8.2.3).
+       On the shared machine at a load average of about 28, regs_cover alone took 2,406 s of wall-clock time
+       for 338 s of process time (make formal, 2026-12-22), and in an earlier CI run at a load average of 15
+       to 60, sched_tiles and regs_cover passed the limit of that time, 2,400 s, with a small share of a core.
+       CI on a machine shared with other heavy work can therefore fail in the formal step.
    * - The write DMA's beat buffer accounting and no-gap rule are proved only 12 cycles from reset.
      - Its AW and table rules, response order, B routing, response accounting and W stream rules are
        unbounded by k-induction (dma_write_proof, dma_write_order, dma_write_routing, dma_write_response,

@@ -1981,8 +1981,9 @@ top_slow_export_responses_k3        tb_top        new      136.4   pass
 ....................
 
 The processor time of CI with the selection is estimated below, step by step, from the clean eight-core run
-of 2026-12-21 (section 8.8) and the test times measured in section 8.2.1. The whole of .ci/run was not run
-with the selection, on two cores or on eight.
+of 2026-12-21 (section 8.8) and the test times measured in section 8.2.1. It was made before any whole run
+of .ci/run with the selection, and section 8.2.3 gives the two-core runs that followed it, which took about
+half the estimate.
 
 ========================================  ==========  ==========  ==================================================
 part                                      clean run,  selection,  basis of the estimate
@@ -2025,7 +2026,8 @@ The longest chain within a step is the tb_top build of the test step (985 s of p
 compiled two files at a time) followed by top_util_hier, the longest top-level test of CI (134 s in the
 measurement of section 8.2.1), which ends well inside the test step. The estimate of the whole run is about
 109 minutes on two idle cores, above the aim of 90 minutes and with little room below the limit of
-120 minutes.
+120 minutes. The runs of section 8.2.3 took about 55 minutes, because the builds took less than half the
+processor time of the clean run of section 8.8 and the mutant and other steps less than estimated.
 
 The selection takes out what can leave CI without losing a feature, a corner case or a cover point. The
 coverage step (2,961 s), the proofs (2,434 s) and the mutant, lint and synthesis lint steps (2,731 s) are
@@ -2044,7 +2046,35 @@ is lost, and neither could be run on the loaded machine.
 * Splitting the 2,731 s of mutants, lint, synthesis lint, the model's checks and the rest into its parts,
   which has not been done, to find which of them can be made shorter.
 
-8.2.3 Earlier runs
+8.2.3 Two-core runs
+...................
+
+.ci/run was run on 2026-12-22 from clean clones of this release's tree, each as taskset -c 0,1 env
+HOME=<empty folder> CI=true bash .ci/run, on two cores of the eight-core machine with no layout, synthesis
+or other test work on it. nproc gave 2, so every step ran with two jobs, one step after the other. The
+step times are those that .ci/run prints, and the processor time is user and system time of the whole run.
+
+=============  ===============================  ===============================
+step           c8420f2, wall, s                 d1ff111, wall, s
+=============  ===============================  ===============================
+lint           59 (passed)                      68 (passed)
+elab           2 (passed)                       2 (passed)
+test           1,142 (passed, 151 tests)        1,144 (passed, 151 tests)
+test-team-sim  66 (passed, 16 tests)            75 (passed, 16 tests)
+coverage       731 (passed, 41 tests)           770 (passed, 41 tests)
+mutants        571 (failed, row 32 survived)    684 (passed, 55 rows)
+formal         699 (passed, 23 runs)            738 (passed, 23 runs)
+whole run      3,270 (54 min 30 s), 6,408 s     3,481 (58 min 1 s), 6,825 s
+               of processor time                of processor time
+=============  ===============================  ===============================
+
+In the first run every step passed but the mutants, where row 32 survived its test on the final RTL
+(section 6.2). For the last seven minutes of its formal step six runs of that row with other tests ran on
+the other six cores. The row now names a test that kills it (d1ff111), and the second run was made on
+that tree with nothing else running on the machine. It passed in every step. The builds took 1,195 s of processor time in the test step and
+1,135 s in the coverage step in the first run, and the tests 1,055 s and 307 s.
+
+8.2.4 Earlier runs
 ..................
 
 The runs below were made with the CI of the release, in which make test ran every list and the proofs ran

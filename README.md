@@ -80,13 +80,11 @@ synthesis, layout, the equivalence check, the gate-level checks, the 1280x800 jo
 (`make help` lists every target). The tools behind each step are described in tools/README.rst. Synthesis
 and layout take the unit wrappers in syn/.
 
-Before the CI selection, when the test step ran every list, .ci/run took 37 min 51 s and 16,255 s of
-processor time on eight cores from a clean clone of this release's tree, on 2026-12-22. Lint, the second
-simulator (29 tests), elab, coverage, formal (23 runs) and the mutants (55 rows) passed. The test step ran
-243 tests and failed on one, top_tile_edge_groups, whose cause was then found and fixed in the store
-(doc/design_review.rst, case T1). The CI of the selection has not
-been timed as a whole, on two cores or on eight. Finished builds delete their objects, so build/ stays under
-4 GB.
+From a clean clone of this release's tree (d1ff111), .ci/run took 58 min 1 s on two cores (taskset -c 0,1, nothing
+else running), with 6,825 s of processor time, on 2026-12-22 (doc/verification.rst, section 8.2.3). Every
+step passed: lint, the test step (151 tests), the second simulator (16 tests), elab, coverage (41 tests),
+the mutants (55 rows) and formal (23 runs). Finished builds delete their objects, so build/ stays under
+3 GB.
 
 ## Measured results
 
@@ -183,15 +181,16 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 
 ## Release status
 
-This is not release 1.0. The store and the message array are built as eight lane groups beside a core. A
-lane group of 1,303 signal pins, within the budget of about 1,000 to 1,400 of the design specification,
-routes clean and is proved equal to its RTL, and the unit of groups and core routes clean at 16 and 64 rows,
-with +303 ps of setup slack at WC and +21 ps of hold slack at BC at 64 rows, and is proved equal to its RTL.
-The engines and dgv_top have not been laid out whole. One new top-level test, top_tile_edge_groups,
-failed in its last job, where the store checker reported an import beat of no tile. The store lost the west
-records of the next tile when it took their last beat in the cycle of that tile's promotion, and the test
-passes since the fix (doc/design_review.rst, case T1). Two mutant rows of the lane group are not killed,
-so the unit has not joined the mutants of CI.
-.ci/run takes more than 8,000 s of processor time and more than two hours on two cores. The whole design,
-synthesized on the lane groups, meets 400 MHz in the layout estimate with 26 ps to spare.
-doc/known_issues.rst lists each item with its figures. No data corruption or hang is known.
+This is not release 1.0. The store and the message array are built as eight lane groups beside a core, and
+the reset reaches each group through ChainHops registers of its own. A lane group of 1,303 signal pins,
+within the budget of about 1,000 to 1,400 of the design specification, routes clean and is proved equal to
+its RTL, and the unit of groups and core routes clean at 16 and 64 rows, with +303 ps of setup slack at WC
+and +21 ps of hold slack at BC at 64 rows, and is proved equal to its RTL. The engines and dgv_top have not
+been laid out whole. The whole design meets 400 MHz in synthesis before buffering, with 9 ps to spare.
+top_tile_edge_groups, which failed in the release before, found a store fault: the store lost the west
+records of the next tile when it took their last beat in the cycle of that tile's promotion. The record
+control now keeps that beat (doc/design_review.rst, case T1), and the test, a directed store test of the
+case and random tests of edge tiles ending in every lane group and row pass. Two mutant rows of the lane
+group, 81 and 82, are neither killed nor proved, so the unit has not joined the mutants of CI, and
+make framerate-team-sim has not been run on the final RTL. doc/known_issues.rst lists each item with its
+figures. No data corruption or hang is known.
