@@ -29,7 +29,6 @@ module dgv_rdma
   localparam int BeatShift = hazard.BeatShift;
   localparam int PageWidth = hazard.PageWidth;
   localparam int BeatIndexWidth = hazard.BeatIndexWidth;
-  localparam int PendingDepth = 2;
 
   localparam logic [2:0] AxiSizeBeat = 3'(BeatShift);
   localparam logic [1:0] AxiBurstIncr = 2'b01;
@@ -45,15 +44,21 @@ module dgv_rdma
   // ---------------------------------------------------------------------------
   // Every client has its own queue of requests that wait for AR, so a read
   // held by the hazard check stops only the later reads of its own client.
+  // A queue is a head register and one spare register behind it. The hazard
+  // check, the arbiter and the slot loads see only the head register.
   logic              [NumClients-1:0] request_valid;
-  logic              [NumClients-1:0] queue_empty;
-  logic              [NumClients-1:0] queue_full;
+  logic              [NumClients-1:0] queue_push;
   logic              [NumClients-1:0] queue_pop;
+  logic              [NumClients-1:0] head_valid;
+  logic              [NumClients-1:0] spare_valid;
+  dma_read_request_t [NumClients-1:0] queue_request;
   dma_read_request_t [NumClients-1:0] queue_head;
+  dma_read_request_t [NumClients-1:0] queue_spare;
   logic              [NumClients-1:0] head_hold;
   logic              [NumClients-1:0] eligible;
   logic              [NumClients-1:0] grant;
   logic                               ar_load;
+  logic                               ar_room;
   logic                               pending_rst_n;
 
   // The queues are synchronous, so their reset doubles as the flush of
@@ -63,14 +68,17 @@ module dgv_rdma
   for (genvar index = 0; index < NumClients; index++) begin : g_client_request
     logic              [    LenWidth:0] beats;
     logic                               unused_offset;
-    logic                               push;
-    dma_read_request_t                  request;
+    logic                               head_load;
+    logic                               head_valid_q;
+    logic                               spare_valid_q;
+    dma_read_request_t                  head_q;
+    dma_read_request_t                  spare_q;
     logic              [WriteSlots-1:0] write_overlap;
 
     // Requests are 16-byte aligned
     assign unused_offset = ^client[index].req_addr[BeatShift-1:0];
     assign beats = client[index].req_beats;
-    assign request = '{
+    assign queue_request[index] = '{
             page: client[index].req_addr[AddrWidth-1:PageShift],
             first: client[index].req_addr[PageShift-1:BeatShift],
             last: client[index].req_addr[PageShift-1:BeatShift] + BeatIndexWidth'(beats - 1'b1),
@@ -80,35 +88,59 @@ module dgv_rdma
         };
 
     // Stop holds every client off
-    assign client[index].req_ready = !ctrl.stop && !queue_full[index];
+    assign client[index].req_ready = !ctrl.stop && !spare_valid[index];
     assign request_valid[index] = client[index].req_valid;
-    assign push = request_valid[index] && client[index].req_ready;
+    assign queue_push[index] = request_valid[index] && client[index].req_ready;
 
-    dgv_fifo #(
-        .Width($bits(dma_read_request_t)),
-        .Depth(PendingDepth)
-    ) u_pending (
-        .clk      (clk),
-        .rst_n    (pending_rst_n),
-        .push     (push),
-        .push_data(request),
-        .pop      (queue_pop[index]),
-        .pop_data (queue_head[index]),
-        .empty    (queue_empty[index]),
-        .full     (queue_full[index])
-    );
+    // Head and spare registers. The head is refilled in the cycle it issues,
+    // from the spare or else straight from the client, so one client can
+    // issue in every cycle.
+    assign head_load = !head_valid_q || queue_pop[index];
 
-    // A head that overlaps a write the write DMA holds, issued or not, waits
-    // for its B response
-    for (genvar slot = 0; slot < WriteSlots; slot++) begin : g_hazard
-      assign write_overlap[slot] = hazard.write_valid[slot]
-          && (hazard.write_page[slot] == queue_head[index].page)
-          && (queue_head[index].first <= hazard.write_last[slot])
-          && (hazard.write_first[slot] <= queue_head[index].last);
+    always_ff @(posedge clk) begin
+      if (!pending_rst_n) begin
+        head_valid_q  <= 1'b0;
+        spare_valid_q <= 1'b0;
+      end else begin
+        if (head_load) begin
+          head_valid_q <= spare_valid_q || queue_push[index];
+        end
+        spare_valid_q <= !head_load && (spare_valid_q || queue_push[index]);
+      end
     end
 
-    assign head_hold[index] = !queue_empty[index] && (write_overlap != '0);
-    assign eligible[index]  = !queue_empty[index] && !head_hold[index];
+    always_ff @(posedge clk) begin
+      if (head_load) begin
+        head_q <= spare_valid[index] ? queue_spare[index] : queue_request[index];
+      end
+    end
+
+    // A push never meets a full spare, so the spare takes every request and
+    // keeps it only while the head does not move
+    always_ff @(posedge clk) begin
+      if (queue_push[index]) begin
+        spare_q <= queue_request[index];
+      end
+    end
+
+    assign head_valid[index]  = head_valid_q;
+    assign spare_valid[index] = spare_valid_q;
+    assign queue_head[index]  = head_q;
+    assign queue_spare[index] = spare_q;
+
+    // A head that overlaps a write the write DMA holds, issued or not, waits
+    // for its B response. The check runs on the head register in the cycle of
+    // the AR load, so a write that enters the table in the cycle the head is
+    // loaded already holds it.
+    for (genvar slot = 0; slot < WriteSlots; slot++) begin : g_hazard
+      assign write_overlap[slot] = hazard.write_valid[slot]
+          && (hazard.write_page[slot] == head_q.page)
+          && (head_q.first <= hazard.write_last[slot])
+          && (hazard.write_first[slot] <= head_q.last);
+    end
+
+    assign head_hold[index] = head_valid[index] && (write_overlap != '0);
+    assign eligible[index]  = head_valid[index] && !head_hold[index];
   end
 
   logic unused_issued;
@@ -170,8 +202,8 @@ module dgv_rdma
     end
   end
 
-  assign ar_load = (eligible != '0) && !ctrl.stop && (slot_free != '0)
-      && (!ar_valid_q || axi.arready);
+  assign ar_room = !ctrl.stop && (slot_free != '0) && (!ar_valid_q || axi.arready);
+  assign ar_load = (eligible != '0) && ar_room;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -14,13 +14,20 @@ module dgv_rdma_checker
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
-          dgv_rd_if.dma                              client   [NumClients],
+          dgv_rd_if.dma                              client       [NumClients],
           dgv_axi_if.read_master                     axi,
           dgv_dma_ctrl_if.dma                        ctrl,
           dgv_hazard_if.reader                       hazard,
     input logic                                      ar_load,
     input logic                  [   NumClients-1:0] grant,
     input logic                  [   NumClients-1:0] head_hold,
+    input logic                  [   NumClients-1:0] queue_push,
+    input logic                  [   NumClients-1:0] queue_pop,
+    input logic                  [   NumClients-1:0] head_valid,
+    input logic                  [   NumClients-1:0] spare_valid,
+    input dma_read_request_t     [   NumClients-1:0] queue_request,
+    input dma_read_request_t     [   NumClients-1:0] queue_head,
+    input dma_read_request_t     [   NumClients-1:0] queue_spare,
     input logic                  [        Slots-1:0] slot_busy,
     input logic                                      r_valid,
     input logic                                      r_last,
@@ -104,6 +111,70 @@ module dgv_rdma_checker
     a_stop_holds_clients :
     assert property (@(posedge clk) disable iff (!checking) ctrl.stop -> !client[index].req_ready)
     else $error("client %0d request taken during stop", index);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Head and spare registers
+  // ---------------------------------------------------------------------------
+  // The simulator samples a checker's own nets late inside $past, so the
+  // load and fill conditions are written out in every property
+  for (genvar index = 0; index < NumClients; index++) begin : g_queue
+    a_spare_behind_head :
+    assert property (@(posedge clk) disable iff (!checking) spare_valid[index] -> head_valid[index])
+    else $error("client %0d spare register full with an empty head", index);
+
+    a_push_room :
+    assert property (@(posedge clk) disable iff (!checking)
+        queue_push[index] -> !spare_valid[index])
+    else $error("client %0d request taken with its queue full", index);
+
+    a_pop_head :
+    assert property (@(posedge clk) disable iff (!checking) queue_pop[index] -> head_valid[index])
+    else $error("client %0d issued with an empty head", index);
+
+    // An issued head with a request behind it or arriving is replaced in the
+    // next cycle, so one client can issue in every cycle
+    a_head_fill :
+    assert property (@(posedge clk) disable iff (!checking) $past(
+        checking && !ctrl.flush && (!head_valid[index] || queue_pop[index]) && (spare_valid[index] || queue_push[index])
+    ) -> head_valid[index] && queue_head[index] == $past(
+        spare_valid[index] ? queue_spare[index] : queue_request[index]
+    ))
+    else $error("client %0d head not refilled with its oldest request", index);
+
+    a_head_kept :
+    assert property (@(posedge clk) disable iff (!checking) $past(
+        checking && !ctrl.flush && head_valid[index] && !queue_pop[index]
+    ) -> head_valid[index] && queue_head[index] == $past(
+        queue_head[index]
+    ))
+    else $error("client %0d head changed before it issued", index);
+
+    a_head_drained :
+    assert property (@(posedge clk) disable iff (!checking) $past(
+        checking && !ctrl.flush && (!head_valid[index] || queue_pop[index]) && !(spare_valid[index] || queue_push[index])
+    ) -> !head_valid[index])
+    else $error("client %0d head valid with no request to fill it", index);
+
+    a_spare_fill :
+    assert property (@(posedge clk) disable iff (!checking) $past(
+        checking && !ctrl.flush && head_valid[index] && !queue_pop[index] && (spare_valid[index] || queue_push[index])
+    ) -> spare_valid[index] && queue_spare[index] == $past(
+        spare_valid[index] ? queue_spare[index] : queue_request[index]
+    ))
+    else $error("client %0d spare register lost or changed its request", index);
+
+    a_spare_drained :
+    assert property (@(posedge clk) disable iff (!checking) $past(
+        checking && !ctrl.flush && ((!head_valid[index] || queue_pop[index]) || !(spare_valid[index] || queue_push[index]))
+    ) -> !spare_valid[index])
+    else $error("client %0d spare register kept a request that moved to the head", index);
+
+    a_flush_clears :
+    assert property (@(posedge clk) disable iff (!checking) $past(
+        checking && ctrl.flush
+    ) -> !head_valid[index] && !spare_valid[index])
+    else $error("client %0d queue kept a request over a flush", index);
   end
 
   // ---------------------------------------------------------------------------
@@ -231,6 +302,31 @@ module dgv_rdma_checker
   else
     $error("read at %h len %0d issued while it overlaps a write in flight", axi.araddr, axi.arlen);
 
+  // Every head that overlaps a write in the table is held, also in the cycle
+  // after the write entered the table together with the head's own load
+  for (genvar index = 0; index < NumClients; index++) begin : g_head_hazard
+    logic [WriteSlots-1:0] head_overlap;
+
+    for (genvar slot = 0; slot < WriteSlots; slot++) begin : g_slot
+      assign head_overlap[slot] = hazard.write_valid[slot]
+          && (hazard.write_page[slot] == queue_head[index].page)
+          && (queue_head[index].first <= hazard.write_last[slot])
+          && (hazard.write_first[slot] <= queue_head[index].last);
+    end
+
+    a_head_held :
+    assert property (@(posedge clk) disable iff (!checking)
+        head_valid[index] && (head_overlap != '0) -> head_hold[index])
+    else $error("client %0d head overlaps a write in the table but is not held", index);
+
+    c_head_meets_new_write :
+    cover property (@(posedge clk) disable iff (!checking) $past(
+        checking && !ctrl.flush && (!head_valid[index] || queue_pop[index]) && (spare_valid[index] || queue_push[index])
+    ) && (head_overlap & ~$past(
+        hazard.write_valid
+    )) != '0);
+  end
+
   // A held head stops its own client only
   a_hold_respected :
   assert property (@(posedge clk) disable iff (!checking) ar_load -> (grant & head_hold) == '0)
@@ -319,17 +415,24 @@ bind dgv_rdma dgv_rdma_checker #(
     .NumClients(NumClients),
     .Slots(Slots)
 ) u_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .client   (client),
-    .axi      (axi),
-    .ctrl     (ctrl),
-    .hazard   (hazard),
-    .ar_load  (ar_load),
-    .grant    (grant),
-    .head_hold(head_hold),
-    .slot_busy(slot_busy),
-    .r_valid  (r_valid_q),
-    .r_last   (r_last_q),
-    .r_id     (r_id_q)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .client       (client),
+    .axi          (axi),
+    .ctrl         (ctrl),
+    .hazard       (hazard),
+    .ar_load      (ar_load),
+    .grant        (grant),
+    .head_hold    (head_hold),
+    .queue_push   (queue_push),
+    .queue_pop    (queue_pop),
+    .head_valid   (head_valid),
+    .spare_valid  (spare_valid),
+    .queue_request(queue_request),
+    .queue_head   (queue_head),
+    .queue_spare  (queue_spare),
+    .slot_busy    (slot_busy),
+    .r_valid      (r_valid_q),
+    .r_last       (r_last_q),
+    .r_id         (r_id_q)
 );

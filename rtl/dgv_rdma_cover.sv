@@ -100,7 +100,7 @@ bind dgv_rdma dgv_rdma_cover #(
     .stop         (ctrl.stop),
     .flush        (ctrl.flush),
     .idle         (ctrl.idle),
-    .queue_empty  (queue_empty),
+    .queue_empty  (~head_valid),
     .head_hold    (head_hold),
     .issue        (queue_pop),
     .slot_busy    (slot_busy)
