@@ -302,21 +302,16 @@ module dgv_dma_formal
   // Requests waiting for AR end in their own page
   for (genvar index = 0; index < NumReadClients; index++) begin : g_pending
     dma_read_request_t [1:0] entries;
-    logic                    read_pointer;
-    logic              [1:0] count;
+    logic              [1:0] entry_valid;
 
-    assign entries[0] = u_dma.u_rdma.g_client_request[index].u_pending.storage[0];
-    assign entries[1] = u_dma.u_rdma.g_client_request[index].u_pending.storage[1];
-    assign read_pointer = u_dma.u_rdma.g_client_request[index].u_pending.read_pointer;
-    assign count = u_dma.u_rdma.g_client_request[index].u_pending.count;
+    assign entries[0] = u_dma.u_rdma.g_client_request[index].head_q;
+    assign entries[1] = u_dma.u_rdma.g_client_request[index].spare_q;
+    assign entry_valid[0] = u_dma.u_rdma.g_client_request[index].head_valid_q;
+    assign entry_valid[1] = u_dma.u_rdma.g_client_request[index].spare_valid_q;
 
     for (genvar entry = 0; entry < 2; entry++) begin : g_entry
-      logic position;
-
-      assign position = 1'(entry) - read_pointer;
-
       always_comb begin
-        if (rst_n && (2'(position) < count)) begin
+        if (rst_n && entry_valid[entry]) begin
           i_pending_range :
           assert (entries[entry].last == entries[entry].first + BeatIndexWidth'(entries[entry].len)
               && 32'(entries[entry].first) + 32'(entries[entry].len) < 32'(1 << BeatIndexWidth));

@@ -21,6 +21,7 @@ module tb_rdma;
   int     hazard_hold_cycles;
   int     hazard_reads;
   int     isolation_rounds;
+  int     entry_races;
   int     stops_done;
   int     flushes_done;
   int     resets_done;
@@ -358,6 +359,71 @@ module tb_rdma;
     drain();
   endtask
 
+  // A read that reaches its head register in the cycle that the write it
+  // overlaps enters the write DMA's table. Stop keeps the read on its port
+  // until the write DMA selects the write, and is dropped in that cycle.
+  task automatic entry_race_round();
+    addr_t  write_address;
+    int     write_beats;
+    addr_t  read_address;
+    int     read_beats;
+    int     waited;
+    longint b_cycle;
+    longint read_cycle;
+
+    random_request(HazardBase, 'h1000, MaxBurstBeats, write_address, write_beats);
+    read_address = write_address + addr_t'($urandom_range(write_beats - 1) * BeatBytes);
+    read_beats   = $urandom_range(MaxBurstBeats, 1);
+    if (int'(read_address[11:0]) + read_beats * BeatBytes > PageBytes) begin
+      read_beats = (PageBytes - int'(read_address[11:0])) / BeatBytes;
+    end
+
+    @(negedge clk);
+    read_ctrl.stop = 1'b1;
+    g_read[0].u_client.directed_address.push_back(read_address);
+    g_read[0].u_client.directed_beats.push_back(read_beats);
+    repeat (2) @(posedge clk);
+    u_writer.directed_address.push_back(write_address);
+    u_writer.directed_beats.push_back(write_beats);
+
+    // Release the read in the cycle of the write's selection
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!u_wdma.select && waited < DrainCycles);
+    if (waited == DrainCycles) $fatal(1, "entry race write never selected");
+    if (!read_port[0].req_valid) $fatal(1, "entry race read not on its port");
+    read_ctrl.stop = 1'b0;
+    @(negedge clk);
+    if (!u_rdma.head_hold[0]) begin
+      fail($sformatf("read at %h loaded with the entry of its write but not held", read_address));
+    end else begin
+      entry_races++;
+    end
+
+    // The read goes out only after the write's B response
+    b_cycle    = 0;
+    read_cycle = 0;
+    waited     = 0;
+    while ((read_cycle == 0 || reads_open[0] != 0 || u_writer.writes_open() != 0)
+           && waited < DrainCycles) begin
+      @(posedge clk);
+      waited++;
+      if (axi.bvalid && axi.bready && b_cycle == 0) b_cycle = cycle;
+      if (axi.arvalid && axi.arready && axi.araddr == read_address) read_cycle = cycle;
+    end
+    if (waited == DrainCycles) $fatal(1, "entry race round did not finish");
+    if (b_cycle == 0 || read_cycle <= b_cycle) begin
+      fail($sformatf(
+           "read at %h issued in cycle %0d, B response of its write in cycle %0d",
+           read_address,
+           read_cycle,
+           b_cycle
+           ));
+    end
+  endtask
+
   // Stop in the middle of traffic; everything issued must come back
   task automatic stop_round();
     int waited = 0;
@@ -445,6 +511,7 @@ module tb_rdma;
     hazard_hold_cycles = 0;
     hazard_reads       = 0;
     isolation_rounds   = 0;
+    entry_races        = 0;
     stops_done         = 0;
     flushes_done       = 0;
     resets_done        = 0;
@@ -489,6 +556,14 @@ module tb_rdma;
     memory_timing(100, 100, 1, 40);
     set_reads(1'b0, 0, 0, MaxBurstBeats);
     repeat (4 * scale) isolation_round();
+
+    // A write entering the table in the cycle its read is loaded
+    $display("phase: entry race");
+    memory_timing(100, 100, 1, 40);
+    u_memory.write_latency_min = 20;
+    u_memory.write_latency_max = 80;
+    repeat (4 * scale) entry_race_round();
+    drain();
 
     // Stop and idle
     $display("phase: stop");
@@ -537,6 +612,19 @@ module tb_rdma;
     if (rate < 900) fail($sformatf("AR rate %0d per 1000 cycles, below 900", rate));
     drain();
 
+    // One client alone issues in every cycle only if its head is refilled in
+    // the cycle it issues
+    $display("phase: AR rate of one client");
+    memory_timing(100, 100, 2, 2);
+    set_reads(1'b0, 0, 0, 1);
+    read_enable[0]  = 1'b1;
+    read_percent[0] = 100;
+    run(200);
+    measure(1'b0, 2000, rate);
+    $display("ARs of one client per 1000 cycles: %0d", rate);
+    if (rate < 950) fail($sformatf("AR rate of one client %0d per 1000 cycles, below 950", rate));
+    drain();
+
     finish();
   end
 
@@ -562,6 +650,8 @@ module tb_rdma;
              read_errors_seen);
     $display("hazard: %0d reads over writes in flight, held for %0d cycles, %0d isolation rounds",
              hazard_reads, hazard_hold_cycles, isolation_rounds);
+    $display("entry races: %0d reads held in the cycle after their write entered the table",
+             entry_races);
     $display("writes: %0d made, %0d done; W bursts checked %0d", u_writer.writes_made,
              u_writer.writes_done, u_w_scoreboard.bursts_checked);
 
@@ -583,6 +673,7 @@ module tb_rdma;
     if (error_beats == 0) fail("no error response was delivered");
     if (hazard_hold_cycles == 0) fail("no read was held by the hazard check");
     if (isolation_rounds == 0) fail("no image reads passed a held read");
+    if (entry_races == 0) fail("no read met its write's table entry in its first cycle");
     if (stops_done == 0) fail("no stop was exercised");
     if (flushes_done == 0 || dropped == 0) fail("no flush dropped a read");
     if (resets_done == 0 || first_cycle == 0) begin
