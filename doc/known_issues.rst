@@ -95,12 +95,16 @@ listed there at present.
        product register and add_value (+1,149 ps there in make synth TOP=dgv_regs_flat FILELIST=dv/unit/
        regs/regs_rtl.f). A run on the RTL before the lane groups' registered reset and the core's port paths
        of this release missed by 130 ps before buffering (total −10,348 ps, +39 ps in the estimate) at the
-       read DMA's slot tags, client numbers and AR registers. That path starts at the read pointer of a
-       client's pending queue, which drives 54 loads of the queue's read multiplexer before buffering, and
-       runs through the hazard compare and the AR arbiter into the load enable of every slot register. The
-       read DMA is unchanged in this release, so the difference between the two runs is the variation of
-       synthesis itself, and a later run can miss again. A registered head of each pending queue would take
-       the multiplexer off that path. Synthesis also joins equal registers of different lane groups, so
+       read DMA's slot tags, client numbers and AR registers. That path started at the read pointer of a
+       client's pending queue, which drove 54 loads of the queue's read multiplexer before buffering, and
+       ran through the hazard compare and the AR arbiter into the load enable of every slot register. The
+       read DMA now keeps the head of each queue in a register (doc/specification.rst, section 5), so the
+       path starts at the head register and no read multiplexer lies on it. Synthesis of both DMAs alone
+       (make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f) gives the read DMA's worst path
+       +344 ps before buffering and +394 ps in the layout estimate, from a head register to the load enable
+       of a head register, against +311 ps and +218 ps on the path from the read pointer before the change.
+       The whole design has not been synthesized on this RTL, so its figures above are from the RTL before
+       the head registers. Synthesis also joins equal registers of different lane groups, so
        some whole-design paths run between groups (the seed unit's ramp_s3 of group 7 to value_s4 of group
        5 in the release before). A lane group laid out as a hard block keeps its own registers, so these
        paths do not exist in the unit's layout. No layout of the whole design has been made, so the

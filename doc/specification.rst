@@ -964,17 +964,63 @@ it, which make progress.
 The read DMA holds any read that overlaps a write in the write DMA's table, from the cycle the write DMA
 takes the write, before its AW, until its response arrives. A write that still waits in its client is not
 in the table, so the release rule above, not the hold, keeps boundary reads behind the writes that they
-read. The write DMA shows its table of
-writes in flight (4 KB page and first and last beat of each) to the read DMA through dgv_hazard_if. Every
-read client has its own queue of two requests in front of the AR register. The head of each queue is
-checked against every entry of the table, and only heads that overlap no entry take part in the round-robin
-choice of the next AR. A held read therefore stops only the later reads of its own client, and the other
-engine and the post units keep reading while it waits. Reads of one client leave in the order the client
-made them. The cost channel and the boundary unit of an engine share one client, so a held boundary read
-also holds the later image reads of its own engine. A write that is ready for AW waits while the AR register
-holds an overlapping read, which passed its check first. Assertions in both DMA checkers flag an AR that
-overlaps an issued write and an AW that overlaps a pending read, and the read DMA checker flags an AR taken
-from a client whose head is held.
+read. The write DMA shows its table of writes in flight (4 KB page and first and last beat of each) to the
+read DMA through dgv_hazard_if. Every read client has its own queue of two requests in front of the AR
+register, a head register and a spare register behind it. The head register is checked against every entry
+of the table, and only heads that overlap no entry take part in the round-robin choice of the next AR. A held
+read therefore stops only the later reads of its own client, and the other engine and the post units keep
+reading while it waits. Reads of one client leave in the order the client made them. The cost channel and
+the boundary unit of an engine share one client, so a held boundary read also holds the later image reads of
+its own engine. A write that is ready for AW waits while the AR register holds an overlapping read, which
+passed its check first.
+
+The hazard compare, the arbiter and the load enables of the AR and slot registers read the head register
+directly, so no read multiplexer of a queue lies on that path. A skid stage at the client port would have
+left the queue's read multiplexer in front of the compare, and a head register in front of a FIFO would have
+made the FIFO's push depend on the AR choice. A request is taken only while the spare register is empty, so
+the spare loads every request taken and its load depends on the client handshake alone. Only the head
+register and the two valid flags depend on the AR choice. The registers are loaded as listed below.
+
+===============================================  ==================================  =========================
+case                                             head register                       spare register
+===============================================  ==================================  =========================
+head empty or issuing, spare full                takes the spare's request           empty
+head empty or issuing, spare empty               takes the request taken in this     empty
+                                                 cycle, or is empty
+head waiting (held, not chosen, or no room for   kept                                takes the request taken
+an AR)                                                                               in this cycle, or is kept
+flush or reset                                   empty                               empty
+===============================================  ==================================  =========================
+
+A head that issues is refilled in the same cycle, so one client alone can issue an AR in every cycle.
+
+The hazard compare is made on the head register in every cycle in which the head competes for the AR, and
+never only when it is loaded. A write enters the table in the cycle after the write DMA selects it, so a
+read taken into the head register in the cycle of that selection already meets the write's entry in its
+first cycle in the head. The cycles of that case are listed below for a write W and a read R that overlaps
+it.
+
+=========  ==============================================================================================
+cycle      event
+=========  ==============================================================================================
+n          The write DMA selects W. R is taken from its client into the head register.
+n + 1      W's entry is valid and R is in the head register. The compare finds the overlap, so R is held
+           and takes no part in the choice of the AR.
+m          W's B response is taken.
+m + 1      The write DMA clears W's entry at the end of this cycle, so R is still held.
+m + 2      R is no longer held and can be loaded into the AR register. Its AR is valid from m + 3.
+=========  ==============================================================================================
+
+A read that was already in the head register in cycle n and was chosen in that cycle is in the AR register
+in cycle n + 1, and the write DMA then holds W's AW until that AR is taken, so the read returns the data from
+before W. A hold flag computed when the head register is loaded would miss W's entry, which is why the
+compare stays on the head register's outputs.
+
+Assertions in both DMA checkers flag an AR that overlaps an issued write and an AW that overlaps a pending
+read, and the read DMA checker flags an AR taken from a client whose head is held. The read DMA checker also
+flags a request taken into a full queue, a head that is not refilled in the cycle after it issues while a
+request waits behind it or arrives, a waiting head or spare register that changes, a queue that keeps a
+request over a flush, and a valid head that overlaps an entry of the table and is not held.
 
 The post-pass starts when every raw-map write of the final sweep has its write response. The scheduler gives
 both post units the shadow set and the base of the raw maps, starts them, and ends the job when both report

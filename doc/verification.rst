@@ -130,8 +130,10 @@ ram        dv/unit/ram                  RAM wrappers at flop and macro sizes aga
                                         with random write masks of whole words, fields and bytes
 dma        dv/unit/rdma, dv/unit/wdma   every byte read and written, 16 bursts in flight, hazard hold,
                                         another client's reads finishing while a read is held, the
-                                        held read issued after its write's B response, errors, stop
-                                        and idle, reset in mid-traffic
+                                        held read issued after its write's B response, a read loaded
+                                        into its head register in the cycle its write enters the
+                                        table and held from its first cycle, one client issuing an AR
+                                        in every cycle, errors, stop and idle, reset in mid-traffic
 regs       dv/unit/regs                 register map, W1C, interrupt, every reason code against the
                                         model, queue full, five jobs without completion reads, abort,
                                         reset in mid-access
@@ -1097,7 +1099,7 @@ unit       RTL files                                   rows  killed  proved  wai
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 sched      dgv_sched                                   7     6       0       1       0         0      yes
 regs       dgv_regs                                    4     2       2       0       0         0      yes
-dma        dgv_wdma                                    3     3       0       0       0         0      yes
+dma        dgv_wdma, dgv_rdma                          12    12      0       0       0         0      yes
 cost       dgv_pyramid, dgv_cost_slots, dgv_cost_tile  10    9       1       0       0         0      yes
 post       dgv_postfilter*, dgv_median9,               9     7       1       0       0         1      yes
            dgv_upsample*
@@ -1107,6 +1109,11 @@ select     dgv_select*                                 20    13      1       0  
 boundary   dgv_boundary*                               5     4       0       0       0         1      yes
 np_array   dgv_np_group, dgv_np_core                   16    13      1       0       2         0      no
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
+
+Rows 91 to 99 of the read DMA were drawn on rtl/dgv_rdma.sv in three draws of three rows (seeds 8908, 8909
+and 8910), and rdma_random kills each of them (make mutants MUTANT=id). Rows 94, 98 and 99 lie on the head and
+spare registers of the client queues and are killed by the read DMA checker's refill and spare rules. Rows 92
+and 97 are killed by the testbench's drain limit, which counts cycles.
 
 Rows 32 and 33 change the launch gate and the normalization capture of the north and south exports of the
 store. Both need a tile with neighbours and a held export ready, which only the export tests of section 4.2
@@ -1431,7 +1438,8 @@ sched_length    a job ends within the bound of section 7.3 under fixed engine ti
 sched_timing    a tile-based job ends within the bound of section 7.3 under free engine timing
 sched_faults    the rules of sched_tiles with read errors, write errors and aborts at any time
 dma_read        hazard hold before the AR load, no AR over an issued write, AR held and stable, AR fields, IDs
-                and page, idle, and the invariants of section 7.7
+                and page, idle, the refill, hold and flush rules of the head and spare registers, and the
+                invariants of section 7.7
 dma_read        R routing and error, whose two-cycle history needs a third induction step
 (routing)
 dma_hazard      on the memory port alone, no AR overlaps an AW that is up, and no AR overlaps a write from its
@@ -2531,6 +2539,40 @@ global routing               2 s, 4 s        17 s, 30 s      17 s, 30 s         
 detailed routing and fill    3 s, 5 s        53 s, 99 s      32 s, 60 s            74 s, 138 s
 final reports and GDS        5 s, 6 s        28 s, 36 s      40 s, 48 s            75 s, 99 s
 ===========================  ==============  ==============  ====================  ==================
+
+The runs of the read DMA's registered queue heads are listed below. They were made on 2026-12-22 on the
+shared eight-core machine at a load average of 10 to 13, one at a time with at most two jobs (JOBS=2,
+FORMAL_JOBS=2, SYNTH_THREADS=2, NUM_CORES=2). 8908aa3 is the RTL with the head registers, and ae92229 the RTL
+before them. The test builds compiled through the object cache of earlier builds, except the top-level
+testbench's, whose build took 293 s of the first top-level run.
+
+=====================================================================  =======  ==================================  =======  ======
+run                                                                    RTL      result                              wall, s  CPU, s
+=====================================================================  =======  ==================================  =======  ======
+make lint                                                              8908aa3  passed                              74       59
+make test SUITE=dma JOBS=2                                             8908aa3  7 of 7 passed, 1,000 R beats per    7        8
+                                                                                1,000 cycles at 200 cycles latency
+make formal PROOF="dma_read dma_hazard"                                8908aa3  5 of 5 passed                       232      212
+make formal PROOF="dma_write_proof dma_write_stream dma_write_cover"   8908aa3  3 of 3 passed                       102      85
+make test TEST=top_random_all                                          8908aa3  passed                              339      437
+make test TEST=top_read_error                                          8908aa3  passed                              9        7
+make test TEST=top_reset_read                                          8908aa3  passed                              16       15
+make test TEST=top_tile_k2_ov0                                         8908aa3  passed                              9        7
+make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f           ae92229  met, +311 ps before buffering,      9        7
+                                                                                +218 ps in the layout estimate
+make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f           8908aa3  met, +344 ps before buffering,      9        7
+                                                                                +394 ps in the layout estimate
+make pnr UNIT=dgv_dma_flat                                             8908aa3  met, +1,252 ps setup at WC, +34 ps  232      189
+                                                                                hold at BC, no DRC violation, no
+                                                                                unrouted net
+make equiv UNIT=dgv_dma_flat                                           8908aa3  passed                              30       22
+make mutants MUTANT=id for rows 91 to 99, one at a time                8908aa3  9 of 9 killed                       76       80
+=====================================================================  =======  ==================================  =======  ======
+
+On ae92229 the worst path of dgv_dma_flat runs from the read pointer of a read client's pending queue to a
+slot register of the read DMA. On 8908aa3 it runs from one client's head register through the hazard compare
+and the AR arbiter to the load of another client's head register, and the slot registers are no longer among
+its 200 worst endpoints.
 
 8.8 Processor time of a clean run
 ---------------------------------

@@ -108,23 +108,24 @@ measured before the store was built of lane groups and have not been measured si
 | read DMA, 16-beat bursts at 200 cycles latency | 1 beat per cycle | | `make test SUITE=dma` |
 | line / branch coverage of every file of rtl/dgv_top.f, after written exclusions | 99.8 % / 99.6 % overall, every unit at 99.4 % / 98.1 % or more, 130 of 131 cover points hit and 1 waived | 90 % overall and per unit | `make coverage` |
 | formal proofs (doc/verification.rst, section 7) | 23 runs pass in the CI run: the FIFO, arbiter, register, read DMA and hazard proofs and the write DMA's AW, table, response order, routing, accounting and W stream rules unbounded, and the write DMA's beat buffer accounting and no-gap rule and the scheduler proofs bounded at 12 to 64 cycles | every run decided | `make formal` |
-| mutants (dv/mutants/mutants.tsv) | 88 rows over ten units: 68 killed, 6 proved equivalent, 2 waived, 10 that do not build, 2 of the lane group neither killed nor proved (see doc/known_issues.rst); 55 rows of nine units run in CI | 30 rows, at most two waived | `make mutants`, `make mutants-ci`, `make prove` |
+| mutants (dv/mutants/mutants.tsv) | 97 rows over ten units: 77 killed, 6 proved equivalent, 2 waived, 10 that do not build, 2 of the lane group neither killed nor proved (see doc/known_issues.rst); 64 rows of nine units run in CI | 30 rows, at most two waived | `make mutants`, `make mutants-ci`, `make prove` |
 
 Synthesis runs at the slow corner with a 2.5 ns clock. Each unit figure is the worst setup slack of the timing
 report before buffering, with the layout estimate of synthesis where the two differ. The figures of the
 whole design, the register block and the lane group were measured on the final RTL of this release, those of
-the engine control on this release's RTL before its store changes, and those of the scheduler, pyramid,
-selection and boundary unit on the release before with this release's constraints. The others are from the
-release before, whose RTL those units keep. Before the clock tree the constraints give the unit's clock and
+the engine control on this release's RTL before its store changes, that of both DMAs on the RTL with the
+read DMA's registered queue heads, and those of the scheduler, pyramid, selection and boundary unit on the
+release before with this release's constraints. The others are from the release before, whose RTL those
+units keep. Before the clock tree the constraints give the unit's clock and
 the clock of its ports the same 150 ps latency, so their port timing in synthesis is unchanged.
 
 | unit | worst slack | measured by |
 |---|---|---|
-| whole design (2,438,787 cells, 498,209 registers, 687,846 µm²) | +8.9 ps before buffering, +29 ps in the layout estimate; an earlier run on this release's RTL before its store changes missed by 130 ps at the read DMA (see doc/known_issues.rst) | `make synth` |
+| whole design (2,438,787 cells, 498,209 registers, 687,846 µm²) | +8.9 ps before buffering, +29 ps in the layout estimate; an earlier run on this release's RTL before its store changes missed by 130 ps at the read DMA, whose queue heads are now registered (see doc/known_issues.rst) | `make synth` |
 | register block (29,906 cells, 8,282 registers) | +303 ps, +363 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` |
 | scheduler | +210 ps, +323 ps in the layout estimate | `make synth TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
 | engine control (5,033 cells) | +971 ps, +1,018 ps in the layout estimate | `make synth TOP=dgv_engine_ctrl_flat FILELIST=dv/unit/engine/engine_ctrl_flat.f` |
-| both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
+| both DMAs (58,754 cells, 15,247 registers) | +344 ps, +394 ps in the layout estimate | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
 | cost channel / pyramid | +154 ps, +257 ps in the layout estimate / +199 ps, +80 ps in the layout estimate | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
 | lane group of the store and array (8 rows and their PEs, 102,758 cells, 19,304 registers, 58 macros, 1,303 signal pins) | +124 ps, +76 ps in the layout estimate | `make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f` |
 | selection | +238 ps, +289 ps in the layout estimate | `make synth TOP=dgv_select_flat FILELIST=dv/unit/select/select_flat.f` |
@@ -138,6 +139,8 @@ reached every net routed with no DRC violation and no negative slack at the WC a
 constraints, and each routed netlist was proved equal to its RTL (`make equiv`). Slacks are in ps.
 The dgv_regs_flat row was laid out again after the register block's descriptor check was changed to round
 its scratch pages through a carry, and its routed netlist passes `make equiv UNIT=dgv_regs_flat`.
+The dgv_dma_flat row was laid out again on the RTL with the read DMA's registered queue heads, and its
+routed netlist passes `make equiv UNIT=dgv_dma_flat`.
 
 | unit | cells | macros | area, µm² | util. | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -145,7 +148,7 @@ its scratch pages through a carry, and its routed netlist passes `make equiv UNI
 | dgv_np_group | 90,592 | 66 | 50,959 | 55.5 % | +491 | +40 | +1,300 | +22 | 0 | 0 |
 | dgv_regs_flat | 33,015 | 0 | 4,681 | 43.0 % | +735 | +53 | +1,220 | +24 | 0 | 0 |
 | dgv_sched_flat | 8,785 | 0 | 1,160 | 17.3 % | +431 | +78 | +1,311 | +25 | 0 | 0 |
-| dgv_dma_flat | 65,976 | 0 | 9,285 | 43.0 % | +1,202 | +22 | +1,369 | +34 | 0 | 0 |
+| dgv_dma_flat | 67,034 | 0 | 9,350 | 43.6 % | +1,252 | +25 | +1,387 | +34 | 0 | 0 |
 | dgv_pyramid_flat | 36,915 | 0 | 5,225 | 42.6 % | +789 | +21 | +1,344 | +34 | 0 | 0 |
 | dgv_select_flat | 215,617 | 0 | 31,824 | 43.2 % | +808 | +54 | +1,308 | +24 | 0 | 0 |
 | dgv_boundary_flat | 39,728 | 8 | 7,897 | 42.1 % | +465 | +45 | +1,202 | +15 | 0 | 0 |
