@@ -437,6 +437,145 @@ module dgv_np_array_checker
   assert property (belief_valid && !belief_first && zigzag_open |-> belief_info == zigzag_info)
   else $error("belief zigzag fields changed within a zigzag");
 
+  // ---------------------------------------------------------------------------
+  // Norm sources of the west and east lane edges
+  // ---------------------------------------------------------------------------
+  // A lane edge that takes its norm from the capture register or the ring must
+  // take it from a zigzag whose node in that lane had the same edge inside the
+  // tile, because the norm of an edge that leaves the tile is undefined. Each
+  // record holds, per lane and side, whether that zigzag's node was in the
+  // tile with a neighbour on that side. The records follow the group's own
+  // capture, ring writes and prefetch reads, and reset clears them.
+  localparam int RingDiags = 2 ** DiagWidth;
+  localparam int RingChunks = GroupRows / 2 / (NormChunkWidth / NormPairWidth);
+  localparam int ChunkRows = GroupRows / RingChunks;
+
+  typedef logic [GroupRows-1:0][1:0] across_t;
+
+  function automatic across_t zig_across(input np_group_zig_t zig, input np_group_tile_t tile);
+    for (int r = 0; r < GroupRows; r++) begin
+      logic odd;
+      odd = r[0] ^ tile.parity;
+      zig_across[r][SideWest] = zig.col_ok[odd] && zig.west_in[odd];
+      zig_across[r][SideEast] = zig.col_ok[odd] && zig.east_in[odd];
+    end
+  endfunction
+
+  for (genvar g = 0; g < Groups; g++) begin : g_norm_source
+    across_t                                  pending;
+    across_t                                  held;
+    across_t                                  fetched;
+    across_t [RingChunks-1:0]                 prefetched;
+    across_t [ RingDiags-1:0][RingChunks-1:0] ring;
+    logic                                     source_ok;
+
+    always_ff @(posedge clk) begin
+      if (!g_group[g].group_rst_n) begin
+        pending    <= '0;
+        held       <= '0;
+        fetched    <= '0;
+        prefetched <= '0;
+        ring       <= '0;
+      end else begin
+        if (g_group[g].u_group.beat_out.valid && g_group[g].u_group.beat_out.last) begin
+          pending <= zig_across(g_group[g].u_group.zig_out, g_group[g].u_group.tile);
+        end
+        if (g_group[g].u_group.norm_valid) begin
+          held <= pending;
+        end
+        if (g_group[g].u_group.u_norm.writing) begin
+          ring[g_group[g].u_group.u_norm.write_diag][g_group[g].u_group.u_norm.write_chunk] <= held;
+        end
+        if (g_group[g].u_group.u_norm.reading) begin
+          fetched <= ring[g_group[g].u_group.u_norm.plan_diag][g_group[g].u_group.u_norm.read_chunk];
+        end
+        if (g_group[g].u_group.u_norm.arrived) begin
+          prefetched[g_group[g].u_group.u_norm.arrived_chunk] <= fetched;
+        end
+      end
+    end
+
+    // East edges read the capture, west edges the capture after the zigzag
+    // that wrote their ring entry, else the prefetched entry
+    always_comb begin
+      np_group_zig_t  zig;
+      np_group_tile_t tile;
+      zig       = g_group[g].u_group.zig_out;
+      tile      = g_group[g].u_group.tile;
+      source_ok = 1'b1;
+      for (int r = 0; r < GroupRows; r++) begin
+        logic odd;
+        logic reads;
+        odd = r[0] ^ tile.parity;
+        reads = zig.col_ok[odd] && !zig.first_level
+            && ((RowWidth + 1)'(int'(g_group[g].u_group.first_row) + r) < tile.rows);
+        if (reads && zig.east_in[odd] && !held[r][SideWest]) begin
+          source_ok = 1'b0;
+        end
+        if (reads && zig.west_in[odd]
+            && !(zig.norm_bypass ? held[r][SideEast] : prefetched[r/ChunkRows][r][SideEast])) begin
+          source_ok = 1'b0;
+        end
+      end
+    end
+
+    a_norm_source :
+    assert property (g_group[g].group_rst_n && g_group[g].u_group.beat_out.valid
+                     && g_group[g].u_group.beat_out.first
+                     |-> source_ok)
+    else $error("group %0d: a lane edge takes the norm of a node without that edge in the tile", g);
+  end
+
+  // ---------------------------------------------------------------------------
+  // West and east record control
+  // ---------------------------------------------------------------------------
+  // Every group captures each second-pass write-back beat. A record beat is
+  // written at the end of each group of eight values in the pass direction,
+  // west at once and east a cycle later, and only on a side that does not
+  // carry zero, as are the sender norms.
+  for (genvar g = 0; g < Groups; g++) begin : g_record_control
+    np_beat_t                                            beat;
+    np_group_tile_t                                      tile;
+    np_record_control_t                                  record;
+    logic                                                group_end;
+    logic                                                end_q;
+    logic               [DispIdxWidth-1:RecordLaneWidth] end_beat;
+    logic                                                control_ok;
+
+    assign beat = g_group[g].u_group.beat_write;
+    assign tile = g_group[g].u_group.tile;
+    assign record = g_group[g].u_group.record;
+    assign group_end = beat.valid && beat.second
+        && (beat.descending ? (beat.d[RecordLaneWidth-1:0] == '0)
+            : ((beat.d[RecordLaneWidth-1:0] == '1) || (DispCntWidth'(beat.d) == tile.disp_range - 1'b1)));
+
+    always_ff @(posedge clk) begin
+      end_q    <= group_end;
+      end_beat <= beat.d[DispIdxWidth-1:RecordLaneWidth];
+    end
+
+    always_comb begin
+      control_ok = (record.capture_beat == (beat.valid && beat.second));
+      if (record.write_west && !(group_end && (tile.side[EdgeWest] != SideZero)
+          && (record.write_addr[ValueBeatWidth-1:0] == beat.d[DispIdxWidth-1:RecordLaneWidth]))) begin
+        control_ok = 1'b0;
+      end
+      if (record.write_east && !(end_q && (tile.side[EdgeEast] != SideZero)
+          && (record.write_addr[ValueBeatWidth-1:0] == end_beat))) begin
+        control_ok = 1'b0;
+      end
+      if (g_group[g].u_group.norm_valid
+          && ((record.norm_sends[SideWest] && (tile.side[EdgeWest] == SideZero))
+              || (record.norm_sends[SideEast] && (tile.side[EdgeEast] == SideZero)))) begin
+        control_ok = 1'b0;
+      end
+    end
+
+    a_record_control :
+    assert property (g_group[g].group_rst_n && $past(g_group[g].group_rst_n) |-> control_ok)
+    else $error("group %0d: a record capture, write or sender norm off its beat or side", g);
+  end
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
