@@ -262,7 +262,7 @@ module dgv_np_group_zero_proof
   lane_sides_t [MaskDepth:1] across_line;
   logic                      port_first;
 
-  assign port_first = rst_n && u_group.beat_out.valid && u_group.beat_out.first;
+  assign port_first = u_group.beat_out.valid && u_group.beat_out.first;
   assign zero_port  = u_group.u_lanes.port_first ? zero_sides(u_group.edge_zero) : zero_taken;
 
   always_ff @(posedge clk) begin

@@ -128,8 +128,12 @@ module dgv_pe_zero_proof
     if (!started) begin
       assume (!rst_n);
     end
-    assume (valid == next.valid);
-    if (next.valid) begin
+    // A beat that a reset stops may still be presented in the reset's first
+    // cycle, so the port is free in reset
+    if (rst_n) begin
+      assume (valid == next.valid);
+    end
+    if (rst_n && next.valid) begin
       assume (next.range >= DispCntWidth'(MinDisp));
       assume (next.range <= DispCntWidth'(MaxDisp));
       assume (first == next.first);
@@ -162,7 +166,7 @@ module dgv_pe_zero_proof
   assign zero_now = (valid && first) ? edge_zero : zero_line[1];
 
   always_comb begin
-    if (!valid) begin
+    if (!valid || !rst_n) begin
       allowed = '1;
     end else if (second) begin
       allowed = zero_now;
