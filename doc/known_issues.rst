@@ -26,19 +26,17 @@ listed there at present.
    * - The norm ring takes 16 register files per engine, two in each group.
      - Each group keeps the ring of its own four row pairs, two words of 128 bits for each of the 33
        diagonals, which fills two register files of 128 words but holds only 66 of them.
-   * - Two of the 16 mutant rows of the lane group and the store's core are neither killed nor proved
+   * - One of the 16 mutant rows of the lane group and the store's core is neither killed nor proved
        equivalent, so the unit np_array does not run in CI.
-     - Row 81 of dv/mutants/mutants.tsv sets the second-pass outer values of west and east lane edges that
-       leave the tile and carry zero to ones. The PE takes them into the norm of those edges, which the
-       group captures and writes to its norm ring. A later zigzag reads such a norm only for an edge whose
-       node across lies in the tile, which never holds for an edge that leaves it, but that rule rests on
-       the zigzag fields of the core's planner, so a proof of the group alone cannot show it. Row 82 sets
-       the north copy of the groups other than group 0 to ones. Its proof (make prove MUTANT=82) proved the
-       lane message select for every group index, but one partition (u_seed.value_s4) was still undecided
-       after 21 minutes. No test can kill either row, because the specification leaves these values
-       undefined. Row 75 is proved equivalent at the values that are read (make prove MUTANT=75,
-       doc/verification.rst, section 6.2), and the other 13 rows are killed by named tests (make mutants
-       MUTANT=id). np_array joins dv/mutants/ci_units.list once rows 81 and 82 are killed or proved.
+     - Row 82 sets the north copy of the groups other than group 0 to ones. Its proof (make prove MUTANT=82)
+       proved the lane message select for every group index, but one partition (u_seed.value_s4) was still
+       undecided after 21 minutes. No test can kill it, because the specification leaves these values
+       undefined. Rows 75 and 81 are proved equivalent at the values that are read (make prove MUTANT=75 and
+       MUTANT=81, doc/verification.rst, section 6.2). The proof of row 81 assumes three rules of the
+       core's tile constants, zigzag fields and record control, which dgv_np_array_checker asserts in every
+       simulation run (a_tile_held, a_norm_source, a_record_control) and which have not been proved on the
+       core. The other 13 rows are killed by named tests (make mutants MUTANT=id). np_array joins
+       dv/mutants/ci_units.list once row 82 is killed or proved.
    * - Every unit but the store times its ports against one clock latency at both corners.
      - syn/dgv_top.sdc times the ports against a virtual clock whose source latency of 150 ps stands for the
        tree of the neighbouring unit, at WC and at BC alike, although every tree is shorter at BC. The lane

@@ -228,6 +228,14 @@ beliefs' beat fields formed by the core equal those of the lanes of group 0. The
 beliefs, so the fields are compared in the engine and top-level tests, once the lanes have given a belief.
 Every belief beat must carry the zigzag fields of its zigzag's first beat (a_belief_info_held). While a
 group is in reset, no port of the store may be ready and the store may not report idle (a_reset_closed).
+A lane edge that takes its norm from the capture register or the ring must take it from a zigzag whose node
+in that lane had that edge inside the tile (a_norm_source). The checker follows the capture, ring writes and
+prefetch reads of every group with a record, per lane and side, of whether the node that formed the norm had
+a neighbour in the tile there. Every group must also capture each second-pass write-back beat, write a west
+record beat at the end of each group of eight values in the pass direction and the east beat a cycle later,
+and take records and sender norms only on a side that does not carry zero (a_record_control), and the tile
+constants at a group's port may change only while the group is idle and no beat reaches it (a_tile_held).
+These rules are assumptions of the proof of mutant row 81 (section 6.2).
 The checks across the core and the groups start when the core reports the groups out of reset with their
 idle bits returned (groups_ready), because a group leaves reset ChainHops cycles after the core.
 
@@ -1105,7 +1113,7 @@ nodeplane  dgv_np_*                                    4     3       0       1  
 pe         dgv_pe                                      10    8       0       0       0         2      yes
 select     dgv_select*                                 20    13      1       0       0         6      yes
 boundary   dgv_boundary*                               5     4       0       0       0         1      yes
-np_array   dgv_np_group, dgv_np_core                   16    13      1       0       2         0      no
+np_array   dgv_np_group, dgv_np_core                   16    13      2       0       1         0      no
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 
 Rows 32 and 33 change the launch gate and the normalization capture of the north and south exports of the
@@ -1160,11 +1168,11 @@ which leaves group 0 without it as before. The rows were mended again when the s
 delay lines came from shared modules (dgv_np_stage_line, dgv_np_delay). Row 84 cleared the belief round-trip
 line outside reset, and that reset moved into dgv_np_delay, so the row now names the core's own reset line,
 that of the groups' idle register. The table below gives the result of each row with make mutants
-MUTANT=id, the test that ran and the CPU time of its build and test in the runner's summary, and for row 75
-the processor time of make prove MUTANT=75. The 13 killed rows were run again on this tree, one at a time
+MUTANT=id, the test that ran and the CPU time of its build and test in the runner's summary, and for rows 75
+and 81 the processor time of make prove MUTANT=id. The 13 killed rows were run again on this tree, one at a time
 with MUTANT_JOBS=2 make mutants MUTANT=id under taskset -c 2-7 at a load average of about 20 to 27, and each
 was killed. Together they took 1,622 s of processor time (user and system time of the 13 make runs), 1,596 s
-of it in builds. Rows 81 and 82 were last run on the RTL with the index port before the shared modules.
+of it in builds. Row 82 was last run on the RTL with the index port before the shared modules.
 
 ===  ====================================================  ========  ================================  ======
 row  fault                                                 result    test                              CPU, s
@@ -1177,7 +1185,7 @@ row  fault                                                 result    test       
 78   zigzag start seen on every valid beat                 killed    nodeplane_export_t8_l64           89
 79   north copy in group 7 instead of group 0              killed    nodeplane_export_t8_l64           227
 80   copy read enable cleared outside reset                killed    nodeplane_export_t8_l64           88
-81   outer values of edges marked zero set to ones         survived  nodeplane_export_t8_l64           86
+81   outer values of edges marked zero set to ones         proved    row81.sby and row81.pe.sby        319
 82   north copy of the groups but group 0 set to ones      survived  nodeplane_export_done_t4_l16      335
 83   belief fields taken in every cycle but the one a      killed    engine_t32_l16_hops16             258
      round trip after a first beat
@@ -1241,10 +1249,67 @@ writes, the record and export captures) takes them with a valid write-back beat.
 low are not compared. They can differ after a reset that stops a zigzag in its first bypass beats, until
 the next zigzag.
 
+Row 81 sets the second-pass outer values of west and east lane edges that leave the tile and carry zero to
+ones. A lane presents them wherever its node is in the tile, because the banks keep no border slot for a side
+that carries zero. The PE takes them into the second-pass recursion, sum and norm of those edges and into the
+belief of second-pass beats, for which belief_valid is low. The bank write masks leave those edges' messages
+out, but their norms are captured and written to the norm ring with the others. A later zigzag reads a
+captured or ring norm only for a lane edge whose node across lies in the tile, which never holds for an edge
+that leaves it. That rule rests on the zigzag order of the core's planner and the timing of its sequencer, so
+the proof takes it as an assumption on the group's zigzag fields, and dgv_np_array_checker asserts it in every
+simulation run (a_norm_source, section 4.2). No test can kill the row, because the specification leaves these
+values undefined (section 2.3). Two SymbiYosys setups of its own (dv/mutants/eqy/row81.sby and row81.pe.sby)
+prove it equivalent at the values that are read, by k-induction.
+
+* row81.pe.sby (dgv_pe_zero_proof.sv) holds one dgv_np_lanes of two lanes, so that both PEs share the real
+  beat decode. The beats are whole zigzags as in row75.sby, and both PEs start in the same state. Lane 1
+  takes messages that may differ from those of lane 0 on an edge of the zigzag's zero mask (edge_zero, taken
+  with the first beat) in a second-pass beat, and on any edge in a cycle without a valid beat or in reset,
+  when a beat that the reset stops may still be presented. It proves that
+  the output messages of valid beats are equal except on those edges of second-pass beats, that the sums from
+  which the norms are formed are equal except on the edges of the zigzag's zero mask, and that the beliefs of
+  first-pass beats and every register that outlives a zigzag are equal. The norm products are cut, as in
+  row75.pe.sby.
+* row81.sby (dgv_np_group_zero_proof.sv) holds the original group with its PEs, cost RAMs, seed expansion and
+  macros as black boxes with free outputs. It restates where row 81 changes a lane message and asserts that
+  every change lies within what row81.pe.sby allows. From that result it marks the write-back messages and
+  the norms that may differ, follows the marked norms through the capture register, the ring writes and the
+  prefetch reads, and asserts that no PE takes a marked norm, that no bank write and no sender norm takes a
+  marked value, and that no record beat written to a record RAM holds a marked value at a d below L. The
+  core replaces the values at d of L and above with the norm and zero padding.
+
+Together they show that the group's bank writes, the messages of valid beats on every edge outside the zero
+mask, the norms that the PEs take, the sender norms, the record beats below d = L and the beliefs with
+belief_valid high equal those of the original. As for row 75, values of beats with valid low are not
+compared.
+
+row81.sby makes the assumptions listed below, beside the beat stream of row75.sby. The group index is tied
+to a constant by dgv_np_array. The other three are the assertions a_tile_held, a_norm_source and
+a_record_control of dgv_np_array_checker, which check them for every group in every nodeplane, engine and
+top-level run, from the cycle in which the core reports the groups ready. None of them has been proved on
+the core.
+
+======================  ==================================================================================
+assumption              rule
+======================  ==================================================================================
+group index             The group index is constant.
+tile                    The tile constants at the group's port change only in a cycle in which the group
+                        reports idle and holds no beat at its port or at S2 (section 4.8.4).
+norm source             At a zigzag's first beat, a lane edge that takes its norm from the capture register
+                        or the prefetched ring entry takes it from a zigzag whose node in that lane had that
+                        edge inside the tile, that is col_ok and west_in (east_in) of that zigzag for the
+                        lane's column.
+record control          The capture flag is set for exactly the valid second-pass write-back beats. A west
+                        record beat is written at the end of each group of eight values in the pass
+                        direction (or at L − 1), with the beat's address, and an east beat a cycle later.
+                        Record beats and sender norms are taken only on a side that does not carry zero.
+======================  ==================================================================================
+
 The setups and what each assumes are listed below. Each assumption is written in its setup with the rule of
 the specification that it rests on. The run times are those of make prove MUTANT=75 on the shared
 eight-core machine at a load average of about 27, in seconds of wall-clock and processor time. It took
-414 s and 101 s of processor time in all.
+414 s and 101 s of processor time in all. Those of row 81 are from make prove MUTANT=81 on the same machine
+at a load average of about 11, which took 405 s and 319 s of processor time in all.
 
 ==================  ==========================================  ===================================  ==========  =============
 proof               assumes                                     compares                             depth       wall, CPU s
@@ -1263,19 +1328,18 @@ row75.pe.sby        both PEs in the same state at the start,    PE state, messag
                     messages that differ only on bypass or      beliefs of valid first-pass beats    (k-
                     invalid second-pass beats                                                        induction,
                                                                                                      2 steps)
+row81.sby           the beat stream of row75.sby, a constant    norms that the PEs take, bank        unbounded   199, 140
+                    index, tile constants held while the        writes, sender norms and record      (k-
+                    group is busy, and the norm-source and      beats below d = L, original against  induction,
+                    record control rules                        row 81                               12 steps)
+row81.pe.sby        both PEs in the same state at the start,    PE state, messages of valid beats    unbounded   204, 177
+                    whole zigzags, messages that differ only    outside the zero mask, sums of the   (k-
+                    on zero-mask edges of second-pass beats     norms, beliefs of valid first-pass   induction,
+                    or without a valid beat                     beats                                4 steps)
 ==================  ==========================================  ===================================  ==========  =============
 
-Row 81 remains open. In the second pass it sets the outer values of west and east lane edges that leave the
-tile and carry zero to ones. The PE takes them into the second-pass recursion, sum and norm of those edges
-and into the belief of second-pass beats, for which belief_valid is low. The bank write masks leave those
-edges' messages out, but their norms are captured and written to the norm ring with the others. A later
-zigzag reads a captured or ring norm only for a lane edge whose node across lies in the tile, which never
-holds for an edge that leaves it. That rule rests on the zigzag fields that the core's planner sends
-(col_ok, east_in, west_in), so a proof of the group alone cannot show it, and no setup for it has been
-written. No test can kill the row, because the specification leaves these values undefined (section 2.3).
-
-The unit np_array stays out of dv/mutants/ci_units.list while rows 81 and 82 are neither killed nor proved,
-and doc/known_issues.rst lists them.
+The unit np_array stays out of dv/mutants/ci_units.list while row 82 is neither killed nor proved, and
+doc/known_issues.rst lists it.
 
 make mutants-ci MUTANT_JOBS=3 killed all 37 rows of the eight units in CI in 801 s on a shared eight-core
 machine. Rows 66 to 74 were added later and run one at a time with make mutants MUTANT=id. The 17 rows of the post, pe, select and boundary units alone took 200 s, measured with
