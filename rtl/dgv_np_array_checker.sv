@@ -520,8 +520,7 @@ module dgv_np_array_checker
     end
 
     a_norm_source :
-    assert property (g_group[g].group_rst_n && g_group[g].u_group.beat_out.valid
-                     && g_group[g].u_group.beat_out.first
+    assert property (g_group[g].u_group.beat_out.valid && g_group[g].u_group.beat_out.first
                      |-> source_ok)
     else $error("group %0d: a lane edge takes the norm of a node without that edge in the tile", g);
   end
@@ -532,7 +531,8 @@ module dgv_np_array_checker
   // Every group captures each second-pass write-back beat. A record beat is
   // written at the end of each group of eight values in the pass direction,
   // west at once and east a cycle later, and only on a side that does not
-  // carry zero, as are the sender norms.
+  // carry zero, as are the sender norms. The tile constants that these rules
+  // read must hold while the group works.
   for (genvar g = 0; g < Groups; g++) begin : g_record_control
     np_beat_t                                            beat;
     np_group_tile_t                                      tile;
@@ -571,8 +571,24 @@ module dgv_np_array_checker
       end
     end
 
+    // The tile constants change only while the group is idle and no beat
+    // reaches it
+    np_group_tile_t tile_in_q;
+    logic           tile_free;
+
+    always_ff @(posedge clk) begin
+      tile_in_q <= g_group[g].u_group.control.tile;
+    end
+
+    assign tile_free = g_group[g].u_group.idle && !g_group[g].u_group.control.beat.valid
+        && !g_group[g].u_group.beat_s2.valid;
+
+    a_tile_held :
+    assert property (!tile_free |-> (g_group[g].u_group.control.tile == tile_in_q))
+    else $error("group %0d: tile constants changed while the group was busy", g);
+
     a_record_control :
-    assert property (g_group[g].group_rst_n && $past(g_group[g].group_rst_n) |-> control_ok)
+    assert property (control_ok)
     else $error("group %0d: a record capture, write or sender norm off its beat or side", g);
   end
 
