@@ -1169,9 +1169,9 @@ delay lines came from shared modules (dgv_np_stage_line, dgv_np_delay). Row 84 c
 line outside reset, and that reset moved into dgv_np_delay, so the row now names the core's own reset line,
 that of the groups' idle register. The table below gives the result of each row with make mutants
 MUTANT=id, the test that ran and the CPU time of its build and test in the runner's summary, and for rows 75
-and 81 the processor time of make prove MUTANT=id. The 13 killed rows were run again on this tree, one at a time
-with MUTANT_JOBS=2 make mutants MUTANT=id under taskset -c 2-7 at a load average of about 20 to 27, and each
-was killed. Together they took 1,622 s of processor time (user and system time of the 13 make runs), 1,596 s
+and 81 the processor time of make prove MUTANT=id. The 13 killed rows were run again on this tree, one at a
+time with MUTANT_JOBS=2 make mutants MUTANT=id under taskset -c 2-7 at a load average of about 20 to 27, and
+each was killed. Together they took 1,622 s of processor time (user and system time of the 13 make runs), 1,596 s
 of it in builds. Row 82 was last run on the RTL with the index port before the shared modules.
 
 ===  ====================================================  ========  ================================  ======
@@ -1265,11 +1265,10 @@ prove it equivalent at the values that are read, by k-induction.
   beat decode. The beats are whole zigzags as in row75.sby, and both PEs start in the same state. Lane 1
   takes messages that may differ from those of lane 0 on an edge of the zigzag's zero mask (edge_zero, taken
   with the first beat) in a second-pass beat, and on any edge in a cycle without a valid beat or in reset,
-  when a beat that the reset stops may still be presented. It proves that
-  the output messages of valid beats are equal except on those edges of second-pass beats, that the sums from
-  which the norms are formed are equal except on the edges of the zigzag's zero mask, and that the beliefs of
-  first-pass beats and every register that outlives a zigzag are equal. The norm products are cut, as in
-  row75.pe.sby.
+  when a beat that the reset stops may still be presented. It proves that the output messages of valid beats
+  are equal except on those edges of second-pass beats, that the sums from which the norms are formed are
+  equal except on the edges of the zigzag's zero mask, and that the beliefs of first-pass beats and every
+  register that outlives a zigzag are equal. The norm products are cut, as in row75.pe.sby.
 * row81.sby (dgv_np_group_zero_proof.sv) holds the original group with its PEs, cost RAMs, seed expansion and
   macros as black boxes with free outputs. It restates where row 81 changes a lane message and asserts that
   every change lies within what row81.pe.sby allows. From that result it marks the write-back messages and
