@@ -1285,8 +1285,9 @@ compared.
 row81.sby makes the assumptions listed below, beside the beat stream of row75.sby. The group index is tied
 to a constant by dgv_np_array. The other three are the assertions a_tile_held, a_norm_source and
 a_record_control of dgv_np_array_checker, which check them for every group in every nodeplane, engine and
-top-level run, from the cycle in which the core reports the groups ready. None of them has been proved on
-the core.
+top-level run, from the cycle in which the core reports the groups ready. They held in make test
+SUITE=nodeplane, in make test TEST=top_tile_edge_groups and TEST=top_util_hier, and in the engine tests
+engine_tile_edges, engine_heights_ns and engine_t32_l16_hops16. None of them has been proved on the core.
 
 ======================  ==================================================================================
 assumption              rule
