@@ -22,7 +22,7 @@ SIMULATORS = ("verilator", "poppy")
 # function holds a whole engine, and files are not grouped, because the
 # compiler's time grows faster than the size of a file.
 VERILATOR_BUILD = [
-    "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wall", "-O2",
+    "verilator", "--cc", "--exe", "--timing", "--assert", "-Wall", "-O2",
     "--x-assign", "unique", "--x-initial", "unique",
     "--output-split", "20000", "--output-split-cfuncs", "5000", "--output-groups", "0",
 ]
@@ -64,6 +64,11 @@ LONG_COROUTINE_LINES = 5000
 # them by content and not by time stamp.
 OBJECT_CACHE_SLOPPINESS = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
 
+# Verilator's own main takes one seed for both the initial values and $urandom,
+# so the runner links a main of its own that can construct the model from
+# another seed (+init_seed+N).
+VERILATOR_MAIN = "tools/verilator_main.cpp"
+
 
 def parse_args():
     parser = argparse.ArgumentParser()
@@ -83,6 +88,8 @@ def parse_args():
                         help="delete each build's objects and executable after its last test")
     parser.add_argument("--dry-run", action="store_true",
                         help="print the builds and tests that would run, and run nothing")
+    parser.add_argument("--init-seed", type=int, default=None,
+                        help="seed of every test's random initial state (default: the test's seed)")
     return parser.parse_args()
 
 
@@ -101,6 +108,7 @@ class Test:
         if not seed.isdigit() or int(seed) == 0:
             sys.exit(f"{where}: seed must be a positive integer")
         self.seed = int(seed)
+        self.init_seed = self.seed
         bad = [arg for arg in self.plusargs if not arg.startswith("+")]
         if bad:
             sys.exit(f"{where}: extra fields must be plusargs: {' '.join(bad)}")
@@ -316,6 +324,7 @@ class Build:
             for include in self.c_includes():
                 command += ["-CFLAGS", f"-I{self.root.resolve() / include}"]
             sources = [str(self.c_object(c)) if c.endswith(".c") else c for c in self.csources]
+            command += ["-CFLAGS", f"-DSIM_TOP=V{self.top}", VERILATOR_MAIN]
             command += waivers + ["-f", self.filelist, *sources,
                                   "--top-module", self.top,
                                   "-Mdir", str(obj), "-o", "../sim"]
@@ -405,10 +414,23 @@ class Build:
 # Test runs
 # -----------------------------------------------------------------------------
 
+def set_init_seed(tests, seed):
+    """Gives every test one seed for its random initial state; its stimulus keeps its own."""
+    if seed is None:
+        return
+    if seed <= 0:
+        sys.exit("--init-seed must be a positive integer")
+    for test in tests:
+        test.init_seed = seed
+    print(f"random initial state from seed {seed} in every test", flush=True)
+
+
 def test_command(test, build):
     if build.sim == "verilator":
         command = [str((build.folder / "sim").resolve()),
                    "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}"]
+        if test.init_seed != test.seed:
+            command.append(f"+init_seed+{test.init_seed}")
         if build.coverage:
             coverage_file = build.folder / f"{test.name}.dat"
             command.append(f"+verilator+coverage+file+{coverage_file.resolve()}")
@@ -418,7 +440,7 @@ def test_command(test, build):
                "--seed", str(test.seed)]
     modules = design_modules(build.root, build.filelist)
     if modules:
-        command.append(f"--two-state=random:{test.seed}")
+        command.append(f"--two-state=random:{test.init_seed}")
     for module in modules:
         command += ["--two-state-module", module]
     for include in build.c_includes():
@@ -498,6 +520,7 @@ def main():
     args = parse_args()
     root = Path(args.root).resolve()
     tests, known = load_tests(root, args.suite, args.test, args.select, args.list)
+    set_init_seed(tests, args.init_seed)
     if args.dry_run:
         return dry_run(tests, known, args.coverage)
     build_base = Path(args.build_root).resolve() if args.build_root else root / "build"
