@@ -12,6 +12,7 @@ SUITE        ?=
 TEST         ?=
 BUILD_DIR    ?=
 SELECT       ?=
+INIT_SEED    ?=
 CI_SELECT    ?= dv/tests/ci.select
 DRY_RUN      ?=
 PRUNE        ?=
@@ -30,7 +31,7 @@ RUNNER_ARGS   = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
                 $(if $(SUITE),--suite $(SUITE)) $(if $(TEST),--test $(TEST)) \
                 $(if $(BUILD_DIR),--build-root $(BUILD_DIR)) $(if $(SELECT),--select $(SELECT)) \
                 $(if $(PRUNE),--prune) $(if $(OBJECT_CACHE),--object-cache $(OBJECT_CACHE)) \
-                $(if $(DRY_RUN),--dry-run)
+                $(if $(DRY_RUN),--dry-run) $(if $(INIT_SEED),--init-seed $(INIT_SEED))
 
 # make test runs the CI selection, unless SUITE, TEST or SELECT names other tests
 TEST_SELECT   = $(if $(SUITE)$(TEST)$(SELECT),,--select $(CI_SELECT))
@@ -49,6 +50,7 @@ help:
 	@echo "make test|regress DRY_RUN=1    list the builds and tests that would run"
 	@echo "make test [PRUNE=1]            delete each build's objects after its last test (CI)"
 	@echo "make test [OBJECT_CACHE=dir]   compile through an object cache shared with other trees"
+	@echo "make test|regress INIT_SEED=n  random initial state from seed n, stimulus from each test's seed"
 	@echo "make test-team-sim             the tests of dv/tests/team_sim.select in the team simulator"
 	@echo "make elab                      synthesis lint of every build in rtl/lint_builds.txt"
 	@echo "make synth [TOP=t FILELIST=f]  synthesis at the slow corner into build/synth/TOP"
