@@ -2240,6 +2240,48 @@ measured on tb_cost, where the counters added 23 to 28 % to the processor time o
 weighs it against the build and test times of section 8.6. No run of this release was made restricted to
 two cores.
 
+8.2.5 Random initial state
+..........................
+
+Every Verilator run starts the design and the testbench from random values, and the second simulator starts
+every module under rtl/ from random values. Both draw them from the seed of the test's list line unless
+INIT_SEED gives another, and the stimulus keeps the list's seed either way. Verilator takes one seed for both
+the initial values and $urandom, so the runner constructs the model from INIT_SEED and restores the test's
+seed before the first evaluation (tools/README.rst).
+
+The top-level tests of CI, every node-plane test and every engine test were run at four initial-state seeds
+on 2026-12-22, on commit 5c29ea0, which holds the RTL, testbenches and lists of ae92229 with the INIT_SEED
+option and the selection dv/tests/init_state.select. Each seed n was run as follows::
+
+    make test SELECT=dv/tests/init_state.select INIT_SEED=<n> JOBS=3 TEST_TIMEOUT=1200 \
+      BUILD_DIR=build/init<n> OBJECT_CACHE=build/ccache
+
+The selection holds 110 tests in five builds: the 41 top-level tests of dv/tests/ci.select, the 32 tests of
+dv/tests/nodeplane.list and the 37 of dv/tests/engine.list (25 at ChainHops 2, 11 at 1 and one at 16). The
+results are listed below. The wall-clock time includes the model's own checks, and the machine was shared
+with other work at a load average of 11 to 14. The builds of seeds 1003 and 1004 took most of their objects
+from the object cache.
+
+=====  ==============  ==============  ==============  ===========  ======  ======
+seed   top (41)        nodeplane (32)  engine (37)     wall         builds  tests
+                                                                    CPU, s  CPU, s
+=====  ==============  ==============  ==============  ===========  ======  ======
+1001   passed          passed          passed          17 min 45 s  1,204   1,201
+1002   passed          passed          passed          21 min 20 s  1,244   1,175
+1003   passed          passed          passed          9 min 3 s      141   1,191
+1004   passed          passed          passed          9 min 41 s     152   1,242
+=====  ==============  ==============  ==============  ===========  ======  ======
+
+All 440 runs passed. The logs were compared to confirm that the stimulus stays on the list's seed.
+top_random_all printed the same jobs, buffers and cycle numbers at all four seeds as a run of the same
+executable without INIT_SEED, and 98 of the 110 tests printed the same log at every seed. engine_tile_ov0
+started its second and third tiles 29 and 32 cycles later at seed 1001 than at the other three, and eleven
+export tests of the node-plane suite had other zigzag period ranges and gaps between tiles at seed 1003.
+Every check of those runs passed.
+
+The other 33 top-level tests, among them top_util_hier_l16_t32, the other unit suites, the coverage builds
+and the second simulator were not run at these seeds.
+
 8.3 Mutant builds
 -----------------
 
