@@ -54,12 +54,6 @@ listed there at present.
        buffers and reaches its limit of buffers after clock tree synthesis and again after global routing,
        and the least hold slack at WC is then 12 ps, between two registers of a group's data chain. A
        smaller margin has not been tried.
-   * - np_beat_t repeats the fields of np_group_beat_t instead of holding it.
-     - The core's beat keeps the group's beat fields in its upper bits and its index below them, so the core
-       sends the upper bits as the group's beat and the group pads them with a zero index, and neither
-       copies a field by name. The two struct definitions in rtl/dgv_np_pkg.sv still list the same six
-       fields, so a field added to one must be added to the other in the same place. Nesting the group's
-       beat as a member would rename about 200 field accesses in 15 files and was not done.
    * - The outer north edge of the top lane group and the outer south edge of the bottom group are unread.
      - The eight groups are one netlist, so the top group drives a north edge and the bottom group a south
        edge that no group across reads, and no checker reads them either. Each has one lint waiver with its

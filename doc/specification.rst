@@ -801,9 +801,10 @@ reset. The beat stages of the sequencer (S1 to S5) and of a group (S3 to S5) are
 dgv_np_stage_line, which holds the beats in a dgv_np_delay line with the valid bit reset and adds the zigzag
 fields, which each stage takes with the zigzag's first beat.
 
-The core's beat (np_beat_t) holds the group's beat (np_group_beat_t: valid, first, last, second, descending
-and d) in its upper bits and the beat's index below them. The core sends the upper bits as the control
-word's beat, and a group extends them with a zero index, so neither names a field of the beat.
+The core and the groups use one beat type (np_beat_t: valid, first, last, second, descending and d), which
+the control word carries as it is. The beat's index within its pass is counted by the sequencer alone. It
+keeps the index in a delay line of its own beside the beat stages, and the core takes the index of the
+presented beat from it to mark the last belief of the first pass.
 
 Signals that only the checkers read stay inside the module that forms them and are not ports: the bank
 ports of dgv_np_msgmem and the RAM write ports of dgv_np_group_cost. dgv_np_lanes keeps its write-back and
@@ -828,10 +829,10 @@ reach the group through the chain like every other stream.
 port                   dir   bits   stage   content
 =====================  ====  =====  ======  =====================================================================
 group_index            in    3      any     index of the group in the column, tied to a constant by the unit
-control                in    232    S2      beat without its index (np_group_beat_t), the zigzag's bank, edge
-                                            and norm fields, tile constants with the reciprocal of L, norm
-                                            prefetch plan and launch, and the controls of the cost, record and
-                                            seed parts at the stages of sections 4.4 and 4.6
+control                in    232    S2      beat (np_beat_t), the zigzag's bank, edge and norm fields, tile
+                                            constants with the reciprocal of L, norm prefetch plan and launch,
+                                            and the controls of the cost, record and seed parts at the stages
+                                            of sections 4.4 and 4.6
 cost_word              in    256    any     store word of the cost write stream
 import_data            in    128    import  beat of a west or east import record
 terms                  in    90     stream  six parent terms of the group's rows

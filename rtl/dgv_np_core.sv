@@ -105,6 +105,7 @@ module dgv_np_core
   np_zig_t                                           zig_s2;
   np_zig_t                                           zig_s4;
   np_beat_t                                          beat_out;
+  logic       [        DispIdxWidth-1:0]             index_out;
   np_zig_t                                           zig_out;
   np_beat_t                                          beat_write;
   np_zig_t                                           zig_write;
@@ -149,6 +150,7 @@ module dgv_np_core
       .zig_s4        (zig_s4),
       .beat_s4       (beat_s4),
       .beat_out      (beat_out),
+      .index_out     (index_out),
       .zig_out       (zig_out),
       .beat_write    (beat_write),
       .zig_write     (zig_write),
@@ -520,7 +522,7 @@ module dgv_np_core
 
   always_comb begin
     control                        = '0;
-    control.beat                   = beat_s2[$bits(np_beat_t)-1:DispIdxWidth];
+    control.beat                   = beat_s2;
     control.zig                    = group_zig(zig_s2);
     control.tile.parity            = tile_const.parity;
     control.tile.rows              = tile_const.rows;
@@ -636,7 +638,7 @@ module dgv_np_core
     belief_next.valid = beat_out.valid && !beat_out.second;
     belief_next.first = beat_out.valid && beat_out.first;
     belief_next.last  = beat_out.valid && !beat_out.second
-        && (beat_out.index == DispIdxWidth'(tile_const.disp_range - 1'b1));
+        && (index_out == DispIdxWidth'(tile_const.disp_range - 1'b1));
     belief_next.d = beat_out.d;
   end
 

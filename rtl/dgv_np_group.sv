@@ -99,7 +99,7 @@ module dgv_np_group
   np_group_zig_t zig_out;
   logic          start_s4;
 
-  assign beat_s2  = {control_q.beat, DispIdxWidth'(0)};
+  assign beat_s2  = control_q.beat;
   assign zig_s2   = control_q.zig;
   assign start_s4 = beat_s4.valid && beat_s4.first;
 

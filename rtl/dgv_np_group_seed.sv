@@ -50,7 +50,7 @@ module dgv_np_group_seed
   // The reset and the pass flag serve the bound checker alone
   logic unused_inputs;
 
-  assign unused_inputs = ^{rst_n, beat_s2.last, beat_s2.second, beat_s2.descending, beat_s2.index};
+  assign unused_inputs = ^{rst_n, beat_s2.last, beat_s2.second, beat_s2.descending};
 
   // ---------------------------------------------------------------------------
   // Spare and active parent terms

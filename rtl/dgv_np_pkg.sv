@@ -161,9 +161,8 @@ package dgv_np_pkg;
   // ---------------------------------------------------------------------------
   // One beat of the zigzag stream
   // ---------------------------------------------------------------------------
-  // The groups take the beat without its index, which none of them reads. The
-  // core's beat holds the group's beat in its upper bits and the index below
-  // it, so either converts to the other without naming a field.
+  // The core and the groups share the beat. Only the sequencer counts the beats
+  // of a pass, so it keeps the index in a line of its own.
   typedef struct packed {
     logic                    valid;
     logic                    first;
@@ -171,16 +170,6 @@ package dgv_np_pkg;
     logic                    second;
     logic                    descending;
     logic [DispIdxWidth-1:0] d;
-  } np_group_beat_t;
-
-  typedef struct packed {
-    logic                    valid;
-    logic                    first;
-    logic                    last;
-    logic                    second;
-    logic                    descending;
-    logic [DispIdxWidth-1:0] d;
-    logic [DispIdxWidth-1:0] index;
   } np_beat_t;
 
   // ---------------------------------------------------------------------------
@@ -252,7 +241,7 @@ package dgv_np_pkg;
   } np_term_control_t;
 
   typedef struct packed {
-    np_group_beat_t       beat;
+    np_beat_t             beat;
     np_group_zig_t        zig;
     np_group_tile_t       tile;
     logic                 plan_valid;

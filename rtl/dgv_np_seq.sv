@@ -58,12 +58,13 @@ module dgv_np_seq
     output np_beat_t beat_s4,
 
     // Presented beat, write-back beat and norm timing
-    output np_beat_t                 beat_out,
-    output np_zig_t                  zig_out,
-    output np_beat_t                 beat_write,
-    output np_zig_t                  zig_write,
-    output logic     [DiagWidth-1:0] capture_diag,
-    output logic                     sample,
+    output np_beat_t                    beat_out,
+    output logic     [DispIdxWidth-1:0] index_out,
+    output np_zig_t                     zig_out,
+    output np_beat_t                    beat_write,
+    output np_zig_t                     zig_write,
+    output logic     [   DiagWidth-1:0] capture_diag,
+    output logic                        sample,
 
     // Per-zigzag fields of the beliefs
     output node_info_t info
@@ -418,11 +419,12 @@ module dgv_np_seq
   // ---------------------------------------------------------------------------
   // Beat generator (stage 0)
   // ---------------------------------------------------------------------------
-  np_beat_t beat_s0;
-  np_zig_t  zig_s0;
-  logic     pass_end;
+  np_beat_t                    beat_s0;
+  logic     [DispIdxWidth-1:0] index_s0;
+  np_zig_t                     zig_s0;
+  logic                        pass_end;
 
-  assign pass_end = (beat_s0.index == DispIdxWidth'(tile.disp_range - 1));
+  assign pass_end = (index_s0 == DispIdxWidth'(tile.disp_range - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -442,17 +444,17 @@ module dgv_np_seq
       beat_s0.second     <= 1'b0;
       beat_s0.descending <= zig_cost.descending;
       beat_s0.d          <= zig_cost.descending ? DispIdxWidth'(tile.disp_range - 1) : '0;
-      beat_s0.index      <= '0;
+      index_s0           <= '0;
     end else if (beat_s0.valid) begin
       beat_s0.first <= 1'b0;
       if (pass_end) begin
         beat_s0.second     <= 1'b1;
         beat_s0.descending <= !beat_s0.descending;
-        beat_s0.index      <= '0;
+        index_s0           <= '0;
       end else begin
-        beat_s0.index <= beat_s0.index + 1;
-        beat_s0.d     <= beat_s0.descending ? beat_s0.d - 1 : beat_s0.d + 1;
-        beat_s0.last  <= beat_s0.second && (beat_s0.index == DispIdxWidth'(tile.disp_range - 2));
+        index_s0     <= index_s0 + 1;
+        beat_s0.d    <= beat_s0.descending ? beat_s0.d - 1 : beat_s0.d + 1;
+        beat_s0.last <= beat_s0.second && (index_s0 == DispIdxWidth'(tile.disp_range - 2));
       end
     end
   end
@@ -542,6 +544,23 @@ module dgv_np_seq
   logic unused_zig_s3;
 
   assign unused_zig_s3 = ^stage_zig[3];
+
+  // Index of each stage's beat, of which only the presented beat's is read
+  logic [5:1][DispIdxWidth-1:0] index_line;
+  logic                         unused_index;
+
+  dgv_np_delay #(
+      .Width(DispIdxWidth),
+      .Depth(5)
+  ) u_index_line (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (index_s0),
+      .tap  (index_line)
+  );
+
+  assign index_out    = index_line[5];
+  assign unused_index = ^index_line[4:1];
 
   // ---------------------------------------------------------------------------
   // Per-zigzag fields of the presented beat
