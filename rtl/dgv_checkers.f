@@ -8,6 +8,7 @@ rtl/dgv_np_hexp_checker.sv
 rtl/dgv_np_group_seed_checker.sv
 rtl/dgv_nodeplane_checker.sv
 rtl/dgv_np_array_checker.sv
+rtl/dgv_np_north_copy_checker.sv
 rtl/dgv_np_group_cost_checker.sv
 rtl/dgv_post_fifo_checker.sv
 rtl/dgv_post_rob_checker.sv

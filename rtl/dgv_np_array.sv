@@ -101,11 +101,12 @@ module dgv_np_array
     logic [GroupRows-1:0][MsgWidth-1:0] exit_word;
   } outbound_t;
 
-  np_edge_t        [Groups-1:0] north_out;
-  np_edge_t        [Groups-1:0] south_out;
-  outbound_flags_t [Groups-1:0] flags_back;
-  outbound_t       [Groups-1:0] data_back;
-  logic            [Groups-1:0] flags_result_norm_valid;
+  np_edge_t        [  Groups-1:0] north_out;
+  np_edge_t        [  Groups-1:0] south_out;
+  logic            [MsgWidth-1:0] copy_word;
+  outbound_flags_t [  Groups-1:0] flags_back;
+  outbound_t       [  Groups-1:0] data_back;
+  logic            [  Groups-1:0] flags_result_norm_valid;
 
   for (genvar g = 0; g < Groups; g++) begin : g_group
     inbound_t        inbound;
@@ -158,8 +159,12 @@ module dgv_np_array
         .out  (inbound_edge)
     );
 
+    // Group 0 takes the north copy's word in the bank slot of the row above
     if (g == 0) begin : g_top
-      assign north_in = '0;
+      always_comb begin
+        north_in         = '0;
+        north_in.bank[0] = copy_word;
+      end
     end else begin : g_inner_top
       assign north_in = south_out[g-1];
     end
@@ -217,6 +222,41 @@ module dgv_np_array
     assign group_idle[g]              = flags_back[g].idle;
     assign flags_result_norm_valid[g] = flags_back[g].result_norm_valid;
   end
+
+  // ---------------------------------------------------------------------------
+  // North border copy above group 0, with chains of its own
+  // ---------------------------------------------------------------------------
+  np_beat_t copy_beat;
+  logic     copy_rst_n;
+
+  dgv_np_chain #(
+      .Width(1),
+      .Hops (ChainHops),
+      .Reset(1'b1)
+  ) u_copy_reset_chain (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (1'b1),
+      .out  (copy_rst_n)
+  );
+
+  dgv_np_chain #(
+      .Width($bits(np_beat_t)),
+      .Hops (ChainHops)
+  ) u_copy_chain (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (control.beat),
+      .out  (copy_beat)
+  );
+
+  dgv_np_north_copy u_north_copy (
+      .clk      (clk),
+      .rst_n    (copy_rst_n),
+      .beat     (copy_beat),
+      .top_msg  (north_out[0].msg),
+      .copy_word(copy_word)
+  );
 
   // ---------------------------------------------------------------------------
   // Merge of the returning results

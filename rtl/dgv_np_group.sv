@@ -204,7 +204,7 @@ module dgv_np_group
   end
 
   // ---------------------------------------------------------------------------
-  // First-pass copies of the north and south border edges
+  // First-pass copy of the south border edge
   // ---------------------------------------------------------------------------
   // The edge between a border lane and the row outside has no bank slot, so
   // its first-pass values wait here for the second pass of the same zigzag.
@@ -253,28 +253,10 @@ module dgv_np_group
       .read_data (copy_out[SideSouth])
   );
 
-  // Every group holds the north copy, so that the groups are one netlist, and
-  // only the group of row 0 writes it and reads it out
-  logic                north_group;
-  logic [MsgWidth-1:0] copy_north;
-
-  assign north_group = (group_index == '0);
-
-  dgv_ram_1r1w #(
-      .Width(MsgWidth),
-      .Depth(MaxDisp)
-  ) u_copy_north (
-      .clk       (clk),
-      .write_en  (copy_write && north_group),
-      .write_addr(beat_write.d),
-      .write_data(out_msg[0][EdgeNorth]),
-      .write_mask('1),
-      .read_en   (copy_read),
-      .read_addr (copy_addr),
-      .read_data (copy_north)
-  );
-
-  assign copy_out[SideNorth] = north_group ? copy_north : '0;
+  // The north copy stands above the column and sends group 0 its word in the
+  // bank slot of the row above. No lane of an inner group has a north border
+  // edge, so the value goes unread there.
+  assign copy_out[SideNorth] = north_in.bank[0];
 
   // ---------------------------------------------------------------------------
   // Cost RAMs

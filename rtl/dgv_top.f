@@ -58,6 +58,7 @@ rtl/dgv_recip_rom.sv
 rtl/dgv_pe.sv
 rtl/dgv_np_lanes.sv
 rtl/dgv_np_group.sv
+rtl/dgv_np_north_copy.sv
 rtl/dgv_np_core.sv
 rtl/dgv_np_array.sv
 rtl/dgv_select_track.sv

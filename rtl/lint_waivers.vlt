@@ -38,7 +38,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dgv_np_group.sv" -match "*'lanes_belief_
 // takes those of group 0 alone
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dgv_np_array.sv" -match "*'flags_result_norm_valid'*"
 
-// The groups are one netlist, so the top group drives a north edge and the
-// bottom group a south edge that no group across reads
+// The groups are one netlist, so the bottom group drives a south edge that no
+// group below reads, and the top group a north edge of which the north copy
+// takes only the message
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dgv_np_array.sv" -match "*'north_out'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dgv_np_array.sv" -match "*'south_out'*"

@@ -18,12 +18,11 @@ read_slang -f gate.f --top dgv_np_group --blackboxed-module dgv_pe --blackboxed-
 prep -top dgv_np_group
 
 # The outer values and the border copies are left unmatched, so they are
-# proved through the lane message registers that read them. The first row, the
-# north flag and the row terms of the lane message select are left unmatched
-# too, so that the select's partition knows which group holds row 0.
+# proved through the lane message registers that read them. The first row and
+# the row terms of the lane message select are left unmatched too, so that the
+# select's partition knows which group holds row 0.
 [match dgv_np_group]
 gold-nomatch *first_row
-gold-nomatch north_group
 gold-nomatch u_msgmem.*in_tile*
 gold-nomatch u_msgmem.*row
 gold-nomatch u_msgmem.*odd
@@ -31,7 +30,6 @@ gold-nomatch copy_out*
 gold-nomatch outer_msg*
 gold-nomatch u_msgmem.outer_msg*
 gate-nomatch *first_row
-gate-nomatch north_group
 gate-nomatch u_msgmem.*in_tile*
 gate-nomatch u_msgmem.*row
 gate-nomatch u_msgmem.*odd

@@ -189,7 +189,7 @@ module dgv_np_group_copy_proof
   // ---------------------------------------------------------------------------
   // Copy word at the watched address: original against row 75
   // ---------------------------------------------------------------------------
-  // Row 75 also writes both copies in every cycle whose write-back beat has
+  // Row 75 also writes the south copy in every cycle whose write-back beat has
   // valid and second low. The two copies start equal and take the same data,
   // so the mutant's word differs from the original's only after such an extra
   // write, until the next write of a first-pass beat.

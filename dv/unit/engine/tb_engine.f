@@ -33,6 +33,7 @@ rtl/dgv_np_hexp_checker.sv
 rtl/dgv_np_group_seed_checker.sv
 rtl/dgv_nodeplane_checker.sv
 rtl/dgv_np_array_checker.sv
+rtl/dgv_np_north_copy_checker.sv
 rtl/dgv_np_group_cost_checker.sv
 rtl/dgv_nodeplane_cover.sv
 rtl/dgv_recip_rom.sv
@@ -41,6 +42,7 @@ rtl/dgv_pe_checker.sv
 rtl/dgv_pe_cover.sv
 rtl/dgv_np_lanes.sv
 rtl/dgv_np_group.sv
+rtl/dgv_np_north_copy.sv
 rtl/dgv_np_core.sv
 rtl/dgv_np_array.sv
 rtl/dgv_select_track.sv

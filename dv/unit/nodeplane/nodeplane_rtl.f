@@ -26,5 +26,6 @@ rtl/dgv_np_prefetch.sv
 rtl/dgv_np_chain.sv
 rtl/dgv_recip_rom.sv
 rtl/dgv_np_group.sv
+rtl/dgv_np_north_copy.sv
 rtl/dgv_np_core.sv
 rtl/dgv_np_array.sv

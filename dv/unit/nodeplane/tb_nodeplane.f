@@ -5,6 +5,7 @@ rtl/dgv_np_hexp_checker.sv
 rtl/dgv_np_group_seed_checker.sv
 rtl/dgv_nodeplane_checker.sv
 rtl/dgv_np_array_checker.sv
+rtl/dgv_np_north_copy_checker.sv
 rtl/dgv_np_group_cost_checker.sv
 rtl/dgv_nodeplane_cover.sv
 dv/unit/nodeplane/tb_nodeplane_pkg.sv
