@@ -19,26 +19,25 @@ listed there at present.
      - A drain word comes back 2 · ChainHops + 3 cycles after its grant, so the output buffer of the export
        stream holds 2 · ChainHops + 4 beats of 128 bits, and the north and south words, which are read in
        the core, are delayed by 2 · ChainHops + 2 cycles to keep the beats in order.
-   * - The first-pass copy of the north and south border edges takes 32,768 flops per engine.
-     - The south border row can be any row of an edge tile, so every group keeps a copy of 128 values for
-       it. Every group also keeps a north copy, so that the eight groups are one netlist for the layout,
-       although only group 0 uses it. The store organized by function kept one copy of 4,096 bits.
+   * - The first-pass copies of the border edges take 18,432 flops per engine.
+     - The south border row can be any row of an edge tile, so every group keeps a copy of 128 values of 16
+       bits for it, and one more copy above the column keeps the north border edge (dgv_np_north_copy). The
+       store organized by function kept one copy of 4,096 bits for both edges.
    * - The norm ring takes 16 register files per engine, two in each group.
      - Each group keeps the ring of its own four row pairs, two words of 128 bits for each of the 33
        diagonals, which fills two register files of 128 words but holds only 66 of them.
-   * - Two of the 16 mutant rows of the lane group and the store's core are neither killed nor proved
+   * - One of the 14 mutant rows of the lane group and the store's core is neither killed nor proved
        equivalent, so the unit np_array does not run in CI.
      - Row 81 of dv/mutants/mutants.tsv sets the second-pass outer values of west and east lane edges that
        leave the tile and carry zero to ones. The PE takes them into the norm of those edges, which the
        group captures and writes to its norm ring. A later zigzag reads such a norm only for an edge whose
        node across lies in the tile, which never holds for an edge that leaves it, but that rule rests on
-       the zigzag fields of the core's planner, so a proof of the group alone cannot show it. Row 82 sets
-       the north copy of the groups other than group 0 to ones. Its proof (make prove MUTANT=82) proved the
-       lane message select for every group index, but one partition (u_seed.value_s4) was still undecided
-       after 21 minutes. No test can kill either row, because the specification leaves these values
-       undefined. Row 75 is proved equivalent at the values that are read (make prove MUTANT=75,
-       doc/verification.rst, section 6.2), and the other 13 rows are killed by named tests (make mutants
-       MUTANT=id). np_array joins dv/mutants/ci_units.list once rows 81 and 82 are killed or proved.
+       the zigzag fields of the core's planner, so a proof of the group alone cannot show it. No test can
+       kill the row, because the specification leaves these values undefined. Row 75 is proved equivalent at
+       the values that are read (make prove MUTANT=75, doc/verification.rst, section 6.2), and the other 12
+       rows are killed by named tests (make mutants MUTANT=id). Rows 79 and 82, which changed the north copy
+       of the groups, left the table when the copy moved out of the groups. np_array joins
+       dv/mutants/ci_units.list once row 81 is killed or proved.
    * - Every unit but the store times its ports against one clock latency at both corners.
      - syn/dgv_top.sdc times the ports against a virtual clock whose source latency of 150 ps stands for the
        tree of the neighbouring unit, at WC and at BC alike, although every tree is shorter at BC. The lane
@@ -54,10 +53,13 @@ listed there at present.
        buffers and reaches its limit of buffers after clock tree synthesis and again after global routing,
        and the least hold slack at WC is then 12 ps, between two registers of a group's data chain. A
        smaller margin has not been tried.
-   * - The outer north edge of the top lane group and the outer south edge of the bottom group are unread.
-     - The eight groups are one netlist, so the top group drives a north edge and the bottom group a south
-       edge that no group across reads, and no checker reads them either. Each has one lint waiver with its
-       reason in rtl/lint_waivers.vlt.
+   * - The outer south edge of the bottom lane group and 64 of the 80 bits of the top group's outer north
+       edge are unread.
+     - The eight groups are one netlist, so the bottom group drives a south edge that no group below reads,
+       and the top group a north edge of which the north copy takes only the message. No checker reads the
+       rest. Each edge has a lint waiver with its reason in rtl/lint_waivers.vlt. Every group also forms
+       the second-pass value of its top lane's north edge from the first bank slot of north_in, which only
+       the top lane of group 0 reads.
    * - The store checker's rule on the next tile's west records finds the promotion from done.
      - a_next_west_loaded (dgv_nodeplane_checker) checks that a tile whose west records were all taken by
        its promotion starts with its west side loaded. The checker sees no promote signal, so it takes

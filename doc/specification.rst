@@ -529,8 +529,7 @@ west and east records  one RAM of 128 words of 128 bits per row pair in its lane
 north and south        import rings of 256 beats per side in the core, filled ahead of the front and freed
 records                behind the back, and export slots for 8 columns per side
 border copies          the first-pass values of the border edges, 128 values of 16 bits for each edge in
-                       flops, a south and a north copy in every lane group, the north copy used in the
-                       group of row 0 alone
+                       flops, a south copy in every lane group and one north copy above group 0
 seed window            32 parent columns of up to 34 parent seeds in the core, and a spare and an active set
                        of 18 parent terms in each lane group
 =====================  ==================================================================================
@@ -697,9 +696,10 @@ a_flush_done       No tile completion is pending in the cycle after a flush.
 4.8 Lane groups
 ---------------
 
-The store and the message array of an engine form one unit, dgv_np_array. It holds a core (dgv_np_core) and
-a column of NumGroups lane groups (dgv_np_group) of GroupRows = 8 consecutive rows each, NumPe / GroupRows = 8
-per engine. A group contains the PEs of its rows and the storage and logic that serve those rows alone. The
+The store and the message array of an engine form one unit, dgv_np_array. It holds a core (dgv_np_core), a
+column of NumGroups lane groups (dgv_np_group) of GroupRows = 8 consecutive rows each, NumPe / GroupRows = 8
+per engine, and the first-pass copy of the north border edge (dgv_np_north_copy) at the top of the column. A
+group contains the PEs of its rows and the storage and logic that serve those rows alone. The
 core contains what serves the tile as a whole and the unit's interfaces (dgv_tile_if, dgv_cost_if,
 dgv_bnd_if, and dgv_belief_if through its array modport). The split is listed below.
 
@@ -711,8 +711,10 @@ core                   sequencer and zigzag planner, cost row-to-word buffer and
                        export drain, reciprocal table, one chain per group, the merge of the groups' outputs
 lane group             PEs (dgv_pe) and their beat decode, message banks, cost RAMs, west and east record
                        RAMs, seed expansion, norm capture register and norm ring, first-pass copy of the
-                       north and south border edges, lane read and write multiplexers, lane message
-                       registers, outer value and norm selects
+                       south border edge, lane read and write multiplexers, lane message registers, outer
+                       value and norm selects
+north copy             first-pass copy of the north border edge on the north edge of group 0, with a beat
+                       chain and a reset chain of its own (section 4.8.5)
 =====================  ==================================================================================
 
 The cost RAMs (dgv_np_group_cost), the west and east record RAMs (dgv_np_group_records) and the seed
@@ -721,22 +723,29 @@ every group holds one of each. Their ports and stages are given in sections 4.4 
 
 The eight groups of an engine are one netlist, so that one group layout can be placed eight times. A group
 takes its index in the column as an input port (group_index), which dgv_np_array ties to a constant at each
-instance, and forms its first row from it. Every row compare of the group and its parts uses that row, and
-every group holds the north border copy, which only group 0 writes and reads out. Against groups built for
-their own first row, this costs the inner groups their north copy and the compares on the port. The figures
-below come from synthesis of the group alone (make synth TOP=dgv_np_group
-FILELIST=dv/unit/nodeplane/np_group.f), the earlier ones with the first row as a parameter.
+instance, and forms its first row from it. Every row compare of the group and its parts uses that row. The
+north border copy, which only group 0 needs, stands outside the column, so no group holds a part that serves
+one group alone. Against groups built for their own first row, the port costs the compares on it. The
+figures below come from synthesis of the group alone (make synth TOP=dgv_np_group
+FILELIST=dv/unit/nodeplane/np_group.f), the earlier ones with the first row as a parameter or with the north
+copy in every group.
 
-=======================================  ==========  ==========  ==========
-group                                    cells       registers   area, µm²
-=======================================  ==========  ==========  ==========
-row 0, first row as a parameter          102,024     19,300      30,617
-rows 8 on, first row as a parameter      94,904      17,202      29,523
-every group, index as a port             102,854     19,304      30,671
-=======================================  ==========  ==========  ==========
+=======================================================  ==========  ==========  ==========
+group                                                    cells       registers   area, µm²
+=======================================================  ==========  ==========  ==========
+row 0, first row as a parameter                          102,024     19,300      30,617
+rows 8 on, first row as a parameter                      94,904      17,202      29,523
+every group, index as a port, north copy in every group  102,854     19,304      30,671
+every group, index as a port                             95,596      17,240      29,560
+=======================================================  ==========  ==========  ==========
 
-An engine therefore holds 56,480 more cells and 14,718 more registers in its groups (8,095 µm²), most of
-them the seven north copies of 2,048 flops that only group 0 uses.
+With the north copy in every group, an engine held 56,480 more cells and 14,718 more registers in its
+groups (8,095 µm²) than with groups built for their own first row, most of them the seven north copies of
+2,048 flops that only group 0 used. The north copy as a unit of its own has 7,636 cells and 2,128 registers
+(1,121 µm², make synth TOP=dgv_np_north_copy FILELIST=dv/unit/nodeplane/nodeplane_rtl.f). The eight groups
+and the copy of an engine hold 6,052 more cells and 334 more registers (324 µm²) than groups built for their
+own first row, and 50,428 fewer cells and 14,384 fewer registers (7,766 µm²) than eight groups that each
+hold a north copy.
 
 4.8.1 Chain and group time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -809,9 +818,9 @@ presented beat from it to mark the last belief of the first pass.
 Signals that only the checkers read stay inside the module that forms them and are not ports: the bank
 ports of dgv_np_msgmem and the RAM write ports of dgv_np_group_cost. dgv_np_lanes keeps its write-back and
 belief fields as ports for its own testbench, and a group leaves them unread, because the checkers read them
-inside the lanes. These, the norm flags that every group returns for the store checker and the outer edge
-outputs of the top and bottom groups each have a waiver of their own, with the reason, in
-rtl/lint_waivers.vlt.
+inside the lanes. These, the norm flags that every group returns for the store checker, the outer north edge
+output of the top group, of which the north copy takes only the message, and the outer south edge output of
+the bottom group each have a waiver of their own, with the reason, in rtl/lint_waivers.vlt.
 
 4.8.2 Group ports
 ~~~~~~~~~~~~~~~~~
@@ -821,7 +830,8 @@ for Rows = 8. The group has 1,303 signal pins besides clk and rst_n, 933 inputs 
 the ports of the netlist of make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f. Ports named in
 the lower part of the table connect a group with the groups above and below it. No input of a group comes
 straight from a port of the unit. Its rst_n and every stream come from the last register of a chain,
-group_index is a constant, and the ports between groups come from the neighbouring group. The west and east
+group_index is a constant, and the ports between groups come from the neighbouring group or, at the north edge
+of group 0, from the north copy (section 4.8.5). The west and east
 import beat (import_data) and its side and row in the control word are port signals of dgv_bnd_if, which
 reach the group through the chain like every other stream.
 
@@ -855,7 +865,9 @@ Every output leaves through the group's exit register, so sender_msg leaves the 
 a drain word two cycles after the drain grant in group time. The ports between groups are one-cycle paths
 from the bank outputs, the PE output registers, the norm capture register and the prefetched ring entry, with
 no register of their own. The edge rows of a group therefore see the same latency as its inner rows, and the
-zigzag period stays 2L + 5. The cost store word, the import beat and the exit bus take 512 of the pins, and
+zigzag period stays 2L + 5. Group 0 takes the first bank slot of north_in as the second-pass value of its top
+lane's north edge, which lies on the tile's border. An inner group forms the same value from that slot, but
+none of its lanes has a border edge to the north, so no lane reads it. The cost store word, the import beat and the exit bus take 512 of the pins, and
 the group is 97 pins below the upper end of the specification's budget of about 1,000 to 1,400 signal pins.
 Synthesis of the group gives the figures below (make synth TOP=dgv_np_group
 FILELIST=dv/unit/nodeplane/np_group.f).
@@ -863,11 +875,11 @@ FILELIST=dv/unit/nodeplane/np_group.f).
 ==================================  ===========
 figure                              value
 ==================================  ===========
-cells                               102,758
-registers                           19,304
+cells                               95,596
+registers                           17,240
 register files                      58
-worst slack                         +124 ps
-worst slack in the layout estimate  +76 ps
+worst slack                         +220 ps
+worst slack in the layout estimate  +209 ps
 ==================================  ===========
 
 4.8.3 Macros
@@ -917,6 +929,39 @@ rst_n rises, so the return chains carry no reset either. The core counts these c
 
 The array checker asserts the rule for every cycle in which a group's rst_n is low (a_reset_closed). Its
 checks across the core and the groups start when groups_ready rises.
+
+4.8.5 North border copy
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The tile's north border edge lies on the top lane of group 0 alone, so its first-pass copy is a unit of its
+own, dgv_np_north_copy, which stands on the north edge of group 0 at the top of the column. It takes the
+control word's beat through a chain of ChainHops registers and its reset through a reset chain of its own,
+both like those of a group, and registers the beat at its edge. It therefore runs in group time, in step
+with group 0, and no path of it crosses the column.
+
+For every first-pass beat the copy writes the north message of group 0's top lane, which group 0 drives on
+north_out at W, at address d. For every second-pass beat it reads address d at S3, and dgv_np_array sends the
+word to group 0 at S4 in the first bank slot of north_in, with every other field zero. Both are one-cycle
+paths like
+the ports between groups, from the PE output registers of group 0 into the copy's flops and from the copy's
+read register to the lane message registers of group 0. The copy writes and reads in the same cycles as the
+south copy of a group, so the only second-pass beats that read a word before its first-pass write are bypass
+beats, whose messages the PEs ignore. The ports of the copy are listed below, with stages in group time.
+
+=====================  ====  =====  ======  =====================================================================
+port                   dir   bits   stage   content
+=====================  ====  =====  ======  =====================================================================
+beat                   in    12     S2      beat of the control word (np_beat_t) from the copy's chain
+top_msg                in    16     W       message of group 0's top lane to the north (msg of its north_out)
+copy_word              out   16     S4      word read for the second-pass beat, the first bank slot of north_in
+                                            of group 0
+=====================  ====  =====  ======  =====================================================================
+
+The copy holds 128 words of 16 bits in 2,048 flops, as the south copy of a group does. The store checker
+dgv_np_north_copy_checker asserts that the copy holds the beat of group 0 at S2 and at W (a_copy_beat), that
+it writes and reads in the cycles of the south copy of group 0 (a_copy_enables), that every second-pass beat
+of group 0 at S4 takes the word of its own read (a_copy_read), and that every read for a beat that the PEs
+do not bypass finds a word written by the first pass of its own zigzag (a_copy_written).
 
 5 Scheduling and ordering
 =========================

@@ -230,6 +230,9 @@ Every belief beat must carry the zigzag fields of its zigzag's first beat (a_bel
 group is in reset, no port of the store may be ready and the store may not report idle (a_reset_closed).
 The checks across the core and the groups start when the core reports the groups out of reset with their
 idle bits returned (groups_ready), because a group leaves reset ChainHops cycles after the core.
+dgv_np_north_copy_checker, also bound to dgv_np_array, asserts that the north copy holds the beat of group 0,
+writes and reads in the cycles of group 0's south copy and reads, for every second-pass beat that the PEs do
+not bypass, a word that the first pass of the same zigzag has written.
 
 The export scenario of the nodeplane testbench (+scenario=export) runs tiles of a tile-based job that have
 neighbours. It holds inner tiles, tiles on the edges and corners of their level, tiles of levels 0 to 4, last
@@ -1105,7 +1108,7 @@ nodeplane  dgv_np_*                                    4     3       0       1  
 pe         dgv_pe                                      10    8       0       0       0         2      yes
 select     dgv_select*                                 20    13      1       0       0         6      yes
 boundary   dgv_boundary*                               5     4       0       0       0         1      yes
-np_array   dgv_np_group, dgv_np_core                   16    13      1       0       2         0      no
+np_array   dgv_np_group, dgv_np_core                   14    12      1       0       1         0      no
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 
 Rows 32 and 33 change the launch gate and the normalization capture of the north and south exports of the
@@ -1154,17 +1157,19 @@ passes both limits, each kill the row that names them.
 
 Rows 75 to 82 were drawn over the lane group (dgv_np_group, seed 7203) and rows 83 to 90 over the store's
 core (dgv_np_core, seed 7305), and committed before they ran. When the group took its index as a port in
-place of the parameter FirstRow, the rows were mended to their new lines. Rows 77, 79 and 82 name lines
-whose text changed. Row 79 gave the north copy to no group (FirstRow == 1) and now gives it to group 7,
-which leaves group 0 without it as before. The rows were mended again when the store's beat stages and
+place of the parameter FirstRow, the rows were mended to their new lines. Row 77 names a line whose text
+changed. The rows were mended again when the store's beat stages and
 delay lines came from shared modules (dgv_np_stage_line, dgv_np_delay). Row 84 cleared the belief round-trip
 line outside reset, and that reset moved into dgv_np_delay, so the row now names the core's own reset line,
-that of the groups' idle register. The table below gives the result of each row with make mutants
+that of the groups' idle register. Rows 79 and 82 left the table when the north copy moved out of the
+lane groups into dgv_np_north_copy, because their lines are gone. Row 79 gave the north copy to group 7 in
+place of group 0 and was killed by nodeplane_export_t8_l64. Row 82 set the north copy of every group but
+group 0 to ones and was neither killed nor proved. The table below gives the result of each row with make mutants
 MUTANT=id, the test that ran and the CPU time of its build and test in the runner's summary, and for row 75
 the processor time of make prove MUTANT=75. The 13 killed rows were run again on this tree, one at a time
 with MUTANT_JOBS=2 make mutants MUTANT=id under taskset -c 2-7 at a load average of about 20 to 27, and each
 was killed. Together they took 1,622 s of processor time (user and system time of the 13 make runs), 1,596 s
-of it in builds. Rows 81 and 82 were last run on the RTL with the index port before the shared modules.
+of it in builds. Row 81 was last run on the RTL with the index port before the shared modules.
 
 ===  ====================================================  ========  ================================  ======
 row  fault                                                 result    test                              CPU, s
@@ -1175,10 +1180,8 @@ row  fault                                                 result    test       
      when their side carries zero
 77   lane edges decoded for row first_row − r              killed    nodeplane_export_t8_l64           70
 78   zigzag start seen on every valid beat                 killed    nodeplane_export_t8_l64           89
-79   north copy in group 7 instead of group 0              killed    nodeplane_export_t8_l64           227
 80   copy read enable cleared outside reset                killed    nodeplane_export_t8_l64           88
 81   outer values of edges marked zero set to ones         survived  nodeplane_export_t8_l64           86
-82   north copy of the groups but group 0 set to ones      survived  nodeplane_export_done_t4_l16      335
 83   belief fields taken in every cycle but the one a      killed    engine_t32_l16_hops16             258
      round trip after a first beat
 84   groups' idle register held set outside reset          killed    engine_edge                       292
@@ -1198,25 +1201,13 @@ of nodeplane_idle_hold_t8_l32 shows it, where the first flush ends while group 5
 Row 83 changes belief_info in every cycle but the one at which the beliefs of a zigzag begin to return.
 Selection takes the zigzag fields at the first belief beat only, so the change shows only where the next
 zigzag's fields arrive while beliefs are still returning, which needs a round trip longer than L + 5 cycles.
-At 16 register hops and L = 16 a_belief_info_held of dgv_np_array_checker catches it. The copies of rows 79
-and 85 compile most of the testbench's generated code again, which takes 357 s and 352 s of their CPU time.
+At 16 register hops and L = 16 a_belief_info_held of dgv_np_array_checker catches it. The copy of row 85
+compiles most of the testbench's generated code again, which takes 352 s of its CPU time.
 
-Rows 75, 81 and 82 change values that no lane reads. Row 82 sets the north copy of every group but group 0
-to ones. The lane message select takes the north copy only for the north edge of row 0 of the tile, which
-lies in group 0, so the row is expected to be equivalent at the group's ports. dv/mutants/eqy/dgv_np_group.eqy
-checks it with the group index as a free input, so one proof covers every group of the array. The PEs and the register
-file macros are black boxes, whose ports are matched. No part that takes the first row is boxed, and the
-first row, the north flag and the row terms of the select are left unmatched, so that the select's
-partition forms the first row from the index and knows which group holds row 0. With the cost, norm,
-record and seed parts boxed, the first row was an input of those boxes, and the select's partition took it
-and the index as unrelated inputs and was not proved. In the run of make prove MUTANT=82 (PROVE_JOBS=3)
-with the setup as it stands, 1,128 partitions were proved, the select's partition (u_msgmem.lane_next)
-among them, and the partition of the seed distances (u_seed.value_s4) was still in its induction step after
-21 minutes, when the run was left. Row 82 therefore stays survived, and it is not proved.
-
-Row 75 also writes both border copies in every cycle whose write-back beat has valid and second low, at the
-address that the beat holds. Such a word is rewritten by the next first pass before any read whose value a
-PE uses, but the copy RAMs hold other contents, so the row is equivalent only at the values that are read.
+Rows 75 and 81 change values that no lane reads. Row 75 also writes the group's border copy in every cycle
+whose write-back beat has valid and second low, at the address that the beat holds. Such a word is rewritten
+by the next first pass before any read whose value a PE uses, but the copy RAM holds other contents, so the
+row is equivalent only at the values that are read.
 Two SymbiYosys setups of its own (dv/mutants/eqy/row75.sby and row75.pe.sby, which make prove MUTANT=75 runs
 in place of the module's setup) prove that by k-induction.
 
@@ -1249,10 +1240,6 @@ eight-core machine at a load average of about 27, in seconds of wall-clock and p
 ==================  ==========================================  ===================================  ==========  =============
 proof               assumes                                     compares                             depth       wall, CPU s
 ==================  ==========================================  ===================================  ==========  =============
-dgv_np_group.eqy    every input free, the group index           every matched signal of the group,   not         over 2,300
-(row 82)            included                                    its ports among them, by partition   decided     wall
-                                                                                                     (induction
-                                                                                                     5 steps)
 row75.sby           a trace that starts in reset, valid low     copy words at one free address,      unbounded   14, 2
                     in reset, valid beats in whole zigzags      original against row 75, where a     (k-
                     (L first-pass beats over every d, then      lane reads them                      induction,
@@ -1274,8 +1261,8 @@ holds for an edge that leaves it. That rule rests on the zigzag fields that the 
 (col_ok, east_in, west_in), so a proof of the group alone cannot show it, and no setup for it has been
 written. No test can kill the row, because the specification leaves these values undefined (section 2.3).
 
-The unit np_array stays out of dv/mutants/ci_units.list while rows 81 and 82 are neither killed nor proved,
-and doc/known_issues.rst lists them.
+The unit np_array stays out of dv/mutants/ci_units.list while row 81 is neither killed nor proved, and
+doc/known_issues.rst lists it.
 
 make mutants-ci MUTANT_JOBS=3 killed all 37 rows of the eight units in CI in 801 s on a shared eight-core
 machine. Rows 66 to 74 were added later and run one at a time with make mutants MUTANT=id. The 17 rows of the post, pe, select and boundary units alone took 200 s, measured with

@@ -35,7 +35,8 @@ doc/known_issues.rst lists what is open):
 - the store and the PEs of an engine built as one unit (dgv_np_array): a core beside a column of eight lane
   groups of eight rows, each group holding its rows' PEs, message banks, norms, cost RAMs, boundary records
   and seed expansion, reached through register chains of the same length for every group (ChainHops, 2 by
-  default, tested at 1 and 2)
+  default, tested at 1 and 2), with the first-pass copy of the north border edge in a unit of its own on
+  top of the column
 - tiles issued ahead of their release, so an engine prepares its next tile (costs, seeds) while the current
   one drains, and boundary exports staged per side into bursts of up to 16 beats
 - an engine control per engine (dgv_engine_ctrl) with one command store read by every unit, the read and write request
@@ -190,7 +191,7 @@ been laid out whole. The whole design meets 400 MHz in synthesis before bufferin
 top_tile_edge_groups, which failed in the release before, found a store fault: the store lost the west
 records of the next tile when it took their last beat in the cycle of that tile's promotion. The record
 control now keeps that beat (doc/design_review.rst, case T1), and the test, a directed store test of the
-case and random tests of edge tiles ending in every lane group and row pass. Two mutant rows of the lane
-group, 81 and 82, are neither killed nor proved, so the unit has not joined the mutants of CI, and
+case and random tests of edge tiles ending in every lane group and row pass. One mutant row of the lane
+group, 81, is neither killed nor proved, so the unit has not joined the mutants of CI, and
 make framerate-team-sim has not been run on the final RTL. doc/known_issues.rst lists each item with its
 figures. No data corruption or hang is known.
