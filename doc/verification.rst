@@ -1104,7 +1104,7 @@ dma        dgv_wdma                                    3     3       0       0  
 cost       dgv_pyramid, dgv_cost_slots, dgv_cost_tile  10    9       1       0       0         0      yes
 post       dgv_postfilter*, dgv_median9,               9     7       1       0       0         1      yes
            dgv_upsample*
-nodeplane  dgv_np_*                                    4     3       0       1       0         0      yes
+nodeplane  dgv_np_*                                    7     6       0       1       0         0      yes
 pe         dgv_pe                                      10    8       0       0       0         2      yes
 select     dgv_select*                                 20    13      1       0       0         6      yes
 boundary   dgv_boundary*                               5     4       0       0       0         1      yes
@@ -1263,6 +1263,16 @@ written. No test can kill the row, because the specification leaves these values
 
 The unit np_array stays out of dv/mutants/ci_units.list while row 81 is neither killed nor proved, and
 doc/known_issues.rst lists it.
+
+Rows 91 to 93 were drawn over the north border copy with draw.sh 4 7517
+nodeplane=np_north_copy.sv:nodeplane_export_t8_l64 once the copy had moved out of the lane groups, and
+committed before they ran. The operators applied to three of the file's nine logic lines. make mutants
+MUTANT=id killed each of them with nodeplane_export_t8_l64, and each run took 15 to 19 s of wall-clock time
+and 18 to 22 s of processor time with the other objects in the object cache. Row 91 inverts the reset of the
+copy's stage-2 valid bit, so the copy holds no valid beat once it leaves reset, and a_copy_beat of
+dgv_np_north_copy_checker fails. Row 92 also reads on first-pass beats and on beats with valid low, and row
+93 also writes on beats with valid low. Like row 75 in the group, neither changes a word that a lane reads,
+and a_copy_enables, which compares the copy's enables with those of the south copy of group 0, catches both.
 
 make mutants-ci MUTANT_JOBS=3 killed all 37 rows of the eight units in CI in 801 s on a shared eight-core
 machine. Rows 66 to 74 were added later and run one at a time with make mutants MUTANT=id. The 17 rows of the post, pe, select and boundary units alone took 200 s, measured with

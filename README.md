@@ -109,7 +109,7 @@ measured before the store was built of lane groups and have not been measured si
 | read DMA, 16-beat bursts at 200 cycles latency | 1 beat per cycle | | `make test SUITE=dma` |
 | line / branch coverage of every file of rtl/dgv_top.f, after written exclusions | 99.8 % / 99.6 % overall, every unit at 99.4 % / 98.1 % or more, 130 of 131 cover points hit and 1 waived | 90 % overall and per unit | `make coverage` |
 | formal proofs (doc/verification.rst, section 7) | 23 runs pass in the CI run: the FIFO, arbiter, register, read DMA and hazard proofs and the write DMA's AW, table, response order, routing, accounting and W stream rules unbounded, and the write DMA's beat buffer accounting and no-gap rule and the scheduler proofs bounded at 12 to 64 cycles | every run decided | `make formal` |
-| mutants (dv/mutants/mutants.tsv) | 88 rows over ten units: 68 killed, 6 proved equivalent, 2 waived, 10 that do not build, 2 of the lane group neither killed nor proved (see doc/known_issues.rst); 55 rows of nine units run in CI | 30 rows, at most two waived | `make mutants`, `make mutants-ci`, `make prove` |
+| mutants (dv/mutants/mutants.tsv) | 89 rows over ten units: 70 killed, 6 proved equivalent, 2 waived, 10 that do not build, 1 of the lane group neither killed nor proved (see doc/known_issues.rst); 58 rows of nine units run in CI | 30 rows, at most two waived | `make mutants`, `make mutants-ci`, `make prove` |
 
 Synthesis runs at the slow corner with a 2.5 ns clock. Each unit figure is the worst setup slack of the timing
 report before buffering, with the layout estimate of synthesis where the two differ. The figures of the
