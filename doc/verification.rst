@@ -240,6 +240,9 @@ constants at a group's port may change only while the group is idle and no beat 
 These rules are assumptions of the proof of mutant row 81 (section 6.2).
 The checks across the core and the groups start when the core reports the groups out of reset with their
 idle bits returned (groups_ready), because a group leaves reset ChainHops cycles after the core.
+dgv_np_north_copy_checker, also bound to dgv_np_array, asserts that the north copy holds the beat of group 0,
+writes and reads in the cycles of group 0's south copy and reads, for every second-pass beat that the PEs do
+not bypass, a word that the first pass of the same zigzag has written.
 
 The export scenario of the nodeplane testbench (+scenario=export) runs tiles of a tile-based job that have
 neighbours. It holds inner tiles, tiles on the edges and corners of their level, tiles of levels 0 to 4, last
@@ -1111,11 +1114,11 @@ dma        dgv_wdma, dgv_rdma                          12    12      0       0  
 cost       dgv_pyramid, dgv_cost_slots, dgv_cost_tile  10    9       1       0       0         0      yes
 post       dgv_postfilter*, dgv_median9,               9     7       1       0       0         1      yes
            dgv_upsample*
-nodeplane  dgv_np_*                                    4     3       0       1       0         0      yes
+nodeplane  dgv_np_*                                    7     6       0       1       0         0      yes
 pe         dgv_pe                                      10    8       0       0       0         2      yes
 select     dgv_select*                                 20    13      1       0       0         6      yes
 boundary   dgv_boundary*                               5     4       0       0       0         1      yes
-np_array   dgv_np_group, dgv_np_core                   16    13      2       0       1         0      no
+np_array   dgv_np_group, dgv_np_core                   14    12      2       0       0         0      yes
 =========  ==========================================  ====  ======  ======  ======  ========  =====  =====
 
 Rows 91 to 99 of the read DMA were drawn on rtl/dgv_rdma.sv in three draws of three rows (seeds 8908, 8909
@@ -1169,17 +1172,19 @@ passes both limits, each kill the row that names them.
 
 Rows 75 to 82 were drawn over the lane group (dgv_np_group, seed 7203) and rows 83 to 90 over the store's
 core (dgv_np_core, seed 7305), and committed before they ran. When the group took its index as a port in
-place of the parameter FirstRow, the rows were mended to their new lines. Rows 77, 79 and 82 name lines
-whose text changed. Row 79 gave the north copy to no group (FirstRow == 1) and now gives it to group 7,
-which leaves group 0 without it as before. The rows were mended again when the store's beat stages and
+place of the parameter FirstRow, the rows were mended to their new lines. Row 77 names a line whose text
+changed. The rows were mended again when the store's beat stages and
 delay lines came from shared modules (dgv_np_stage_line, dgv_np_delay). Row 84 cleared the belief round-trip
 line outside reset, and that reset moved into dgv_np_delay, so the row now names the core's own reset line,
-that of the groups' idle register. The table below gives the result of each row with make mutants
-MUTANT=id, the test that ran and the CPU time of its build and test in the runner's summary, and for rows 75
-and 81 the processor time of make prove MUTANT=id. The 13 killed rows were run again on this tree, one at a
-time with MUTANT_JOBS=2 make mutants MUTANT=id under taskset -c 2-7 at a load average of about 20 to 27, and
-each was killed. Together they took 1,622 s of processor time (user and system time of the 13 make runs), 1,596 s
-of it in builds. Row 82 was last run on the RTL with the index port before the shared modules.
+that of the groups' idle register. Rows 79 and 82 left the table when the north copy moved out of the
+lane groups into dgv_np_north_copy, because their lines are gone. Row 79 gave the north copy to group 7 in
+place of group 0 and was killed by nodeplane_export_t8_l64. Row 82 set the north copy of every group but
+group 0 to ones and was neither killed nor proved. The table below gives the result of each row with make
+mutants MUTANT=id, the test that ran and the CPU time of its build and test in the runner's summary, and for
+rows 75 and 81 the processor time of make prove MUTANT=id. The 13 killed rows were run again on the tree
+before the north copy moved, one at a time with MUTANT_JOBS=2 make mutants MUTANT=id under taskset -c 2-7 at
+a load average of about 20 to 27, and each was killed. Together they took 1,622 s of processor time (user and
+system time of the 13 make runs), 1,596 s of it in builds.
 
 ===  ====================================================  ========  ================================  ======
 row  fault                                                 result    test                              CPU, s
@@ -1190,10 +1195,8 @@ row  fault                                                 result    test       
      when their side carries zero
 77   lane edges decoded for row first_row − r              killed    nodeplane_export_t8_l64           70
 78   zigzag start seen on every valid beat                 killed    nodeplane_export_t8_l64           89
-79   north copy in group 7 instead of group 0              killed    nodeplane_export_t8_l64           227
 80   copy read enable cleared outside reset                killed    nodeplane_export_t8_l64           88
 81   outer values of edges marked zero set to ones         proved    row81.sby and row81.pe.sby        319
-82   north copy of the groups but group 0 set to ones      survived  nodeplane_export_done_t4_l16      335
 83   belief fields taken in every cycle but the one a      killed    engine_t32_l16_hops16             258
      round trip after a first beat
 84   groups' idle register held set outside reset          killed    engine_edge                       292
@@ -1213,25 +1216,13 @@ of nodeplane_idle_hold_t8_l32 shows it, where the first flush ends while group 5
 Row 83 changes belief_info in every cycle but the one at which the beliefs of a zigzag begin to return.
 Selection takes the zigzag fields at the first belief beat only, so the change shows only where the next
 zigzag's fields arrive while beliefs are still returning, which needs a round trip longer than L + 5 cycles.
-At 16 register hops and L = 16 a_belief_info_held of dgv_np_array_checker catches it. The copies of rows 79
-and 85 compile most of the testbench's generated code again, which takes 357 s and 352 s of their CPU time.
+At 16 register hops and L = 16 a_belief_info_held of dgv_np_array_checker catches it. The copy of row 85
+compiles most of the testbench's generated code again, which takes 352 s of its CPU time.
 
-Rows 75, 81 and 82 change values that no lane reads. Row 82 sets the north copy of every group but group 0
-to ones. The lane message select takes the north copy only for the north edge of row 0 of the tile, which
-lies in group 0, so the row is expected to be equivalent at the group's ports. dv/mutants/eqy/dgv_np_group.eqy
-checks it with the group index as a free input, so one proof covers every group of the array. The PEs and the register
-file macros are black boxes, whose ports are matched. No part that takes the first row is boxed, and the
-first row, the north flag and the row terms of the select are left unmatched, so that the select's
-partition forms the first row from the index and knows which group holds row 0. With the cost, norm,
-record and seed parts boxed, the first row was an input of those boxes, and the select's partition took it
-and the index as unrelated inputs and was not proved. In the run of make prove MUTANT=82 (PROVE_JOBS=3)
-with the setup as it stands, 1,128 partitions were proved, the select's partition (u_msgmem.lane_next)
-among them, and the partition of the seed distances (u_seed.value_s4) was still in its induction step after
-21 minutes, when the run was left. Row 82 therefore stays survived, and it is not proved.
-
-Row 75 also writes both border copies in every cycle whose write-back beat has valid and second low, at the
-address that the beat holds. Such a word is rewritten by the next first pass before any read whose value a
-PE uses, but the copy RAMs hold other contents, so the row is equivalent only at the values that are read.
+Rows 75 and 81 change values that no lane reads. Row 75 also writes the group's border copy in every cycle
+whose write-back beat has valid and second low, at the address that the beat holds. Such a word is rewritten
+by the next first pass before any read whose value a PE uses, but the copy RAM holds other contents, so the
+row is equivalent only at the values that are read.
 Two SymbiYosys setups of its own (dv/mutants/eqy/row75.sby and row75.pe.sby, which make prove MUTANT=75 runs
 in place of the module's setup) prove that by k-induction.
 
@@ -1321,10 +1312,6 @@ at a load average of about 11, which took 405 s and 319 s of processor time in a
 ==================  ==========================================  ===================================  ==========  =============
 proof               assumes                                     compares                             depth       wall, CPU s
 ==================  ==========================================  ===================================  ==========  =============
-dgv_np_group.eqy    every input free, the group index           every matched signal of the group,   not         over 2,300
-(row 82)            included                                    its ports among them, by partition   decided     wall
-                                                                                                     (induction
-                                                                                                     5 steps)
 row75.sby           a trace that starts in reset, valid low     copy words at one free address,      unbounded   14, 2
                     in reset, valid beats in whole zigzags      original against row 75, where a     (k-
                     (L first-pass beats over every d, then      lane reads them                      induction,
@@ -1345,8 +1332,17 @@ row81.pe.sby        both PEs in the same state at the start,    PE state, messag
                     or without a valid beat                     beats                                4 steps)
 ==================  ==========================================  ===================================  ==========  =============
 
-The unit np_array stays out of dv/mutants/ci_units.list while row 82 is neither killed nor proved, and
-doc/known_issues.rst lists it.
+np_array runs in dv/mutants/ci_units.list now that every row is killed or proved.
+
+Rows 100 to 102 were drawn over the north border copy with draw.sh 4 7517
+nodeplane=np_north_copy.sv:nodeplane_export_t8_l64 once the copy had moved out of the lane groups, and
+committed before they ran. The operators applied to three of the file's nine logic lines. make mutants
+MUTANT=id killed each of them with nodeplane_export_t8_l64, and each run took 15 to 19 s of wall-clock time
+and 18 to 22 s of processor time with the other objects in the object cache. Row 100 inverts the reset of the
+copy's stage-2 valid bit, so the copy holds no valid beat once it leaves reset, and a_copy_beat of
+dgv_np_north_copy_checker fails. Row 101 also reads on first-pass beats and on beats with valid low, and row
+102 also writes on beats with valid low. Like row 75 in the group, neither changes a word that a lane reads,
+and a_copy_enables, which compares the copy's enables with those of the south copy of group 0, catches both.
 
 make mutants-ci MUTANT_JOBS=3 killed all 37 rows of the eight units in CI in 801 s on a shared eight-core
 machine. Rows 66 to 74 were added later and run one at a time with make mutants MUTANT=id. The 17 rows of the post, pe, select and boundary units alone took 200 s, measured with
