@@ -376,8 +376,15 @@ module dgv_np_array_checker
   // the PEs, so the fields are compared once the lanes have given a belief.
   // The direction is a register that no reset clears, known from the first
   // returned first beat on.
+  //
+  // Both trackers stay clear until groups_ready. Group 0 clears its lanes'
+  // valid bits last at the edge ChainHops - 1 cycles after the core leaves
+  // reset and the lane line adds ChainHops + 1 registers, so before the edge
+  // 2 * ChainHops cycles after the core's reset, where groups_ready rises, the
+  // line may still return lane state from before the group's reset, while no
+  // belief is lost because the store takes no command until then.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !u_core.groups_ready) begin
       lanes_believe    <= 1'b0;
       descending_known <= 1'b0;
     end else begin
