@@ -222,11 +222,18 @@ module dgv_np_array_checker
     assign group_belief_valid[g]                 = g_group[g].u_group.u_lanes.belief_valid;
   end
 
+  // A reset in mid-tile stops the lanes' beats when group 0 enters reset, one
+  // cycle after the core and ChainHops cycles before the lagged core reset, so
+  // the store checks stop with the earlier of the two
+  logic store_rst_n;
+
+  assign store_rst_n = lagged.rst_n && g_group[0].group_rst_n;
+
   dgv_nodeplane_checker #(
       .Rows(Rows)
   ) u_checker (
       .clk                (clk),
-      .rst_n              (lagged.rst_n),
+      .rst_n              (store_rst_n),
       .cmd_valid          (lagged.cmd_valid),
       .cmd_ready          (lagged.cmd_ready),
       .cmd                (lagged.cmd),
