@@ -167,7 +167,8 @@ boundary   dv/unit/boundary             every boundary read and write address ag
 post       dv/unit/post                 post-filter and upsampler against the model
 model      dv/model                     the model's DPI functions under the simulator
 top        dv/tb                        whole jobs bit-exact against the model, errors, abort, queue,
-                                        rejections, reset, accuracy and utilization, a slow write
+                                        rejections, reset, also while the lanes hold beats
+                                        (top_reset_zigzag), accuracy and utilization, a slow write
                                         port and held export write responses (section 4.1), an error
                                         or abort while both engines hold tiles and a further tile
                                         waits for them (section 4.3), aborts in a tile's last
@@ -3089,6 +3090,7 @@ top_abort                           tb_top        test step
 top_reset_submit                    tb_top        test step
 top_reset_read                      tb_top        test step
 top_reset_write                     tb_top        test step
+top_reset_zigzag                    tb_top        regress only
 top_held_export_error               tb_top        test step
 top_held_map_error                  tb_top        test step
 top_held_read_error                 tb_top        test step

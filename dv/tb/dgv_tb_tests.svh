@@ -1017,6 +1017,7 @@ class dgv_tb_tests extends dgv_tb_env;
     dgv_tb_job        again;
     longint           deadline;
     longint           patience;
+    int               reset_at;
     void'($value$plusargs("FIRST=%s", first_access));
 
     enable_interrupts();
@@ -1032,6 +1033,13 @@ class dgv_tb_tests extends dgv_tb_env;
     target   = random_range(4, MaxReadsInFlight);
     patience = ctrl.cycle + random_range(200, 3000);
     deadline = ctrl.cycle + 200_000;
+
+    // RESET_AT holds the reset until that cycle, so that it can come in mid-tile
+    if ($value$plusargs("RESET_AT=%d", reset_at)) begin
+      target   = MaxReadsInFlight + 1;
+      patience = reset_at;
+    end
+
     while (ctrl.cycle < deadline) begin
       if (mem.reads_outstanding() >= target && mem.writes_outstanding() >= 1) break;
       if (ctrl.cycle >= patience && !mem.idle()) break;
