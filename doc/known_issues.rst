@@ -50,9 +50,10 @@ listed there at present.
        the port paths then missed setup (−22 ps on the RTL of this release before the reset registers,
        against +108 ps with the reference, make pnr UNIT=dgv_np_array_flat). The store unit's hold repair
        keeps 100 ps in hand, which was set for the single latency. At 64 rows it inserts about 60,000 hold
-       buffers and reaches its limit of buffers after clock tree synthesis and again after global routing,
-       and the least hold slack at WC is then 12 ps, between two registers of a group's data chain. A
-       smaller margin has not been tried.
+       buffers and reaches its limit of buffers after clock tree synthesis and again after global routing.
+       The least hold slack at WC was then 12 ps, between two registers of a group's data chain. With the
+       north copy above the column it is 34 ps at WC and 32 ps at BC, the latter between two registers of a
+       group's return chain. A smaller margin has not been tried.
    * - The outer south edge of the bottom lane group and 64 of the 80 bits of the top group's outer north
        edge are unread.
      - The eight groups are one netlist, so the bottom group drives a south edge that no group below reads,

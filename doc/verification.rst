@@ -2529,6 +2529,44 @@ detailed routing and fill    3 s, 5 s        53 s, 99 s      32 s, 60 s         
 final reports and GDS        5 s, 6 s        28 s, 36 s      40 s, 48 s            75 s, 99 s
 ===========================  ==============  ==============  ====================  ==================
 
+The runs below were made on 2026-12-22 on the eight-core machine at a load average of about 5 to 11, one at
+a time, with synthesis on two threads (SYNTH_THREADS=2) and the layout on two cores (NUM_CORES=2). 4ae0528
+is the store RTL in which the first-pass copy of the north border edge is a unit of its own above group 0,
+and the PE is unchanged. On that RTL make lint, make elab, make test SUITE=nodeplane, make test SUITE=engine
+and eight top-level tests (top_tile_edge, top_tile_edge_groups, top_random_edge_groups,
+top_random_edge_groups_hops1, top_tile_k3_ov6, top_hier_k2_three_levels, top_half_res_hier and
+top_util_hier) passed, and top_util_hier gave 87.94 % in 403,462 cycles, as before.
+
+=================================================  =======  ==============================  ===========  =======  ==========
+run                                                RTL      result                          wall         CPU, s   memory, GB
+=================================================  =======  ==============================  ===========  =======  ==========
+make synth TOP=dgv_np_group                        4ae0528  met, +220 ps before             9 s          14       0.6
+FILELIST=dv/unit/nodeplane/np_group.f                       buffering, +209 ps in the
+                                                            layout estimate
+make synth TOP=dgv_np_north_copy                   4ae0528  met, +1,427 ps before           1 s          1        0.1
+FILELIST=dv/unit/nodeplane/nodeplane_rtl.f                  buffering, +1,377 ps in the
+                                                            layout estimate
+make pnr UNIT=dgv_pe                               4ae0528  met, +635 ps setup at WC,       59 s         69       0.4
+                                                            +21 ps hold at BC
+make pnr UNIT=dgv_np_group                         4ae0528  met, +588 ps setup at WC,       3 min 14 s   303      2.1
+                                                            +22 ps hold at BC
+make pnr-abstract TOP=dgv_np_group                 4ae0528  written                         11 s         18       0.9
+make equiv UNIT=dgv_np_group                       4ae0528  passed                          22 s         28       0.6
+make pnr UNIT=dgv_np_array16_flat                  4ae0528  met, +374 ps setup at WC,       3 min 4 s    269      2.1
+                                                            +35 ps hold at BC
+make equiv UNIT=dgv_np_array16_flat                4ae0528  passed                          53 s         64       0.5
+make pnr UNIT=dgv_np_array_flat                    4ae0528  met, +188 ps setup at WC,       5 min 51 s   551      3.3
+                                                            +32 ps hold at BC
+make equiv UNIT=dgv_np_array_flat                  4ae0528  passed                          1 min 31 s   93       0.7
+=================================================  =======  ==============================  ===========  =======  ==========
+
+Every layout above routes with no DRC violation and no unrouted net. Against the runs on 78f869b the group
+has 8,178 fewer cells and the same die, and the unit of groups and core holds the copy and its chains. The
+worst setup path at 64 rows now runs from a tile register of the sequencer to the seed_ready port, with
++188 ps against +303 ps before, and the worst hold path at BC, with 32 ps, runs between two registers of a
+group's return chain. Neither lies in the copy. The whole design was
+not synthesized again on 4ae0528, and make gate-sim and make gate-reset were not run on it.
+
 8.8 Processor time of a clean run
 ---------------------------------
 

@@ -112,8 +112,9 @@ measured before the store was built of lane groups and have not been measured si
 | mutants (dv/mutants/mutants.tsv) | 89 rows over ten units: 70 killed, 6 proved equivalent, 2 waived, 10 that do not build, 1 of the lane group neither killed nor proved (see doc/known_issues.rst); 58 rows of nine units run in CI | 30 rows, at most two waived | `make mutants`, `make mutants-ci`, `make prove` |
 
 Synthesis runs at the slow corner with a 2.5 ns clock. Each unit figure is the worst setup slack of the timing
-report before buffering, with the layout estimate of synthesis where the two differ. The figures of the
-whole design, the register block and the lane group were measured on the final RTL of this release, those of
+report before buffering, with the layout estimate of synthesis where the two differ. The lane group was
+measured on store commit 4ae0528, with the north border copy above the column, and the whole design and the
+register block on the final RTL of this release before that change, those of
 the engine control on this release's RTL before its store changes, and those of the scheduler, pyramid,
 selection and boundary unit on the release before with this release's constraints. The others are from the
 release before, whose RTL those units keep. Before the clock tree the constraints give the unit's clock and
@@ -127,7 +128,7 @@ the clock of its ports the same 150 ps latency, so their port timing in synthesi
 | engine control (5,033 cells) | +971 ps, +1,018 ps in the layout estimate | `make synth TOP=dgv_engine_ctrl_flat FILELIST=dv/unit/engine/engine_ctrl_flat.f` |
 | both DMAs | +302 ps | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
 | cost channel / pyramid | +154 ps, +257 ps in the layout estimate / +199 ps, +80 ps in the layout estimate | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
-| lane group of the store and array (8 rows and their PEs, 102,758 cells, 19,304 registers, 58 macros, 1,303 signal pins) | +124 ps, +76 ps in the layout estimate | `make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f` |
+| lane group of the store and array (8 rows and their PEs, 95,596 cells, 17,240 registers, 58 macros, 1,303 signal pins) | +220 ps, +209 ps in the layout estimate | `make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f` |
 | selection | +238 ps, +289 ps in the layout estimate | `make synth TOP=dgv_select_flat FILELIST=dv/unit/select/select_flat.f` |
 | boundary unit | +99 ps, +131 ps in the layout estimate | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
 | post-filter / upsampler | +213 ps / +261 ps, +347 ps in the layout estimate | `make synth TOP=dgv_postfilter_flat FILELIST=dv/unit/post/post_flat.f` / `TOP=dgv_upsample_flat FILELIST=dv/unit/post/post_flat.f` |
@@ -143,7 +144,7 @@ its scratch pages through a carry, and its routed netlist passes `make equiv UNI
 | unit | cells | macros | area, µm² | util. | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
 | dgv_pe | 8,054 | 0 | 1,080 | 42.2 % | +635 | +67 | +1,360 | +21 | 0 | 0 |
-| dgv_np_group | 90,592 | 66 | 50,959 | 55.5 % | +491 | +40 | +1,300 | +22 | 0 | 0 |
+| dgv_np_group | 82,414 | 66 | 49,741 | 54.2 % | +588 | +45 | +1,323 | +22 | 0 | 0 |
 | dgv_regs_flat | 33,015 | 0 | 4,681 | 43.0 % | +735 | +53 | +1,220 | +24 | 0 | 0 |
 | dgv_sched_flat | 8,785 | 0 | 1,160 | 17.3 % | +431 | +78 | +1,311 | +25 | 0 | 0 |
 | dgv_dma_flat | 65,976 | 0 | 9,285 | 43.0 % | +1,202 | +22 | +1,369 | +34 | 0 | 0 |
@@ -165,16 +166,18 @@ unrouted net and no negative slack at WC and BC, and each routed netlist passes 
 
 | unit | cells | macros | area, µm² | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|
-| dgv_np_array16_flat (365 × 960 µm) | 89,870 | 26 | 203,024 | +419 | +57 | +1,290 | +33 | 0 | 0 |
-| dgv_np_array_flat (634 × 1,895 µm) | 155,572 | 32 | 777,448 | +303 | +12 | +1,128 | +21 | 0 | 0 |
+| dgv_np_array16_flat (365 × 960 µm) | 101,016 | 26 | 204,476 | +374 | +29 | +1,233 | +35 | 0 | 0 |
+| dgv_np_array_flat (634 × 1,895 µm) | 166,042 | 32 | 778,830 | +188 | +34 | +1,105 | +32 | 0 | 0 |
 
-These layouts and the group layout that they place were made on store commit 78f869b, in which the reset
-reaches each group through ChainHops registers of its own and the core's port inputs are kept off its long
-paths. The layouts of this release before it missed setup at WC by 206 ps and 78 ps, at the groups' rst_n
-pins and at the core's port inputs, whose hold buffers the single port latency had made long. The worst
-setup path of the full unit now runs between abutting groups (group 3 to group 4), and its least hold
-slack, 12 ps at WC, lies between two registers of a group's data chain. doc/verification.rst, section 8.7,
-lists every run with its time.
+These layouts, the group layout that they place and the dgv_pe layout in the group were made on store
+commit 4ae0528, in which the first-pass copy of the north border edge is a unit of its own above group 0
+(dgv_np_north_copy) in place of a copy in every group. The group lost 8,178 cells, and the unit of groups
+and core gained the copy (7,636 cells in its own synthesis) and its chains. Placement put the copy's registers in the core's
+strip beside group 1 at 64 rows, between the core's chains and the north edge of group 0. The worst setup
+path of the full unit runs from a tile register of the sequencer to the seed_ready port, and its worst hold
+path at BC, with 32 ps, runs between two registers of a group's return chain. The layouts before, on store
+commit 78f869b, had +303 ps of setup slack at WC and +21 ps of hold slack at BC at 64 rows, with the worst
+setup path between abutting groups. doc/verification.rst, section 8.7, lists every run with its time.
 
 The table is printed by `make pnr-table` after `make pnr UNIT=<unit>`. The synthesized netlist of dgv_top
 runs a 64x32 block job bit-exact to the model (`make gate-sim`), and, started from unknown values, leaves
@@ -185,9 +188,11 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 This is not release 1.0. The store and the message array are built as eight lane groups beside a core, and
 the reset reaches each group through ChainHops registers of its own. A lane group of 1,303 signal pins,
 within the budget of about 1,000 to 1,400 of the design specification, routes clean and is proved equal to
-its RTL, and the unit of groups and core routes clean at 16 and 64 rows, with +303 ps of setup slack at WC
-and +21 ps of hold slack at BC at 64 rows, and is proved equal to its RTL. The engines and dgv_top have not
-been laid out whole. The whole design meets 400 MHz in synthesis before buffering, with 9 ps to spare.
+its RTL, and the unit of groups and core routes clean at 16 and 64 rows, with +188 ps of setup slack at WC
+and +32 ps of hold slack at BC at 64 rows, and is proved equal to its RTL. The first-pass copy of the north
+border edge is held once per engine, above the column, in place of a copy in every group. The engines and
+dgv_top have not been laid out whole. The whole design met 400 MHz in synthesis before buffering, with 9 ps
+to spare, on the RTL before the north copy moved, and has not been synthesized since.
 top_tile_edge_groups, which failed in the release before, found a store fault: the store lost the west
 records of the next tile when it took their last beat in the cycle of that tile's promotion. The record
 control now keeps that beat (doc/design_review.rst, case T1), and the test, a directed store test of the
