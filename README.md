@@ -169,15 +169,15 @@ unrouted net and no negative slack at WC and BC, and each routed netlist passes 
 | dgv_np_array16_flat (365 × 960 µm) | 101,016 | 26 | 204,476 | +374 | +29 | +1,233 | +35 | 0 | 0 |
 | dgv_np_array_flat (634 × 1,895 µm) | 166,042 | 32 | 778,830 | +188 | +34 | +1,105 | +32 | 0 | 0 |
 
-These layouts, the group layout that they place and the dgv_pe layout in the group were made on store
-commit 4ae0528, in which the first-pass copy of the north border edge is a unit of its own above group 0
-(dgv_np_north_copy) in place of a copy in every group. The group lost 8,178 cells, and the unit of groups
-and core gained the copy (7,636 cells in its own synthesis) and its chains. Placement put the copy's registers in the core's
-strip beside group 1 at 64 rows, between the core's chains and the north edge of group 0. The worst setup
-path of the full unit runs from a tile register of the sequencer to the seed_ready port, and its worst hold
-path at BC, with 32 ps, runs between two registers of a group's return chain. The layouts before, on store
-commit 78f869b, had +303 ps of setup slack at WC and +21 ps of hold slack at BC at 64 rows, with the worst
-setup path between abutting groups. doc/verification.rst, section 8.7, lists every run with its time.
+These layouts, the group layout that they place and the dgv_pe layout in the group were made on store commit
+4ae0528, in which the first-pass copy of the north border edge is a unit of its own above group 0
+(dgv_np_north_copy) in place of a copy in every group. The group lost 8,178 cells, and the unit of groups and
+core gained the copy (7,636 cells in its own synthesis) and its chains. Placement put the copy's registers in
+the core's strip beside group 1 at 64 rows, between the core's chains and the north edge of group 0. The worst
+setup path of the full unit runs from a tile register of the sequencer to the seed_ready port, and its worst
+hold path at BC, with 32 ps, runs between two registers of a group's return chain. The layouts before, on
+store commit 78f869b, had +303 ps of setup slack at WC and +21 ps of hold slack at BC at 64 rows, with the
+worst setup path between abutting groups. doc/verification.rst, section 8.7, lists every run with its time.
 
 The table is printed by `make pnr-table` after `make pnr UNIT=<unit>`. The synthesized netlist of dgv_top
 runs a 64x32 block job bit-exact to the model (`make gate-sim`), and, started from unknown values, leaves
