@@ -2558,13 +2558,16 @@ make equiv UNIT=dgv_np_array16_flat                4ae0528  passed              
 make pnr UNIT=dgv_np_array_flat                    4ae0528  met, +188 ps setup at WC,       5 min 51 s   551      3.3
                                                             +32 ps hold at BC
 make equiv UNIT=dgv_np_array_flat                  4ae0528  passed                          1 min 31 s   93       0.7
+make prove MUTANT=75                               4ae0528  equivalent, both setups         1 min 8 s    73       0.1
+                                                            proved by k-induction
 =================================================  =======  ==============================  ===========  =======  ==========
 
 Every layout above routes with no DRC violation and no unrouted net. Against the runs on 78f869b the group
 has 8,178 fewer cells and the same die, and the unit of groups and core holds the copy and its chains. The
 worst setup path at 64 rows now runs from a tile register of the sequencer to the seed_ready port, with
 +188 ps against +303 ps before, and the worst hold path at BC, with 32 ps, runs between two registers of a
-group's return chain. Neither lies in the copy. The whole design was
+group's return chain. Neither lies in the copy. Mutant row 75 was proved again, because the group now holds
+the south copy alone. The whole design was
 not synthesized again on 4ae0528, and make gate-sim and make gate-reset were not run on it.
 
 8.8 Processor time of a clean run
