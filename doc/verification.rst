@@ -1190,14 +1190,14 @@ system time of the 13 make runs), 1,596 s of it in builds.
 ===  ====================================================  ========  ================================  ======
 row  fault                                                 result    test                              CPU, s
 ===  ====================================================  ========  ================================  ======
-75   copy written in every cycle without a second-pass     proved    row75.sby and row75.pe.sby        101
+75   copy written in every cycle without a second-pass     proved    row75.sby and row75.pe.sby        86
      write-back beat
 76   lane edges marked zero when they leave the tile or    killed    nodeplane_export_t8_l64           228
      when their side carries zero
 77   lane edges decoded for row first_row − r              killed    nodeplane_export_t8_l64           70
 78   zigzag start seen on every valid beat                 killed    nodeplane_export_t8_l64           89
 80   copy read enable cleared outside reset                killed    nodeplane_export_t8_l64           88
-81   outer values of edges marked zero set to ones         proved    row81.sby and row81.pe.sby        319
+81   outer values of edges marked zero set to ones         proved    row81.sby and row81.pe.sby        357
 83   belief fields taken in every cycle but the one a      killed    engine_t32_l16_hops16             258
      round trip after a first beat
 84   groups' idle register held set outside reset          killed    engine_edge                       292
@@ -1286,7 +1286,8 @@ to a constant by dgv_np_array. The other three are the assertions a_tile_held, a
 a_record_control of dgv_np_array_checker, which check them for every group in every nodeplane, engine and
 top-level run, from the cycle in which the core reports the groups ready. They held in make test
 SUITE=nodeplane, in make test TEST=top_tile_edge_groups and TEST=top_util_hier, and in the engine tests
-engine_tile_edges, engine_heights_ns and engine_t32_l16_hops16. None of them has been proved on the core.
+engine_tile_edges, engine_heights_ns and engine_t32_l16_hops16. On 7201693 they held again in make test
+TEST=nodeplane_export_t8_l64. None of them has been proved on the core.
 
 ======================  ==================================================================================
 assumption              rule
@@ -1305,29 +1306,31 @@ record control          The capture flag is set for exactly the valid second-pas
 ======================  ==================================================================================
 
 The setups and what each assumes are listed below. Each assumption is written in its setup with the rule of
-the specification that it rests on. The run times are those of make prove MUTANT=75 on the shared
-eight-core machine at a load average of about 27, in seconds of wall-clock and processor time. It took
-414 s and 101 s of processor time in all. Those of row 81 are from make prove MUTANT=81 on the same machine
-at a load average of about 11, which took 405 s and 319 s of processor time in all.
+the specification that it rests on. The run times are those of make prove MUTANT=75 and make prove
+MUTANT=81 on 7201693, the tree with the store's one beat struct (np_beat_t) and the north border copy in
+dgv_np_north_copy, in seconds of wall-clock and processor time. The setups built on that tree unchanged.
+The two runs shared the eight-core machine at a load average of about 6 to 7. make prove MUTANT=75 took
+130 s and 86 s of processor time in all, and make prove MUTANT=81 took 319 s and 357 s. The processor time
+of a setup can exceed its wall time, because its base case and induction step are solved at once.
 
 ==================  ==========================================  ===================================  ==========  =============
 proof               assumes                                     compares                             depth       wall, CPU s
 ==================  ==========================================  ===================================  ==========  =============
-row75.sby           a trace that starts in reset, valid low     copy words at one free address,      unbounded   14, 2
+row75.sby           a trace that starts in reset, valid low     copy words at one free address,      unbounded   2, 2
                     in reset, valid beats in whole zigzags      original against row 75, where a     (k-
                     (L first-pass beats over every d, then      lane reads them                      induction,
                     L second-pass beats back at once, last                                           12 steps)
                     on the final beat), L from 16 to 128 and
                     set per zigzag, other fields free
-row75.pe.sby        both PEs in the same state at the start,    PE state, messages of valid beats,   unbounded   395, 98
+row75.pe.sby        both PEs in the same state at the start,    PE state, messages of valid beats,   unbounded   126, 83
                     messages that differ only on bypass or      beliefs of valid first-pass beats    (k-
                     invalid second-pass beats                                                        induction,
                                                                                                      2 steps)
-row81.sby           the beat stream of row75.sby, a constant    norms that the PEs take, bank        unbounded   199, 140
+row81.sby           the beat stream of row75.sby, a constant    norms that the PEs take, bank        unbounded   178, 159
                     index, tile constants held while the        writes, sender norms and record      (k-
                     group is busy, and the norm-source and      beats below d = L, original against  induction,
                     record control rules                        row 81                               12 steps)
-row81.pe.sby        both PEs in the same state at the start,    PE state, messages of valid beats    unbounded   204, 177
+row81.pe.sby        both PEs in the same state at the start,    PE state, messages of valid beats    unbounded   140, 196
                     whole zigzags, messages that differ only    outside the zero mask, sums of the   (k-
                     on zero-mask edges of second-pass beats     norms, beliefs of valid first-pass   induction,
                     or without a valid beat                     beats                                4 steps)
