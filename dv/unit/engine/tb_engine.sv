@@ -128,13 +128,15 @@ module tb_engine;
   // ---------------------------------------------------------------------------
   // Clock and reset
   // ---------------------------------------------------------------------------
-  logic   clk;
+  logic   clk = 1'b0;
   logic   rst_n;
   int     cycle;
   int     watchdog_cycles;
 
+  // The clock takes its start value in the declaration. Set by an initial
+  // block, a random start of one gave a falling edge at time 0 and an extra
+  // draw of the stimulus.
   initial begin
-    clk = 1'b0;
     forever #1.25ns clk = ~clk;
   end
 

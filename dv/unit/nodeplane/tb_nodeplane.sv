@@ -12,7 +12,7 @@ module tb_nodeplane;
   localparam int WatchdogCycles = 4_000_000;
   localparam int DrainCycles = 200_000;
 
-  logic clk;
+  logic clk = 1'b0;
   logic rst_n;
 
   dgv_tile_if tile_if ();
@@ -138,8 +138,10 @@ module tb_nodeplane;
       .checking(checking)
   );
 
+  // The clock takes its start value in the declaration. Set by an initial
+  // block, a random start of one gave a falling edge at time 0 and an extra
+  // draw of the stimulus.
   initial begin
-    clk = 0;
     forever #1.25ns clk = ~clk;
   end
 
