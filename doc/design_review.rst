@@ -8,9 +8,11 @@ Dungarvan-SDE Stereo Depth Engine: Design Review
 The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases
 through it. A second review of the plan added cases S1 to S3, a review of issue ahead of release
 (specification, section 5) added cases P1 to P6, and a review of the store and message array built as a
-column of lane groups added cases R12 to R16. Case T1 was found by a failing top-level test. Every finding
-below was checked against the plan, and the fix of every finding is part of the design specification and the
-RTL. The table gives the failing case, its severity, the fix, and the test or run that covers it.
+column of lane groups added cases R12 to R16. Case T1 was found by a failing top-level test, and case I1
+by the random initial-state runs (Verification, section 8.2.5). Every finding below was checked against the
+plan. The fix of every finding is part of the design specification and the RTL, except that of I1, which is
+a testbench fault. The table gives the failing case, its severity, the fix, and the test or run that covers
+it.
 
 .. list-table::
    :header-rows: 1
@@ -176,6 +178,18 @@ RTL. The table gives the failing case, its severity, the fix, and the test or ru
        and the random edge-tile tests top_random_edge_groups, top_random_edge_groups_2 and
        top_random_edge_groups_hops1 (every lane group and row, ChainHops 2 and 1), bit-exact; the store
        checker's a_next_west_loaded in every nodeplane, engine and top-level run
+   * - I1
+     - nodeplane_export_t8_l64 (seed 16) at INIT_SEED 1003 against 1001, 1002 and 1004: the same stimulus
+       gives other zigzag period ranges and gaps between tiles (tile 4's longest period 1,484 cycles
+       against 154), and ten more export tests and engine_tile_ov0 (seed 11, INIT_SEED 1001, second and
+       third tiles 29 and 32 cycles later) do the same. The node-plane and engine testbenches set their
+       clock to zero in an initial block, so a random start of one gives a falling edge at time 0, and
+       the processes clocked on the falling edge draw one more value before reset. Every check passed.
+     - stimulus depends on the initial state (testbench), design not affected
+     - both testbenches take the clock's start value in its declaration
+     - the eleven export tests and engine_tile_ov0 at INIT_SEED 1001 to 1004, the same log as without
+       INIT_SEED; nodeplane_export_t8_l64 in the second simulator, which starts only the modules under
+       rtl/ from random values, the same log at INIT_SEED 1001 and 1003 and without it
    * - S1
      - L = 128, T = 4, front F = 7, even row: positions 2 and 6 share the odd parity bank and are both
        live, needing 256 words in a bank of 192

@@ -2351,6 +2351,17 @@ started its second and third tiles 29 and 32 cycles later at seed 1001 than at t
 export tests of the node-plane suite had other zigzag period ranges and gaps between tiles at seed 1003.
 Every check of those runs passed.
 
+The differences came from the testbenches. The node-plane and engine testbenches set their clock to zero in
+an initial block, so a random start of one gave a falling edge at time 0. The processes clocked on the
+falling edge (the export ready and, in the engine testbench, the write port's ready) then drew one more
+value before reset, and every later draw of the stimulus moved by one. In the second simulator, which
+starts only the modules under rtl/ from random values, nodeplane_export_t8_l64 printed the same log at
+INIT_SEED 1001 and 1003 as without INIT_SEED. Both testbenches now take the clock's start value in its
+declaration, which gives no edge. After that change the eleven export tests and engine_tile_ov0 printed the
+same log at seeds 1001 to 1004 as without INIT_SEED, with make test SELECT=<the eleven tests> INIT_SEED=<n>
+and make test TEST=engine_tile_ov0 INIT_SEED=<n>. The other unit testbenches still set their clock in an
+initial block and were not run at these seeds.
+
 The other 33 top-level tests, among them top_util_hier_l16_t32, the other unit suites, the coverage builds
 and the second simulator were not run at these seeds.
 
