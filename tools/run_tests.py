@@ -47,6 +47,9 @@ COVERAGE_OPT = {
     "tb_select": "-O1",
     "tb_nodeplane": "-O1",
 }
+# The CI test step builds each testbench once with the counters and the test
+# optimization of COMPILE_OPT, so that its own runs give the coverage data and
+# no testbench is built a second time for the coverage report.
 
 # Verilator cannot split a coroutine, and a testbench process that waits on
 # clock edges becomes one, with every task it calls inlined. The engine
@@ -74,6 +77,10 @@ def parse_args():
     parser.add_argument("--timeout", type=float, default=300.0)
     parser.add_argument("--root", default=".")
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--counters", action="store_true",
+                        help="build with coverage counters at the test optimization, into build/counters")
+    parser.add_argument("--plusarg", action="append", default=[],
+                        help="plusarg added to every test, such as +STOP_AT_ERROR")
     parser.add_argument("--summary", default="")
     parser.add_argument("--build-root", default="")
     parser.add_argument("--select", default="")
@@ -96,7 +103,7 @@ class Test:
             sys.exit(f"{where}: expected name, top, file list, C sources and seed")
         self.suite = suite
         self.name, self.top, self.filelist, csources, seed = fields[:5]
-        self.plusargs = fields[5:]
+        self.plusargs, self.limit = test_limit(fields[5:], where)
         self.csources = [] if csources == "-" else csources.split(",")
         if not seed.isdigit() or int(seed) == 0:
             sys.exit(f"{where}: seed must be a positive integer")
@@ -104,6 +111,7 @@ class Test:
         bad = [arg for arg in self.plusargs if not arg.startswith("+")]
         if bad:
             sys.exit(f"{where}: extra fields must be plusargs: {' '.join(bad)}")
+        self.extra_plusargs = []
         self.build = None
         self.status = "NOT RUN"
         self.seconds = 0.0
@@ -112,6 +120,19 @@ class Test:
 
     def key(self):
         return (self.top, self.filelist, tuple(self.csources))
+
+
+def test_limit(extra, where):
+    """Plusargs and the wall-clock limit of a "timeout=seconds" field, if any.
+
+    A long test keeps its own limit in its list line, with the reason in a
+    comment, and the runner applies the larger of it and --timeout.
+    """
+    plusargs = [arg for arg in extra if not arg.startswith("timeout=")]
+    limits = [arg.split("=", 1)[1] for arg in extra if arg.startswith("timeout=")]
+    if len(limits) > 1 or any(not limit.isdigit() or int(limit) == 0 for limit in limits):
+        sys.exit(f"{where}: timeout= takes one positive number of seconds")
+    return plusargs, float(limits[0]) if limits else 0.0
 
 
 def read_list(path):
@@ -273,17 +294,47 @@ def run_counted(command, cwd, log, environment):
 
 
 # -----------------------------------------------------------------------------
+# Counter builds
+# -----------------------------------------------------------------------------
+
+def counter_options(build):
+    """Verilator options of a counter build, which keeps the test optimization."""
+    if not build.counters or build.coverage:
+        return []
+    return list(VERILATOR_COVERAGE)
+
+
+def counter_root(build_base, args):
+    return build_base / "counters" if args.counters and args.sim == "verilator" else None
+
+
+def add_plusargs(tests, plusargs):
+    bad = [arg for arg in plusargs if not arg.startswith("+")]
+    if bad:
+        sys.exit(f"--plusarg takes plusargs only: {' '.join(bad)}")
+    for test in tests:
+        test.extra_plusargs = list(plusargs)
+
+
+def clear_counter_data(folder):
+    """Coverage data of an earlier run would be merged with this one's."""
+    for data in folder.glob("*.dat"):
+        data.unlink()
+
+
+# -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
 
 class Build:
-    def __init__(self, root, sim, key, folder, coverage, cache=None):
+    def __init__(self, root, sim, key, folder, coverage, cache=None, counters=False):
         self.root = root
         self.cache = cache
         self.sim = sim
         self.top, self.filelist, self.csources = key
         self.folder = folder
         self.coverage = coverage
+        self.counters = counters
         self.ok = False
         self.seconds = 0.0
         self.cpu_seconds = 0.0
@@ -313,6 +364,7 @@ class Build:
                 command += VERILATOR_COVERAGE
                 if self.top not in COVERAGE_OPT:
                     command += COVERAGE_UNOPTIMIZED
+            command += counter_options(self)
             for include in self.c_includes():
                 command += ["-CFLAGS", f"-I{self.root.resolve() / include}"]
             sources = [str(self.c_object(c)) if c.endswith(".c") else c for c in self.csources]
@@ -409,10 +461,10 @@ def test_command(test, build):
     if build.sim == "verilator":
         command = [str((build.folder / "sim").resolve()),
                    "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}"]
-        if build.coverage:
+        if build.coverage or build.counters:
             coverage_file = build.folder / f"{test.name}.dat"
             command.append(f"+verilator+coverage+file+{coverage_file.resolve()}")
-        return command + test.plusargs
+        return command + test.plusargs + test.extra_plusargs
     command = ["poppy", "sim", "--cache", str(build.folder / "cache"),
                "-f", build.filelist, *build.csources, "--top", build.top,
                "--seed", str(test.seed)]
@@ -423,7 +475,7 @@ def test_command(test, build):
         command += ["--two-state-module", module]
     for include in build.c_includes():
         command += ["--c-include", include]
-    return command + test.plusargs
+    return command + test.plusargs + test.extra_plusargs
 
 
 def run_test(test, timeout, slots):
@@ -435,7 +487,7 @@ def run_test(test, timeout, slots):
     command = test_command(test, build)
     token = slots.acquire()
     try:
-        run_process(test, command, build, timeout)
+        run_process(test, command, build, max(timeout, test.limit))
     finally:
         slots.release(token)
     return test
@@ -488,6 +540,8 @@ def dry_run(tests, known, coverage):
         print(f"{kind} {top} {filelist}: {len(members)} tests")
         for test in members:
             mark = "  (known failure)" if test.name in known else ""
+            if test.limit:
+                mark += f"  (limit {test.limit:.0f} s)"
             print(f"  {test.name:36} {test.suite:10} seed {test.seed:<4} "
                   f"{' '.join(test.plusargs)}{mark}")
     print(f"{len(tests)} tests in {len(builds)} builds")
@@ -500,8 +554,9 @@ def main():
     tests, known = load_tests(root, args.suite, args.test, args.select, args.list)
     if args.dry_run:
         return dry_run(tests, known, args.coverage)
+    add_plusargs(tests, args.plusarg)
     build_base = Path(args.build_root).resolve() if args.build_root else root / "build"
-    build_root = build_base / ("coverage" if args.coverage else args.sim)
+    build_root = counter_root(build_base, args) or build_base / ("coverage" if args.coverage else args.sim)
     cache = None
     if args.sim == "verilator" and shutil.which("ccache"):
         cache = Path(args.object_cache).resolve() if args.object_cache else build_base / "ccache"
@@ -516,7 +571,10 @@ def main():
                 digest = hashlib.sha1(repr(test.key()).encode()).hexdigest()[:8]
                 folder = build_root / f"{test.top}-{digest}"
             folders.add(folder)
-            builds[test.key()] = Build(root, args.sim, test.key(), folder, args.coverage, cache)
+            builds[test.key()] = Build(root, args.sim, test.key(), folder, args.coverage, cache,
+                                       counter_root(build_base, args) is not None)
+            if builds[test.key()].counters:
+                clear_counter_data(folder)
         test.build = builds[test.key()]
         test.build.pending += 1
 
