@@ -32,8 +32,14 @@ RUNNER_ARGS   = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
                 $(if $(PRUNE),--prune) $(if $(OBJECT_CACHE),--object-cache $(OBJECT_CACHE)) \
                 $(if $(DRY_RUN),--dry-run)
 
-# make test runs the CI selection, unless SUITE, TEST or SELECT names other tests
-TEST_SELECT   = $(if $(SUITE)$(TEST)$(SELECT),,--select $(CI_SELECT))
+# make test runs the CI selection, unless SUITE, TEST or SELECT names other
+# tests. It builds each testbench once with coverage counters, runs the tests
+# of CI_SELECT and COVERAGE_SELECT on those builds, and keeps their data for
+# make coverage.
+COVERAGE_SELECT ?= dv/coverage/units.select dv/coverage/top.select
+CI_RUN         = $(if $(SUITE)$(TEST)$(SELECT),,ci)
+COUNTER_DIR    = $(if $(BUILD_DIR),$(BUILD_DIR),build)/counters
+TEST_SELECT    = $(if $(CI_RUN),--counters --select $(COUNTER_DIR)/tests.select)
 
 # Team tool commands and the elab, synth and pnr targets
 include tools/tools.mk
@@ -42,7 +48,8 @@ include tools/tools.mk
 
 help:
 	@echo "make lint                      Verilator and slang lint of every lint build"
-	@echo "make test                      the CI tests of dv/tests/ci.select (SIM=verilator or SIM=$(TEAM_SIM), BUILD_DIR=folder)"
+	@echo "make test                      the CI tests of dv/tests/ci.select and dv/coverage/*.select in builds"
+	@echo "                               with coverage counters (SIM=verilator or SIM=$(TEAM_SIM), BUILD_DIR=folder)"
 	@echo "make test [SUITE=s] [TEST=t]   the tests of one list, or one test of any list"
 	@echo "make test [SELECT=file]        run only the tests named in a selection file"
 	@echo "make regress                   every test of every list in dv/tests, longer variants included"
@@ -54,7 +61,7 @@ help:
 	@echo "make synth [TOP=t FILELIST=f]  synthesis at the slow corner into build/synth/TOP"
 	@echo "make pnr [TOP=t]               place and route of the synthesized netlist"
 	@echo "make framerate [SIM=s]         1280x800 hierarchical job at L = 64, cycles and frames/s (hours)"
-	@echo "make coverage                  line and branch coverage, at least COVERAGE_MIN=$(COVERAGE_MIN)%"
+	@echo "make coverage                  line and branch coverage of the last make test, at least COVERAGE_MIN=$(COVERAGE_MIN)%"
 	@echo "make formal [PROOF=name]       the proofs of dv/formal in parallel, each must pass"
 	@echo "                               (FORMAL_JOBS=n, FORMAL_TIMEOUT=seconds, BUILD_DIR=folder)"
 	@echo "make mutants [MUTANT=id]       run rows of dv/mutants/mutants.tsv"
@@ -101,6 +108,7 @@ lint:
 
 test:
 	$(if $(SUITE)$(DRY_RUN),,$(MAKE) -C dv/model check)
+	$(if $(CI_RUN),mkdir -p $(COUNTER_DIR) && cat $(CI_SELECT) $(COVERAGE_SELECT) > $(COUNTER_DIR)/tests.select)
 	$(PYTHON) tools/run_tests.py --sim $(SIM) $(RUNNER_ARGS) $(TEST_SELECT)
 
 # Every list, the tests that left CI for their length included
@@ -120,22 +128,23 @@ framerate:
 	$(PYTHON) tools/run_tests.py --sim $(SIM) --jobs $(JOBS) --timeout $(FRAMERATE_TIMEOUT) \
 	  --list dv/tests/long/framerate.list $(if $(BUILD_DIR),--build-root $(BUILD_DIR))
 
-# Tests that fail still leave their data, so the report is written either way
-COVERAGE_DIR    = $(if $(BUILD_DIR),$(BUILD_DIR),build)/coverage
-COVERAGE_SELECT ?= dv/coverage/units.select dv/coverage/top.select
+# The report merges the data of the last make test, which ran every CI test in
+# builds with counters. Without that data make test runs first. Tests that
+# failed still leave their data, so the report is written either way, and it
+# fails unless every test of the run passed and left data.
+COVERAGE_DIR = $(if $(BUILD_DIR),$(BUILD_DIR),build)/coverage
 
 coverage:
+	$(if $(wildcard $(COUNTER_DIR)/test_summary.txt),,$(MAKE) test || true)
 	rm -rf $(COVERAGE_DIR)
 	mkdir -p $(COVERAGE_DIR)
-	cat $(COVERAGE_SELECT) > $(COVERAGE_DIR)/tests.select
 	status=0; \
-	$(PYTHON) tools/run_tests.py --coverage $(RUNNER_ARGS) \
-	  $(if $(SELECT),,--select $(COVERAGE_DIR)/tests.select) \
-	  --summary $(COVERAGE_DIR)/test_summary.txt || status=1; \
-	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*/*.dat; \
-	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat; \
+	grep -q '^[0-9]* tests, 0 failed,' $(COUNTER_DIR)/test_summary.txt || \
+	  { echo "coverage: a test of make test failed or did not run"; status=1; }; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COUNTER_DIR)/*/*.dat || status=1; \
+	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat || status=1; \
 	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --minimum $(COVERAGE_MIN) \
-	  --summary $(COVERAGE_DIR)/test_summary.txt --missed $(COVERAGE_DIR)/missed.txt \
+	  --summary $(COUNTER_DIR)/test_summary.txt --missed $(COVERAGE_DIR)/missed.txt \
 	  | tee $(COVERAGE_DIR)/report.txt || status=1; \
 	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi
 

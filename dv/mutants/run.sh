@@ -15,6 +15,8 @@ timeout=${MUTANT_TIMEOUT:-300}
 sim=${SIM:-verilator}
 python=${PYTHON:-python3}
 object_cache=${OBJECT_CACHE:-$root/build/ccache}
+counters=--counters
+[ "$sim" = verilator ] || counters=
 
 # -----------------------------------------------------------------------------
 # One mutant
@@ -47,12 +49,13 @@ run_one() {
   NEW="$indent$new" perl -i -pe 'if ($. == '"$number"') { $_ = "$ENV{NEW}\n" }' "$copy/$file"
 
   # The copy compiles through the object cache (OBJECT_CACHE, else the tree's
-  # own), so its unchanged files reuse the objects of the test builds. Its
-  # objects are deleted after the run, because the whole table would otherwise
-  # fill several gigabytes.
+  # own), so its unchanged files reuse the objects of the test builds, and it
+  # is built with their coverage counters to match them. Its objects are
+  # deleted after the run, because the whole table would otherwise fill several
+  # gigabytes. The test stops at its first mismatch or failed assertion.
   "$python" tools/run_tests.py --root "$copy" --sim "$sim" --test "$test_name" --jobs 2 \
     --timeout "$timeout" --summary "$copy/summary.txt" --object-cache "$object_cache" --prune \
-    > "$copy/run.log" 2>&1 || true
+    $counters --plusarg +STOP_AT_ERROR > "$copy/run.log" 2>&1 || true
   status=$(awk -v name="$test_name" '$2 == name { print $5 }' "$copy/summary.txt" 2>/dev/null || true)
   case $status in
     FAIL) echo "$id killed" ;;
@@ -63,7 +66,7 @@ run_one() {
   esac
 }
 export -f run_one
-export root python sim timeout object_cache
+export root python sim timeout object_cache counters
 
 # -----------------------------------------------------------------------------
 # Selection

@@ -35,9 +35,12 @@ class dgv_tb_env;
     read_latency_mean = int'(mem.read_latency);
   endfunction
 
+  // +STOP_AT_ERROR ends the run at the first mismatch instead of the end of
+  // the test, which is all a mutant run needs
   function void fail(input string text);
     errors++;
     $display("ERROR [cycle %0d]: %s", ctrl.cycle, text);
+    if ($test$plusargs("STOP_AT_ERROR")) $fatal(1, "TEST FAILED at the first error");
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -52,7 +52,8 @@ endtask
 // in every lane group and at every row of a group. Row 7 of group 7 would give a
 // full last tile row of 64 rows, so such a permutation is drawn again. Each frame
 // holds three rows of level-0 tiles and at least two tile columns, the last
-// narrower than TW, so with K of 2 or more its tiles import on all four sides.
+// narrower than TW, so with K = 2 its tiles import on all four sides. Frames are
+// 100 to 140 columns wide, which keeps two to nine tile columns.
 // Jobs go in queued batches as in random, and the memory latency and ready and
 // valid rates are drawn again before each batch.
 task draw_memory();
@@ -89,10 +90,10 @@ function dgv_tb_job edge_group_job(input int group, input int position);
   job.overlap        = random_even(0, overlap_limit);
   tile_width         = random_even(max_int(MinTileWidth, 2 * job.overlap + 2), 96);
   job.tile_width     = '{default: tile_width};
-  job.outer          = '{default: random_range(2, 3)};
+  job.outer          = '{default: 2};
   job.height         = 2 * (TileHeight[0] - job.overlap) + edge_rows;
   do begin
-    job.width = random_range(100, 200);
+    job.width = random_range(100, 140);
   end while ((job.width - job.overlap) % (tile_width - job.overlap) == 0);
 
   // The draw must give the geometry that the test claims

@@ -247,10 +247,12 @@ module tb_engine;
   int    errors;
   string tile_name;
 
-  // Mismatches are listed, and the tile ends with $fatal when any was seen
+  // Mismatches are listed, and the tile ends with $fatal when any was seen.
+  // +STOP_AT_ERROR ends the run at the first, which is all a mutant run needs.
   function automatic void fail(string text);
     if (errors < MaxErrorsShown) $display("ERROR: %s: %s", tile_name, text);
     errors++;
+    if ($test$plusargs("STOP_AT_ERROR")) $fatal(1, "TEST FAILED at the first error");
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -50,7 +50,7 @@ package tb_nodeplane_pkg;
   function automatic void fail(string message);
     errors++;
     $display("ERROR: %s", message);
-    if (errors >= 20) begin
+    if (errors >= 20 || $test$plusargs("STOP_AT_ERROR")) begin
       $fatal(1, "too many errors");
     end
   endfunction
