@@ -7,10 +7,12 @@ import argparse
 import sys
 from pathlib import Path
 
+# make test runs both the CI selection and the coverage selections, in builds
+# with coverage counters, and make coverage reports on that data
 SELECTIONS = (
-    ("test step", ["dv/tests/ci.select"]),
-    ("coverage step", ["dv/coverage/units.select", "dv/coverage/top.select"]),
-    ("second simulator", ["dv/tests/team_sim.select"]),
+    ("make test", ["dv/tests/ci.select"]),
+    ("make test (coverage selection)", ["dv/coverage/units.select", "dv/coverage/top.select"]),
+    ("make test-team-sim", ["dv/tests/team_sim.select"]),
 )
 
 
@@ -51,13 +53,13 @@ def main():
                     where[name].append(label)
     for name in where:
         if not where[name]:
-            where[name].append("regress only")
+            where[name].append("make regress only")
 
     if args.counts:
-        for label in [label for label, _ in SELECTIONS] + ["regress only"]:
+        for label in [label for label, _ in SELECTIONS] + ["make regress only"]:
             count = sum(1 for name, _ in tests if label in where[name])
-            print(f"{label:18} {count}")
-        print(f"{'every list':18} {len(tests)}")
+            print(f"{label:32} {count}")
+        print(f"{'every list (make regress)':32} {len(tests)}")
         return 0
 
     rows = [(name, top, ", ".join(where[name])) for name, top in tests]
