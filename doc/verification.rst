@@ -2334,11 +2334,43 @@ engine_heights_ns, engine_seeded_hier and engine_max_cost_l2. engine_edge, engin
 engine_max_cost_l3 and engine_max_cost_l4_half stay, so the engine testbench is still built and its objects
 reach the object cache for the mutants of the store core.
 
+The rows of np_array (section 6.2) are not yet in CI. Its 13 killed rows were run one at a time after the
+run above, in the same clone and so with its object cache, with make mutants MUTANT=<id> under taskset -c 0,1
+and /usr/bin/time, and every one was killed again. Their processor time is listed below. Rows 85 to 87 and
+89 are killed by the cycle watchdog of nodeplane_export_watchdog_t4_l16 (150,000 cycles), the others at
+their first mismatch or failed assertion.
+
+=====  ================================  ===========  =========  ===============
+row    test                              build, CPU   test, CPU  whole row, CPU,
+                                         s            s          s
+=====  ================================  ===========  =========  ===============
+76     nodeplane_export_t8_l64           31           0.1        31
+77     nodeplane_export_t8_l64           32           1.8        35
+78     nodeplane_export_t8_l64           51           0.1        52
+79     nodeplane_export_t8_l64           203          0.1        204
+80     nodeplane_export_t8_l64           39           0.1        39
+83     engine_t32_l16_hops16             257          0.2        258
+84     engine_edge                       34           0.4        35
+85     nodeplane_export_watchdog_t4_l16  23           6.8        30
+86     nodeplane_export_watchdog_t4_l16  21           6.8        28
+87     nodeplane_export_watchdog_t4_l16  19           7.0        27
+88     nodeplane_idle_hold_t8_l32        21           0.2        22
+89     nodeplane_export_watchdog_t4_l16  23           7.9        31
+90     nodeplane_export_t8_l64           21           7.4        29
+total                                                            819
+=====  ================================  ===========  =========  ===============
+
+The 13 rows add about 820 s to the mutant step, which would bring the estimate above to about 5,720 s. Two
+rows take more than half of it. Row 83 is killed only at 16 chain hops, by a test of a testbench build that
+no other CI step makes, so its copy compiles the whole engine testbench. The copy of row 79 compiled most
+of the node-plane testbench again, for a reason that was not looked into.
+
 On the machine of section 8.2 that runs CI 1.6 to 2 times slower, d1ff111 took 12,279 s of processor time
 for 6,825 s here, 1.8 times as much, in 1 h 47 min 33 s. At that ratio the estimate above comes to about
 8,800 s there, about 77 minutes on two cores at the same share of processor time per wall-clock second.
 That is inside 90 minutes, though with a margin of about 13 minutes only, and above the specification's aim
-of about half an hour.
+of about half an hour. With the rows of np_array the estimate comes to about 10,300 s there, or about
+90 minutes, so that unit needs a further saving elsewhere before it joins.
 
 8.3 Mutant builds
 -----------------

@@ -50,9 +50,10 @@ package tb_nodeplane_pkg;
   function automatic void fail(string message);
     errors++;
     $display("ERROR: %s", message);
-    if (errors >= 20 || $test$plusargs("STOP_AT_ERROR")) begin
+    if (errors >= 20) begin
       $fatal(1, "too many errors");
     end
+    if ($test$plusargs("STOP_AT_ERROR")) $fatal(1, "TEST FAILED at the first error");
   endfunction
 
   // Macro instances found under the store, by memory
