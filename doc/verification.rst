@@ -679,25 +679,24 @@ three run in CI through .ci/run.
 6.1 Coverage
 ------------
 
-make coverage builds the unit and top-level testbenches with Verilator line, branch and user coverage, runs the
-tests named in dv/coverage/units.select and dv/coverage/top.select, merges the data of every test and reports
-it with dv/coverage/report.py. Lines and branches are counted in every file of rtl/dgv_top.f. The lines of
+make test builds the unit and top-level testbenches with Verilator line, branch and user coverage, at the
+optimization of each testbench's test build, and runs the tests of dv/tests/ci.select, dv/coverage/units.select
+and dv/coverage/top.select on them. make coverage merges the data of every test of that run and reports it
+with dv/coverage/report.py. Lines and branches are counted in every file of rtl/dgv_top.f. The lines of
 the bound checkers and cover modules are not counted, but their cover properties are reported. The memory
 models behind the RAM wrappers are not counted, because they are not shipped. A branch is an if, else, case item or ?:
 arm, and a line is hit when any point on it is hit.
 
 Each unit is covered from its own testbench where it has one. The top-level selection adds a tile-based job,
 because the engine's arbitration of the cost channel, the boundary unit and selection on the shared read and
-write ports is reached only at the top level. It also runs top_request_mux, in which both clients of each
-request mux ask at once, top_flush_points, which flushes the cost channel, the pyramid unit and the
-boundary unit while they are busy, and top_held_command_abort and top_held_command_error, which end a job
-while the scheduler holds a tile for two full engines (section 4.3). top_last_zigzag_abort and
-top_tile_edge_groups take 141.5 s and 120.8 s of processor time in the test step (make test SUITE=top), and
-a top-level test takes 1.8 to 2 times as long in the coverage build (section 8.5), so they are left out to
-keep the step short. The unit selection was chosen from the whole unit lists so that
-it reaches every point that they reach, in about a tenth of their run time. Coverage builds are compiled
-without C++ optimization, which makes the top-level and engine builds about four times faster and their tests
-slower.
+write ports is reached only at the top level, and top_held_command_abort and top_held_command_error, which
+end a job while the scheduler holds a tile for two full engines (section 4.3). The top-level tests of
+dv/tests/ci.select add more tile-based and hierarchical jobs, errors, aborts and resets. top_request_mux, in
+which both clients of each request mux ask at once, and top_flush_points, which flushes the cost channel,
+the pyramid unit and the boundary unit while they are busy, ran in the coverage step before and now run in
+make regress, because the other CI tests reach every point that they reach (section 8.2.5). The unit
+selection was chosen from the whole unit lists so that it reaches every point that they reach, in about a
+tenth of their run time.
 
 The report groups the files into the units listed below (dv/coverage/units.txt).
 
@@ -726,7 +725,8 @@ make coverage fails in any of these cases:
 
 - a unit, or the design as a whole, is below 90 % of its lines or of its branches after exclusions
 - a cover property is never hit and has no exclusion
-- a test fails, or a test that passed leaves no coverage data
+- a test of the make test run fails, or a test that passed leaves no coverage data
+- there is no make test run to report on and make test cannot make one
 - a line of the coverage data cannot be read
 - a file of rtl/dgv_top.f with procedural code has no coverage point, so no test built it
 - a file of rtl/dgv_top.f is in no unit
@@ -1743,8 +1743,10 @@ OPT_GLOBAL (simulator run-time library)   -O2                                   
 files with a coroutine of 5,000 lines     OPT_SLOW (-O0)                         a testbench process that waits
 or more                                                                          on clock edges compiles for
                                                                                  minutes at -O1 (section 8.8)
-coverage builds                           -O1 for tb_top, tb_select and          measured build plus run time
-                                          tb_nodeplane, -O0 for the others       (sections 8.5 and 8.8)
+builds with coverage counters (make       as OPT_FAST above                      one build serves the tests and
+test and the mutant copies)                                                      the report (section 8.2)
+runner's --coverage builds (no longer     -O1 for tb_top, tb_select and          measured build plus run time
+used by make)                             tb_nodeplane, -O0 for the others       (sections 8.5 and 8.8)
 OBJCACHE                                  ccache, cache in build/ccache          a mutant's copy compiles only the
                                                                                  files that its fault changes
 ========================================  =====================================  ===================================
@@ -1843,11 +1845,11 @@ formal         make formal FORMAL_JOBS=<f> FORMAL_TIMEOUT=1800  last, or beside 
 =============  ===============================================  ==============================================
 
 make test builds each testbench once with line, branch and cover-point counters, at the optimization of its
-test build (section 8), and runs both the tests of dv/tests/ci.select and those of dv/coverage/*.select on
-those builds. make coverage then merges the data that these runs left and checks it, so no testbench is
-built or run a second time for the report. It fails when a test of that run failed or left no data, and it
-runs make test first when there is no such run. The summary of .ci/run gives the processor time (user and
-system) of every step that runs in the foreground.
+test build (section 8), and runs both the tests of dv/tests/ci.select and those of the two selections of
+dv/coverage on those builds. make coverage then merges the data that these runs left and checks it, so no
+testbench is built or run a second time for the report. It fails when a test of that run failed or left no
+data, and it runs make test first when there is no such run. The summary of .ci/run gives the processor time
+(user and system) of every step that runs in the foreground.
 
 On c cores, n is c and f is c below four cores, and f is c / 4 (rounded down) and n is c − f from four cores
 on. Eight cores give six test jobs and two proof jobs, and two cores give two of each, one step after the
@@ -2306,13 +2308,14 @@ The tree of this section then took the 23 tests below out of CI, which took 773 
 make regress. The last column above is the run's figures less their time, and this tree has not been run
 whole. Its coverage was checked by merging only the data that the run left for the 169 tests that remain
 (dv/coverage/report.py on that merge): the report is the same as above in every unit and file, and every
-cover point is still hit. Each feature keeps a CI test of its own at the top level, named in the table.
+cover point is still hit. Each feature but the edge tiles that end in each lane group keeps a CI test, named
+in the table.
 
 ============================  =======  ===================================================================
 test                          CPU, s   kept in CI by
 ============================  =======  ===================================================================
-top_random_edge_groups        197.7    every unit's points reached by the other tests; the edge-group
-                                       corner case runs in make regress (four tests, section 4.6)
+top_random_edge_groups        197.7    none at the top level, the other tests reach its points, and the
+                                       four edge-group tests run in make regress (section 4.6)
 top_tile_edge_groups          102.5    as top_random_edge_groups
 top_reject                    62.4     regs_reject (coverage selection), top_regs
 top_queue                     53.1     top_poll_queued, top_read_error and the other tests with a job
