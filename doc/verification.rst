@@ -2881,7 +2881,7 @@ New tests go into their list, and into dv/tests/ci.select if CI is to run them. 
 second tb_top build (for example one at ChainHops 1) belongs in make regress only, because each distinct
 top-level build adds about 1,000 s of processor time to CI.
 
-make regress DRY_RUN=1 lists 252 tests in 17 builds, and make test DRY_RUN=1 lists 192 tests in 14 builds.
+make regress DRY_RUN=1 lists 252 tests in 17 builds, and make test DRY_RUN=1 lists 169 tests in 14 builds.
 The dry run also gives the limit of each test that has one of its own.
 make regress itself was not run. Every one of its tests was run on 2026-12-22 as section 8.2.1
 describes, and all passed but top_tile_edge_groups, the known failure.
