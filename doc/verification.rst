@@ -565,11 +565,15 @@ batch is collected before the next. Before each batch the memory's mean read lat
 write latency (2 to 40 cycles), ready rate of AR (30 to 100 %), ready rate of AW and W (30 to 100 %), valid
 rate of R (50 to 100 %) and read interleaving are drawn again.
 
-The frames of the random edge-group tests were 100 to 200 columns wide at K of 2 or 3 before, and took 412 to
-542 s of wall-clock time in make test on a loaded machine, above the runner's default limit of 300 s. They
+The frames of the random edge-group tests were 100 to 200 columns wide at K of 2 or 3 before, and the
+edge-group tests took 412 to 542 s of wall-clock time each, above the runner's default limit of 300 s. They
 now draw 100 to 140 columns at K = 2, which keeps two tile columns or more, the last narrower than TW, and so
-imports on all four sides. top_random_edge_groups took 197.7 s of processor time with coverage counters in
-the test step of section 8.2.5. Each of the four edge-group tests carries a limit of 900 s in
+imports on all four sides. top_random_edge_groups took 197.7 s of processor time (215.9 s of wall-clock
+time) with coverage counters in the test step of section 8.2.5, and top_tile_edge_groups, whose jobs are
+unchanged, 102.5 s (107.5 s). top_random_edge_groups_2 and top_random_edge_groups_hops1 passed on
+2026-12-22 in 142.6 s and 130.2 s of wall-clock time (142.3 s and 130.0 s of processor time), after builds of
+424.6 s and 403.1 s, with make test SELECT=<both tests> JOBS=2 under taskset -c 0,1 at the default
+TEST_TIMEOUT of 300 s. Each of the four edge-group tests carries a limit of 900 s in
 dv/tests/top.list, with the reason beside it, and the runner applies the larger of that and TEST_TIMEOUT. The
 four run in make regress, and CI keeps no test that ends an edge tile in each lane group (section 8.2.5).
 
