@@ -2288,16 +2288,16 @@ steps was not recorded.
 
 =============  ===============  ===============  ===============  ====================
 step           d1ff111, wall,   2cb2b68, wall,   2cb2b68, CPU, s  this tree, CPU, s
-               s                s                                 (estimate)
+               s                s
 =============  ===============  ===============  ===============  ====================
-lint           68               60               59               59
-elab           2                2                3                3
-test           1,144            2,028            3,057            2,284
-test-team-sim  75               73               115              115
-coverage       770              4                3                3
-mutants        684              954              1,263            1,263
-formal         738              639              1,165            1,165
-whole run      3,481            3,760            5,670            4,897
+lint           68               60               59               59 (2cb2b68)
+elab           2                2                3                3 (2cb2b68)
+test           1,144            2,028            3,057            2,456 (measured)
+test-team-sim  75               73               115              115 (2cb2b68)
+coverage       770              4                3                3 (measured)
+mutants        684              954              1,263            1,263 (2cb2b68)
+formal         738              639              1,165            1,165 (2cb2b68)
+whole run      3,481            3,760            5,670            5,064
 =============  ===============  ===============  ===============  ====================
 
 The run of 2cb2b68 took 1 h 2 min 40 s and 5,670 s of processor time (5,321 s user, 349 s system),
@@ -2309,8 +2309,12 @@ wall-clock time) and regs_cover (237 s, 291 s). The coverage report gave 99.8 % 
 branches, every unit at 98.5 % or more, and 130 of 131 cover points hit with 1 waived.
 
 The tree of this section then took the 23 tests below out of CI, which took 773 s in that run. They run in
-make regress. The last column above is the run's figures less their time, and this tree has not been run
-whole. Its coverage was checked by merging only the data that the run left for the 169 tests that remain
+make regress. This tree's test and coverage steps were then run from a clean clone of 93a01e4 (make test
+JOBS=2 PRUNE=1 TEST_TIMEOUT=1200, then make coverage, under taskset -c 0,1 with /usr/bin/time, at a load
+average of 5 to 7): all 169 tests passed in 1,412 s of wall-clock time and 2,456 s of processor time (builds
+1,562 s, tests 886 s), and the coverage report passed with the figures above. The other steps in the last
+column are those of 2cb2b68, whose steps this tree does not change, and the whole of .ci/run was not run on
+this tree. Its coverage was checked by merging only the data that the run left for the 169 tests that remain
 (dv/coverage/report.py on that merge): the report is the same as above in every unit and file, and every
 cover point is still hit. Each feature but the edge tiles that end in each lane group keeps a CI test, named
 in the table.
@@ -2367,17 +2371,17 @@ row    test                              build, CPU   test, CPU  whole row, CPU,
 total                                                            819
 =====  ================================  ===========  =========  ===============
 
-The 13 rows add about 820 s to the mutant step, which would bring the estimate above to about 5,720 s. Two
+The 13 rows add about 820 s to the mutant step, which would bring the estimate above to about 5,880 s. Two
 rows take more than half of it. Row 83 is killed only at 16 chain hops, by a test of a testbench build that
 no other CI step makes, so its copy compiles the whole engine testbench. The copy of row 79 compiled most
 of the node-plane testbench again, for a reason that was not looked into.
 
 On the machine of section 8.2 that runs CI 1.6 to 2 times slower, d1ff111 took 12,279 s of processor time
 for 6,825 s here, 1.8 times as much, in 1 h 47 min 33 s. At that ratio the estimate above comes to about
-8,800 s there, about 77 minutes on two cores at the same share of processor time per wall-clock second.
-That is inside 90 minutes, though with a margin of about 13 minutes only, and above the specification's aim
-of about half an hour. With the rows of np_array the estimate comes to about 10,300 s there, or about
-90 minutes, so that unit needs a further saving elsewhere before it joins.
+9,100 s there, about 80 minutes on two cores at the same share of processor time per wall-clock second.
+That is inside 90 minutes, though with a margin of about 10 minutes only, and far above the specification's
+aim of about half an hour. With the rows of np_array the estimate comes to about 10,600 s there, or about
+93 minutes, so that unit needs a further saving elsewhere before it joins.
 
 8.3 Mutant builds
 -----------------
