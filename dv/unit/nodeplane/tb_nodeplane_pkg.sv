@@ -53,6 +53,7 @@ package tb_nodeplane_pkg;
     if (errors >= 20) begin
       $fatal(1, "too many errors");
     end
+    if ($test$plusargs("STOP_AT_ERROR")) $fatal(1, "TEST FAILED at the first error");
   endfunction
 
   // Macro instances found under the store, by memory
