@@ -8,10 +8,12 @@ Dungarvan-SDE Stereo Depth Engine: Design Review
 The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases
 through it. A second review of the plan added cases S1 to S3, a review of issue ahead of release
 (specification, section 5) added cases P1 to P6, and a review of the store and message array built as a
-column of lane groups added cases R12 to R16. Case T1 was found by a failing top-level test, and case I1
-by the random initial-state runs (Verification, section 8.2.5). Every finding below was checked against the
-plan. The fix of every finding is part of the design specification and the RTL, except that of I1, which is
-a testbench fault. The table gives the failing case, its severity, the fix, and the test or run that covers
+column of lane groups added cases R12 to R16. Case T1 was found by a failing top-level test, case T2 by a
+regression run from a random initial state, case T3 by a reading of the store checker's reset against it,
+and case I1 by the random initial-state runs (Verification, section 8.2.5). A review of the release
+candidate added cases C1 and C2. Every finding below was checked against the plan. The fix of every finding
+is part of the design specification and the RTL, except those of T2, T3 and I1, which are faults of a
+checker or a testbench. The table gives the failing case, its severity, the fix, and the test or run that covers
 it.
 
 .. list-table::
@@ -190,6 +192,50 @@ it.
      - the eleven export tests and engine_tile_ov0 at INIT_SEED 1001 to 1004, the same log as without
        INIT_SEED; nodeplane_export_t8_l64 in the second simulator, which starts only the modules under
        rtl/ from random values, the same log at INIT_SEED 1001 and 1003 and without it
+   * - T2
+     - top_util_hier_l16_t32 (256x128, L = 16, T = 32, three levels, ChainHops 2), seed 75, from a random
+       initial state: the lane groups leave reset 2 · ChainHops cycles after the core, and their lanes'
+       power-up valid and first bits reach the end of the checker's lane line in the first cycle after
+       the core's reset. The checker marked the belief direction as known and compared two unreset
+       direction registers at 23,750 ps (a_belief_descending, dgv_np_array_checker). No control state of
+       the RTL depends on its initial value, and the store takes no command before groups_ready.
+     - false failure (checker)
+     - the checker's belief trackers stay clear until groups_ready
+     - top_util_hier_l16_t32 at its seed and at initial-state seeds 1 to 4; the node-plane and engine
+       suites at two more initial-state seeds, passing
+   * - T3
+     - a reset in mid-tile at ChainHops 2 while the lanes of both engines hold beats: the store checker
+       took its reset from the core's reset delayed by ChainHops + 1 cycles, while group 0 clears its
+       lanes one cycle after the core, so a_beats_whole saw a beat cut by the reset (19,088,750 ps with
+       the reset held to cycle 7,632)
+     - false failure (checker)
+     - the store checker is held in reset while the delayed core reset or group 0's reset is asserted
+     - top_reset_zigzag (seed 28, reset at cycle 6,000), passing; it fails on the earlier checker
+   * - C1
+     - every lane group held the first-pass copy of the north border edge (16 bits by MaxDisp), which only
+       group 0 writes and reads: seven idle copies per engine, 28,672 flops in the two engines, about 6 %
+       of the block's registers, and 8,178 cells in each group layout
+     - area
+     - one copy per engine (dgv_np_north_copy) on group 0's north edge, with its own beat and reset chains
+       of ChainHops registers, so it writes and reads in the cycles of the south copy; the groups stay one
+       netlist
+     - the node-plane and engine suites, the top-level tile and hierarchical tests, dgv_np_north_copy_checker
+       (a_copy_written: a read that the PEs do not bypass finds a word of the same zigzag's first pass),
+       mutant rows 100 to 102 killed; make pnr and make equiv of dgv_np_group, dgv_np_array16_flat and
+       dgv_np_array_flat, clean at WC and BC
+   * - C2
+     - the read DMA read the head of each client's pending queue through the queue's read multiplexer (54
+       loads on its read pointer), then compared it for the boundary hazard, arbitrated AR and drove the
+       slot register loads in one cycle. One make synth run of the whole design missed 400 MHz by 130 ps on
+       this path.
+     - missed clock target
+     - each client queue is a head register and a spare register behind it. The head is refilled in the
+       cycle it issues, so one client still issues every cycle, and the hazard compare reads the head
+       register, so a write that enters the table as the head is loaded already holds it.
+     - rdma_random, rdma_random_2 and rdma_long (a read loaded in the cycle its write enters the table,
+       one client issuing every cycle, one beat per cycle at 200 cycles of latency); the proofs dma_read and
+       dma_hazard; mutant rows 94, 98 and 99 on the head logic, killed; make synth, make pnr and make equiv
+       of dgv_dma_flat (+344 ps before buffering, clean at WC and BC)
    * - S1
      - L = 128, T = 4, front F = 7, even row: positions 2 and 6 share the odd parity bank and are both
        live, needing 256 words in a bank of 192
