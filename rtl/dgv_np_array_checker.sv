@@ -606,6 +606,34 @@ module dgv_np_array_checker
     else $error("group %0d: a record capture, write or sender norm off its beat or side", g);
   end
 
+  // ---------------------------------------------------------------------------
+  // Seed window bounds
+  // ---------------------------------------------------------------------------
+  // The seed writer compares against a last parent registered a cycle after the
+  // tile and a window end kept beside the base. Both must give the same answer
+  // as the tile and the base whenever the writer could open.
+  localparam int SeedWindowDepth = 32;
+
+  logic              seed_open;
+  logic [  XWidth:0] seed_expected;
+  logic [XWidth-1:0] seed_last_parent;
+
+  assign seed_open = !u_core.u_seed.flushing && u_core.u_seed.tile_active && !u_core.u_seed.load
+      && u_core.u_seed.tile.seeded && !u_core.u_seed.busy && !u_core.u_seed.write_en;
+  assign seed_expected = u_core.u_seed.expected;
+  assign seed_last_parent = u_core.u_seed.last_parent;
+
+  a_seed_last_parent :
+  assert property (disable iff (!rst_n) seed_open
+                   |-> ((seed_expected <= (XWidth + 1)'(u_core.u_seed.last_parent_q))
+                        == (seed_expected <= (XWidth + 1)'(seed_last_parent))))
+  else $error("the seed writer opened on a stale last parent");
+
+  a_seed_window_end :
+  assert property (disable iff (!rst_n)
+                   u_core.u_seed.window_end == u_core.u_seed.base + (XWidth + 1)'(SeedWindowDepth))
+  else $error("the seed window end does not follow the window base");
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -70,8 +70,12 @@ module dgv_np_seed
   // ---------------------------------------------------------------------------
   // Tile geometry of the window
   // ---------------------------------------------------------------------------
+  // The tile changes on the edge that ends a start or promote cycle, and load
+  // keeps the writer shut in the cycle after, so the registered last parent is
+  // current in every cycle that seed_ready can be asserted.
   logic [ParentWidth-1:0] first_parent;
   logic [ParentWidth-1:0] last_parent;
+  logic [ParentWidth-1:0] last_parent_q;
 
   always_comb begin
     logic [XWidth:0] west;
@@ -83,6 +87,10 @@ module dgv_np_seed
     end
     first_parent = ParentWidth'(west >> 1);
     last_parent  = ParentWidth'(east >> 1);
+  end
+
+  always_ff @(posedge clk) begin
+    last_parent_q <= last_parent;
   end
 
   // ---------------------------------------------------------------------------
@@ -99,37 +107,39 @@ module dgv_np_seed
   logic [  ParentWidth:0]                   expected;
   logic [  ParentWidth:0]                   base;
   logic [  ParentWidth:0]                   base_target;
+  logic [  ParentWidth:0]                   window_end;
   logic                                     room;
 
-  assign room = (expected < base + (ParentWidth + 1)'(WindowDepth));
+  assign room = (expected < window_end);
   assign seed_ready = !flushing && tile_active && !load && tile.seeded && !busy && !write_en
-      && room && (expected <= (ParentWidth + 1)'(last_parent));
+      && room && (expected <= (ParentWidth + 1)'(last_parent_q));
 
   always_ff @(posedge clk) begin
     if (!rst_n || flushing) begin
       load     <= 1'b0;
       busy     <= 1'b0;
+      entry    <= '0;
       write_en <= 1'b0;
     end else begin
       load     <= start || promote;
       write_en <= busy && (entry == EntryWidth'(SeedRows - 1));
+      entry    <= busy ? entry + 1 : '0;
       if (seed_valid && seed_ready) begin
-        busy  <= 1'b1;
-        entry <= '0;
-      end else if (busy) begin
-        entry <= entry + 1;
-        if (entry == EntryWidth'(SeedRows - 1)) begin
-          busy <= 1'b0;
-        end
+        busy <= 1'b1;
+      end else if (busy && (entry == EntryWidth'(SeedRows - 1))) begin
+        busy <= 1'b0;
       end
     end
   end
 
+  // The staging word follows the port whenever the writer is idle, and only
+  // its value in the accepting cycle is ever used. This keeps the handshake
+  // off the enable of every staging flop.
   always_ff @(posedge clk) begin
-    if (seed_valid && seed_ready) begin
+    if (!busy) begin
       staged     <= seed_data;
       staged_col <= ParentWidth'(expected);
-    end else if (busy) begin
+    end else begin
       staged <= staged >> SeedWidth;
     end
     if (busy) begin
@@ -147,11 +157,13 @@ module dgv_np_seed
       expected    <= '0;
       base        <= '0;
       base_target <= '0;
+      window_end  <= (ParentWidth + 1)'(WindowDepth);
     end else if (load) begin
       written     <= (ParentWidth + 1)'(first_parent);
       expected    <= (ParentWidth + 1)'(first_parent);
       base        <= (ParentWidth + 1)'(first_parent);
       base_target <= (ParentWidth + 1)'(first_parent);
+      window_end  <= (ParentWidth + 1)'(first_parent) + (ParentWidth + 1)'(WindowDepth);
     end else begin
       if (seed_valid && seed_ready) begin
         expected <= expected + 1;
@@ -170,7 +182,8 @@ module dgv_np_seed
         end
       end
       if (base < base_target) begin
-        base <= base_target;
+        base       <= base_target;
+        window_end <= base_target + (ParentWidth + 1)'(WindowDepth);
       end
     end
   end
@@ -182,17 +195,15 @@ module dgv_np_seed
   // senders' parent column and the zigzag launched before it has moved its own
   // terms out of the groups' spare set. The zigzag launches once its last
   // column is read, so the gate on every launch register is a flop.
-  logic [ParentWidth-1:0] last_parent_q;
-  logic                   top;
-  logic                   window_ok;
-  logic                   swap_pending;
-  logic                   fetch;
-  logic                   loaded;
-  logic [            1:0] read_step;
+  logic       top;
+  logic       window_ok;
+  logic       swap_pending;
+  logic       fetch;
+  logic       loaded;
+  logic [1:0] read_step;
 
   always_ff @(posedge clk) begin
-    last_parent_q <= last_parent;
-    top           <= (tile.y0 == '0);
+    top <= (tile.y0 == '0);
   end
 
   always_comb begin
