@@ -61,11 +61,22 @@ listed there at present.
        done with a second tile queued as the promotion, which holds while the sequencer reports done in the
        cycle after finish. The rule does not check the converse, that a tile whose west records are
        incomplete at its promotion starts with its west side not loaded.
-   * - make framerate-team-sim has not been run on the final RTL of this release.
-     - The 1280x800 figure of the README (32.11 frames/s) was measured on the lane groups before their
-       shared exit bus. This release's changes to the store (the registered group reset, the core's port
-       paths and the record control's promotion fix) are not meant to move a transfer in normal operation,
-       but the 1280x800 job was not run again to show it.
+   * - The 1280x800 job ran on the RTL before the seed writer's registered window bounds.
+     - make framerate-team-sim passed on commit 7201693 with 12,458,604 cycles (32.11 frames/s), the same
+       count as on the lane groups before their shared exit bus. The final RTL differs from 7201693 only in
+       the seed writer of the store's core, whose last parent column and window end are registered. That
+       change moves no cycle in the node-plane, engine and top-level tests, which give the same cycle counts
+       as before it, but the 1280x800 job was not run again on it.
+   * - Every unit testbench but those of the store and the engine sets its clock in an initial block.
+     - A random initial state of one then gives a falling edge at time 0, and a testbench whose processes
+       run on the falling edge (cost, pe, rdma, regs, sched, select, wdma and the RAM testbench) draws one
+       more random value before reset, so its stimulus depends on the initial-state seed. No check is
+       affected, and every run remains repeatable from its seeds. The store and engine testbenches take the
+       clock's start value in its declaration (design review case I1).
+   * - CI runs no test that ends an edge tile in each lane group.
+     - top_tile_edge_groups and the random edge-group tests (top_random_edge_groups, _2 and _hops1), which
+       cover design review case T1, left CI for their length and run in make regress. CI keeps the store's
+       directed test of that case (nodeplane_promote_west_t4_l16) and top_tile_edge.
    * - The engines and dgv_top have not been laid out whole.
      - The engine's own logic is the engine control (dgv_engine_ctrl), which routes clean as a unit (make pnr
        UNIT=dgv_engine_ctrl_flat), and dgv_engine and dgv_top hold no logic of their own. Their layouts would

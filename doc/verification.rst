@@ -1954,7 +1954,7 @@ file.
 
 The test step runs the 130 tests of dv/tests/ci.select and the 39 tests of dv/coverage/units.select and
 dv/coverage/top.select, 169 tests in fourteen builds with coverage counters, and the coverage step reports on
-their data. Together they run every unit testbench, the engine at its default ChainHops of 2 and 36 of the 79
+their data. Together they run every unit testbench, the engine at its default ChainHops of 2 and 36 of the 80
 top-level tests, 32 of dv/tests/ci.select and four of dv/coverage/top.select. A test left CI only for its
 length, and only where CI keeps another test of the same feature, corner case or cover point. The engine
 builds at ChainHops 1 and 16 are the exception, because each is a build of its own, and the ChainHops

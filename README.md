@@ -67,9 +67,9 @@ doc/known_issues.rst lists what is open):
 The test command is `make test`. It runs the CI tests, those of dv/tests/ci.select and of
 dv/coverage/*.select, in builds with coverage counters, one build per testbench, and `make coverage` checks
 the coverage of that run. Between them they run every unit testbench, the engine at its default of two chain
-hops and 36 of the 79 top-level tests, among them a test of every top-level corner case that
+hops and 36 of the 80 top-level tests, among them a test of every top-level corner case that
 doc/verification.rst lists in section 8.2.1 and the utilization measurement. `make regress` runs every test
-of every list: also the 43 top-level tests that do not run in CI, among them the edge tiles that end in each
+of every list: also the 44 top-level tests that do not run in CI, among them the edge tiles that end in each
 lane group, the store at one chain hop, the engine at one and at 16 chain hops, and five top-level tests at their lengths before they were shortened for CI (doc/verification.rst, sections
 8.2 and 8.9). `make test SUITE=<suite>` and `make test TEST=<test>` run a whole list or one test of any list.
 
