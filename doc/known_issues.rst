@@ -77,29 +77,25 @@ listed there at present.
        195 ps). Every unit met with that figure, but it is below their own trees. The cost channel's tree
        reaches its registers after 422 to 453 ps, and hold repair added 5,009 buffers to its layout (make
        pnr UNIT=dgv_cost_flat).
-   * - The whole design meets 400 MHz in synthesis before buffering with 9 ps to spare, and an earlier run
-       missed by 130 ps at the read DMA.
-     - make synth on the final RTL of this release (2,438,787 cells, 498,209 registers, 687,846 µm²) meets
-       the clock before buffering with +8.9 ps, at the scheduler's update count, and with +29 ps in its
-       layout estimate. The register block's descriptor check, which missed by 29 ps in the release before,
-       now rounds each scratch region up by a carry into the page total, so no adder lies between the
-       product register and add_value (+1,149 ps there in make synth TOP=dgv_regs_flat FILELIST=dv/unit/
-       regs/regs_rtl.f). A run on the RTL before the lane groups' registered reset and the core's port paths
-       of this release missed by 130 ps before buffering (total −10,348 ps, +39 ps in the estimate) at the
-       read DMA's slot tags, client numbers and AR registers. That path started at the read pointer of a
-       client's pending queue, which drove 54 loads of the queue's read multiplexer before buffering, and
-       ran through the hazard compare and the AR arbiter into the load enable of every slot register. The
-       read DMA now keeps the head of each queue in a register (doc/specification.rst, section 5), so the
-       path starts at the head register and no read multiplexer lies on it. Synthesis of both DMAs alone
-       (make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f) gives the read DMA's worst path
-       +344 ps before buffering and +394 ps in the layout estimate, from a head register to the load enable
-       of a head register, against +311 ps and +218 ps on the path from the read pointer before the change.
-       The whole design has not been synthesized on this RTL, so its figures above are from the RTL before
-       the head registers. Synthesis also joins equal registers of different lane groups, so
-       some whole-design paths run between groups (the seed unit's ramp_s3 of group 7 to value_s4 of group
-       5 in the release before). A lane group laid out as a hard block keeps its own registers, so these
-       paths do not exist in the unit's layout. No layout of the whole design has been made, so the
-       estimate is the only whole-design figure.
+   * - The whole design meets 400 MHz in synthesis before buffering with 8 ps to spare, and the run on the
+       RTL before the seed writer's registered bounds missed by 141 ps.
+     - make synth on store commit 4f92096 (2,442,740 cells, 498,295 registers, 688,116 µm²) meets the clock
+       before buffering with +8.0 ps and no negative slack, and with +23 ps in its layout estimate. Its worst
+       path runs inside one PE of lane group 4 of engine 1, from sum_q through the carry chain of the part sum
+       to part_q. The estimate's latest path runs from ramp_s3 of the seed unit of group 7 to value_s4 of
+       group 6, because synthesis joins equal registers of different lane groups. A lane group laid out as a
+       hard block keeps its own registers, so such paths do not exist in the unit's layout. The run on commit
+       322df79 before it (2,444,509 cells) missed by 140.6 ps before buffering (total −18,792 ps, +43 ps in
+       the estimate). That path started at a tile register of the sequencer and ran through the seed writer's
+       tile geometry, an adder and a compare for the last parent column, and the compare with the expected
+       column into seed_ready, whose handshake then enabled every staging flop of the seed word (fanout 252
+       before buffering). The writer now compares against a last parent registered a cycle after the tile and
+       against a window end kept beside the window base, and the staging word follows the port while the
+       writer is idle, so its enable is the busy flop. The seed_ready timing is unchanged. No register of the
+       core's seed writer is among the 200 worst endpoints, and the worst of the core among them has +150.5
+       ps. The read DMA's path that missed by 130 ps in the release before, from the read pointer of a pending
+       queue to the slot registers, is fixed by the registered queue heads (doc/specification.rst, section 5).
+       No layout of the whole design has been made, so the estimate is the only whole-design figure.
    * - The cost channel misses its rate at L = 16 on levels 1 and 2.
      - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
        each need a fresh fill bound by read latency (cost_rate_l16). At T = 32 it costs no utilization

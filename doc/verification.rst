@@ -2732,6 +2732,43 @@ group's return chain. Neither lies in the copy. Mutant row 75 was proved again, 
 the south copy alone. The whole design was
 not synthesized again on 4ae0528, and make gate-sim and make gate-reset were not run on it.
 
+The runs below were made on 2026-12-22 on five cores of the shared eight-core machine while other work ran
+on the remaining three, with at most three jobs at a time (JOBS=3, SYNTH_THREADS=3, NUM_CORES=3, and
+NUM_CORES=2 for dgv_pe). 4f92096 is the store RTL in which the seed writer compares against a last parent
+column registered a cycle after the tile and a window end kept beside the window base, and the staging word
+of the seed port follows the port while the writer is idle. The five top-level tests (top_hier_k2_three_levels,
+top_half_res_hier, top_hier_max_cost, top_util_hier and top_seeds_read) ran from one selection file in one
+build of the top-level testbench, and top_util_hier gave 87.94 % in 403,462 cycles, as before. make format
+reported no file to reformat. The PE and group layouts were made again because the store units place the
+group's abstract, and each make pnr run includes the abstract of the block that it places.
+
+==========================================  =======  ==============================  ===========  =======
+run                                         RTL      result                          wall         CPU, s
+==========================================  =======  ==============================  ===========  =======
+make lint                                   4f92096  passed                          1 min 18 s   79
+make test SUITE=nodeplane JOBS=3            4f92096  32 of 32 passed                 2 min 31 s   411
+make test SUITE=engine JOBS=3               4f92096  37 of 37 passed                 6 min 35 s   1,159
+make test SELECT=(five top-level tests)     4f92096  5 of 5 passed                   5 min 22 s   660
+make synth                                  4f92096  met, +8.0 ps before             3 min 47 s   512
+                                                     buffering, no negative slack,
+                                                     +23 ps in the layout estimate
+make gate-sim                               4f92096  passed, 64x32 block job         1 min 1 s    97
+                                                     bit-exact in 5,473 cycles
+make gate-reset                             4f92096  passed                          6 s          21
+make pnr UNIT=dgv_pe                        4f92096  met, as on 4ae0528              1 min 15 s   85
+make pnr UNIT=dgv_np_group                  4f92096  met, as on 4ae0528              2 min 45 s   318
+make pnr UNIT=dgv_np_array16_flat           4f92096  met, +353 ps setup at WC,       2 min 49 s   296
+                                                     +30 ps hold at BC
+make equiv UNIT=dgv_np_array16_flat         4f92096  passed                          51 s         56
+make pnr UNIT=dgv_np_array_flat             4f92096  met, +261 ps setup at WC,       4 min 54 s   548
+                                                     +25 ps hold at BC
+make equiv UNIT=dgv_np_array_flat           4f92096  passed                          1 min 26 s   94
+==========================================  =======  ==============================  ===========  =======
+
+Every layout above routes with no DRC violation and no unrouted net. make synth on 322df79, the RTL before
+the seed writer's registered bounds, missed by 140.6 ps before buffering (doc/known_issues.rst), and the time
+of that run was not recorded. The synthesis of 4f92096 took 12.1 GB at most.
+
 8.8 Processor time of a clean run
 ---------------------------------
 

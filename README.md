@@ -114,15 +114,15 @@ measured before the store was built of lane groups and have not been measured si
 Synthesis runs at the slow corner with a 2.5 ns clock. Each unit figure is the worst setup slack of the timing
 report before buffering, with the layout estimate of synthesis where the two differ. The lane group was
 measured on store commit 4ae0528, with the north border copy above the column, both DMAs on the RTL with the
-read DMA's registered queue heads, and the whole design and the register block on the RTL before those two
-changes. The engine control was measured on the RTL before the store changes of the release before, and the
+read DMA's registered queue heads, the whole design on store commit 4f92096, which holds both and the seed
+writer's registered bounds, and the register block on the RTL before those changes. The engine control was measured on the RTL before the store changes of the release before, and the
 scheduler, pyramid, selection and boundary unit on the release before with this release's constraints. The
 others are from the release before, whose RTL those units keep. Before the clock tree the constraints give the unit's clock and
 the clock of its ports the same 150 ps latency, so their port timing in synthesis is unchanged.
 
 | unit | worst slack | measured by |
 |---|---|---|
-| whole design (2,438,787 cells, 498,209 registers, 687,846 µm²) | +8.9 ps before buffering, +29 ps in the layout estimate; an earlier run on this release's RTL before its store changes missed by 130 ps at the read DMA, whose queue heads are now registered (see doc/known_issues.rst) | `make synth` |
+| whole design (2,442,740 cells, 498,295 registers, 688,116 µm²) | +8.0 ps before buffering, +23 ps in the layout estimate; the run on the RTL before the seed writer's registered bounds missed by 140.6 ps (see doc/known_issues.rst) | `make synth` |
 | register block (29,906 cells, 8,282 registers) | +303 ps, +363 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` |
 | scheduler | +210 ps, +323 ps in the layout estimate | `make synth TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
 | engine control (5,033 cells) | +971 ps, +1,018 ps in the layout estimate | `make synth TOP=dgv_engine_ctrl_flat FILELIST=dv/unit/engine/engine_ctrl_flat.f` |
@@ -168,18 +168,19 @@ unrouted net and no negative slack at WC and BC, and each routed netlist passes 
 
 | unit | cells | macros | area, µm² | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|
-| dgv_np_array16_flat (365 × 960 µm) | 101,016 | 26 | 204,476 | +374 | +29 | +1,233 | +35 | 0 | 0 |
-| dgv_np_array_flat (634 × 1,895 µm) | 166,042 | 32 | 778,830 | +188 | +34 | +1,105 | +32 | 0 | 0 |
+| dgv_np_array16_flat (365 × 960 µm) | 101,057 | 26 | 204,464 | +353 | +55 | +1,248 | +30 | 0 | 0 |
+| dgv_np_array_flat (634 × 1,895 µm) | 166,788 | 32 | 778,724 | +261 | +29 | +1,173 | +25 | 0 | 0 |
 
-These layouts, the group layout that they place and the dgv_pe layout in the group were made on store commit
-4ae0528, in which the first-pass copy of the north border edge is a unit of its own above group 0
-(dgv_np_north_copy) in place of a copy in every group. The group lost 8,178 cells, and the unit of groups and
-core gained the copy (7,636 cells in its own synthesis) and its chains. Placement put the copy's registers in
-the core's strip beside group 1 at 64 rows, between the core's chains and the north edge of group 0. The worst
-setup path of the full unit runs from a tile register of the sequencer to the seed_ready port, and its worst
-hold path at BC, with 32 ps, runs between two registers of a group's return chain. The layouts before, on
-store commit 78f869b, had +303 ps of setup slack at WC and +21 ps of hold slack at BC at 64 rows, with the
-worst setup path between abutting groups. doc/verification.rst, section 8.7, lists every run with its time.
+These layouts were made on store commit 4f92096, in which the seed writer of the core compares against a last
+parent column registered a cycle after the tile and a window end kept beside the window base. The group layout
+that they place and the dgv_pe layout in the group were made again on the same RTL, which leaves both
+unchanged since store commit 4ae0528, and gave the same figures. On 4ae0528, where the first-pass copy of the
+north border edge became a unit of its own above group 0 (dgv_np_north_copy), the worst setup path at 64 rows
+ran from a tile register of the sequencer to the seed_ready port, with +188 ps. That path is no longer the
+worst, and the worst setup path at 64 rows now runs from north_out of group 4 to south_in of group 3 across
+the core's strip, and at 16 rows from group 1 to group 0. The worst hold path at BC runs between two registers
+of the data chain of group 1 at 64 rows (25 ps), and from a product register of the seed writer to the
+window's register file at 16 rows (30 ps). doc/verification.rst, section 8.7, lists every run with its time.
 
 The table is printed by `make pnr-table` after `make pnr UNIT=<unit>`. The synthesized netlist of dgv_top
 runs a 64x32 block job bit-exact to the model (`make gate-sim`), and, started from unknown values, leaves
