@@ -11,7 +11,7 @@ through it. A second review of the plan added cases S1 to S3, a review of issue 
 column of lane groups added cases R12 to R16. Case T1 was found by a failing top-level test, case T2 by a
 regression run from a random initial state, case T3 by a reading of the store checker's reset against it,
 and case I1 by the random initial-state runs (Verification, section 8.2.5). A review of the release
-candidate added cases C1 and C2. Every finding below was checked against the plan. The fix of every finding
+candidate added cases C1 to C3. Every finding below was checked against the plan. The fix of every finding
 is part of the design specification and the RTL, except those of T2, T3 and I1, which are faults of a
 checker or a testbench. The table gives the failing case, its severity, the fix, and the test or run that covers
 it.
@@ -236,6 +236,20 @@ it.
        one client issuing every cycle, one beat per cycle at 200 cycles of latency); the proofs dma_read and
        dma_hazard; mutant rows 94, 98 and 99 on the head logic, killed; make synth, make pnr and make equiv
        of dgv_dma_flat (+344 ps before buffering, clean at WC and BC)
+   * - C3
+     - make synth of the whole design with the registered read DMA queue heads: the store core's seed writer
+       formed the tile's last parent column with adders from the sequencer's tile registers, compared it
+       for seed_ready, and the handshake enabled 252 staging flops and the entry counter in the same cycle,
+       which missed 400 MHz before buffering by 140.6 ps. The 64-row store unit's layout also named the path
+       to seed_ready as its worst (+188 ps).
+     - missed clock target
+     - the last parent column is registered a cycle after the tile, which the load cycle covers, the window
+       end is kept beside the window base, and the staging word follows the port while the writer is idle,
+       so the wide enable is the busy flop; the store checker asserts that the registered bounds give the
+       answer of the tile and the base whenever the writer can open
+     - the node-plane and engine suites and the top-level hierarchical tests (top_util_hier at 87.94 % in
+       the same 403,462 cycles); make synth (+8.0 ps before buffering), make gate-sim, make gate-reset;
+       make pnr and make equiv of dgv_np_array16_flat and dgv_np_array_flat, clean at WC and BC
    * - S1
      - L = 128, T = 4, front F = 7, even row: positions 2 and 6 share the odd parity bank and are both
        live, needing 256 words in a bank of 192
