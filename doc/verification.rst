@@ -2508,6 +2508,47 @@ That is inside 90 minutes, though with a margin of about 10 minutes only, and fa
 aim of about half an hour. With the rows of np_array the estimate comes to about 10,600 s there, or about
 93 minutes, so that unit needs a further saving elsewhere before it joins.
 
+8.2.7 Runs of the release tree
+..............................
+
+The runs below were made on 2026-12-22 on the release tree and the tree just before it. 755a7e4 holds
+every change of the release but the seed writer's registered window bounds (design review case C3), and
+a10675d adds them. The two trees differ in rtl/dgv_np_seed.sv and its checker only. Later commits change
+documents alone.
+
+.ci/run ran from a clean clone of 755a7e4 as taskset -c 0,1 env HOME=<empty folder> /usr/bin/time -v bash
+.ci/run. nproc gave 2. The machine was not quiet: the other six cores ran synthesis, layout, store tests and
+the 1280x800 job for the whole of the run, at a load average of 5 to 8, so the figures are an upper bound
+for a quiet machine. Every step passed, and the run took 56 min 14 s of wall-clock time and 6,498 s of
+processor time (6,008 s user and 490 s system). The mutants step ran the 79 killed rows of all ten units,
+np_array and the rows of the north border copy and the read DMA's head registers among them, and each was
+killed again. The steps took the times below, in seconds, as the summary of .ci/run gives them.
+
+=============  ======  ======
+step           wall    CPU
+=============  ======  ======
+lint           67      68
+elab           3       3
+test           1,291   2,551
+test-team-sim  60      115
+coverage       2       3
+mutants        1,128   2,234
+formal         822     1,524
+=============  ======  ======
+
+The test step ran 169 tests and the second simulator 16, and all passed. Coverage was 99.8 % of lines and
+99.7 % of branches over every file of rtl/dgv_top.f, every unit at 99.4 % of lines and 98.5 % of branches or
+more, and 131 of 132 cover points were hit and one is waived. top_util_hier gave 87.94 % in 403,462
+cycles. The 23 proof runs passed with the limit of 1,800 s each, the longest in 295 s (sched_tiles). At the ratio of 1.8
+between the slower machine of section 8.2 and this one, the run would take about 11,700 s of processor time
+there, or about 100 minutes on two cores. That is inside the limit of 120 minutes but above the aim of 90
+minutes and far above the specification's aim of about half an hour (doc/known_issues.rst).
+
+make regress ran on a clean checkout of a10675d as taskset -c 4-7 make regress JOBS=4, with its default
+limit of 300 s a test, while the two-core CI run and the 1280x800 job used other cores. It ran 253 tests in
+17 builds, and all passed, the longest in 172 s (top_random_edge_groups_2). It took 24 min 29 s of wall-clock
+time and 5,641 s of processor time, 2,257 s of it in builds that found no object cache.
+
 8.3 Mutant builds
 -----------------
 
@@ -3126,10 +3167,9 @@ New tests go into their list, and into dv/tests/ci.select if CI is to run them. 
 second tb_top build (for example one at ChainHops 1) belongs in make regress only, because each distinct
 top-level build adds about 1,000 s of processor time to CI.
 
-make regress DRY_RUN=1 lists 252 tests in 17 builds, and make test DRY_RUN=1 lists 169 tests in 14 builds.
-The dry run also gives the limit of each test that has one of its own.
-make regress itself was not run. Every one of its tests was run on 2026-12-22 as section 8.2.1
-describes, and all passed but top_tile_edge_groups, the known failure.
+make regress DRY_RUN=1 lists 253 tests in 17 builds, and make test DRY_RUN=1 lists 169 tests in 14 builds.
+The dry run also gives the limit of each test that has one of its own. make regress passed on the release
+tree, with every one of its 253 tests, as section 8.2.7 gives.
 
 8.10 Where each test runs
 -------------------------

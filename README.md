@@ -81,20 +81,23 @@ synthesis, layout, the equivalence check, the gate-level checks, the 1280x800 jo
 (`make help` lists every target). The tools behind each step are described in tools/README.rst. Synthesis
 and layout take the unit wrappers in syn/.
 
-From a clean clone of this release's tree (d1ff111), .ci/run took 58 min 1 s on two cores (taskset -c 0,1, nothing
-else running), with 6,825 s of processor time, on 2026-12-22 (doc/verification.rst, section 8.2.3). Every
-step passed: lint, the test step (151 tests), the second simulator (16 tests), elab, coverage (41 tests),
-the mutants (55 rows) and formal (23 runs). Finished builds delete their objects, so build/ stays under
-3 GB.
+From a clean clone of 755a7e4, the release tree but for the seed writer's registered window bounds, .ci/run
+passed on two cores (taskset -c 0,1, empty HOME) in 56 min 14 s with 6,498 s of processor time on
+2026-12-22, while the other six cores of the machine ran synthesis, layout and the 1280x800 job
+(doc/verification.rst, section 8.2.7). Every step passed: lint, the test step (169 tests), the second
+simulator (16 tests), elab, coverage, the mutants (79 rows of ten units) and formal (23 runs). make regress
+passed all 253 tests on the release tree (a10675d). Finished builds delete their objects, so build/ stays
+under 4 GB.
 
 ## Measured results
 
 Every figure below names the make target that measured it. Utilization and accuracy figures are from the
-Verilator runs recorded in doc/verification.rst unless a simulator is named. The hierarchical utilization,
-the zigzag period and the coverage were measured on the final RTL of this release, in the two-core CI run
-of doc/verification.rst, section 8.2, and the 1280x800 job on the lane groups before their shared exit bus,
-at the default of two chain hops. The other figures of the store, the engine and the whole design were
-measured before the store was built of lane groups and have not been measured since.
+Verilator runs recorded in doc/verification.rst unless a simulator is named. The hierarchical utilization
+and the coverage were measured in the two-core CI run of doc/verification.rst, section 8.2.7, the zigzag
+period in make regress on the release tree, and the 1280x800 job on the release tree's RTL before the seed
+writer's registered bounds (commit 7201693), at the default of two chain hops. The accuracy figures of the
+RTL, the cost channel's rate and the block-based utilization were measured before the store was built of
+lane groups and have not been measured since.
 
 | figure | value | target | measured by |
 |---|---|---|---|
@@ -107,7 +110,7 @@ measured before the store was built of lane groups and have not been measured si
 | zigzag period | 2L + 5 (133 cycles at L = 64) | 2L + 6 or less | `make test SUITE=engine` |
 | cost channel, cycles per level-0 row at levels 0 to 2, 200 cycles read latency | 8.00 at L = 64, 16.00 at L = 128, 2.00 to 2.34 at L = 16 | ceil(L / 8) | `make test SUITE=cost` |
 | read DMA, 16-beat bursts at 200 cycles latency | 1 beat per cycle | | `make test SUITE=dma` |
-| line / branch coverage of every file of rtl/dgv_top.f, after written exclusions | 99.8 % / 99.6 % overall, every unit at 99.4 % / 98.1 % or more, 130 of 131 cover points hit and 1 waived | 90 % overall and per unit | `make coverage` |
+| line / branch coverage of every file of rtl/dgv_top.f, after written exclusions | 99.8 % / 99.7 % overall, every unit at 99.4 % / 98.5 % or more, 131 of 132 cover points hit and 1 waived | 90 % overall and per unit | `make coverage` |
 | formal proofs (doc/verification.rst, section 7) | 23 runs pass in the CI run: the FIFO, arbiter, register, read DMA and hazard proofs and the write DMA's AW, table, response order, routing, accounting and W stream rules unbounded, and the write DMA's beat buffer accounting and no-gap rule and the scheduler proofs bounded at 12 to 64 cycles | every run decided | `make formal` |
 | mutants (dv/mutants/mutants.tsv) | 98 rows over ten units: 79 killed, 7 proved equivalent, 2 waived, 10 that do not build; the 79 killed rows of all ten units run in CI | 30 rows, at most two waived | `make mutants`, `make mutants-ci`, `make prove` |
 
@@ -188,18 +191,19 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 
 ## Release status
 
-This is not release 1.0. The store and the message array are built as eight lane groups beside a core, and
-the reset reaches each group through ChainHops registers of its own. A lane group of 1,303 signal pins,
-within the budget of about 1,000 to 1,400 of the design specification, routes clean and is proved equal to
-its RTL, and the unit of groups and core routes clean at 16 and 64 rows, with +188 ps of setup slack at WC
-and +32 ps of hold slack at BC at 64 rows, and is proved equal to its RTL. The first-pass copy of the north
-border edge is held once per engine, above the column, in place of a copy in every group. The engines and
-dgv_top have not been laid out whole. The whole design met 400 MHz in synthesis before buffering, with 9 ps
-to spare, on the RTL before the north copy moved, and has not been synthesized since.
-top_tile_edge_groups, which failed in the release before, found a store fault: the store lost the west
-records of the next tile when it took their last beat in the cycle of that tile's promotion. The record
-control now keeps that beat (doc/design_review.rst, case T1), and the test, a directed store test of the
-case and random tests of edge tiles ending in every lane group and row pass. One mutant row of the lane
-group, 81, is neither killed nor proved, so the unit has not joined the mutants of CI, and
-make framerate-team-sim has not been run on the final RTL. doc/known_issues.rst lists each item with its
-figures. No data corruption or hang is known.
+This is release 1.0. Every feature of the list above is built and tested at the top level, bit-exact against
+the model, CI passes, make regress passes every test of every list, and doc/known_issues.rst lists no data
+corruption or hang. The store and the message array are built as eight lane groups beside a core, each
+group reached through ChainHops registers, its reset among them. One group layout routes clean and is proved
+equal to its RTL, and the unit of groups and core routes clean at 16 and 64 rows and is proved equal to its
+RTL. The first-pass copy of the north border edge is held once per engine, above the column. The whole
+design meets 400 MHz in synthesis before buffering, and its netlist passes the gate-level checks. Every row
+of the mutant table is killed, proved equivalent, waived with a reason (two rows) or does not build.
+
+top_tile_edge_groups found a store fault in the release candidate: the store lost the west records of the
+next tile when it took their last beat in the cycle of that tile's promotion. The record control now keeps
+that beat (doc/design_review.rst, case T1), and top_tile_edge_groups, the store's directed test
+nodeplane_promote_west_t4_l16 and the random tests of edge tiles ending in every lane group and row pass.
+
+The engines and dgv_top have not been laid out whole, CI takes more processor time than its aim, and the
+other open items are listed in doc/known_issues.rst with their figures.
