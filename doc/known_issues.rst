@@ -61,12 +61,6 @@ listed there at present.
        done with a second tile queued as the promotion, which holds while the sequencer reports done in the
        cycle after finish. The rule does not check the converse, that a tile whose west records are
        incomplete at its promotion starts with its west side not loaded.
-   * - The 1280x800 job ran on the RTL before the seed writer's registered window bounds.
-     - make framerate-team-sim passed on commit 7201693 with 12,458,604 cycles (32.11 frames/s), the same
-       count as on the lane groups before their shared exit bus. The final RTL differs from 7201693 only in
-       the seed writer of the store's core, whose last parent column and window end are registered. That
-       change moves no cycle in the node-plane, engine and top-level tests, which give the same cycle counts
-       as before it, but the 1280x800 job was not run again on it.
    * - Every unit testbench but those of the store and the engine sets its clock in an initial block.
      - A random initial state of one then gives a falling edge at time 0, and a testbench whose processes
        run on the falling edge (cost, pe, rdma, regs, sched, select, wdma and the RAM testbench) draws one

@@ -2549,6 +2549,11 @@ limit of 300 s a test, while the two-core CI run and the 1280x800 job used other
 17 builds, and all passed, the longest in 172 s (top_random_edge_groups_2). It took 24 min 29 s of wall-clock
 time and 5,641 s of processor time, 2,257 s of it in builds that found no object cache.
 
+make framerate-team-sim ran on a checkout of a10675d under taskset -c 3. The 1280x800 job passed with its
+maps bit-exact to the model in 12,458,604 cycles, 32.11 frames/s at 400 MHz and 89.00 % utilization, in
+37 min 46 s of wall-clock time and 2,245 s of processor time, with 1.5 GB of memory. A run on 7201693,
+before the seed writer's registered bounds, gave the same cycle count in 37 min 27 s.
+
 8.3 Mutant builds
 -----------------
 

@@ -94,8 +94,8 @@ under 4 GB.
 Every figure below names the make target that measured it. Utilization and accuracy figures are from the
 Verilator runs recorded in doc/verification.rst unless a simulator is named. The hierarchical utilization
 and the coverage were measured in the two-core CI run of doc/verification.rst, section 8.2.7, the zigzag
-period in make regress on the release tree, and the 1280x800 job on the release tree's RTL before the seed
-writer's registered bounds (commit 7201693), at the default of two chain hops. The accuracy figures of the
+period in make regress and the 1280x800 job on the release tree's RTL (commit a10675d), at the default of
+two chain hops. The accuracy figures of the
 RTL, the cost channel's rate and the block-based utilization were measured before the store was built of
 lane groups and have not been measured since.
 
