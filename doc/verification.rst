@@ -2782,8 +2782,8 @@ make prove MUTANT=75                    c8420f2  equivalent, both setups
                                                  proved by k-induction
 ======================================  =======  ============================  ============  =======  ==========
 
-The processor time and memory of the last three runs were not recorded. make framerate-team-sim was not
-run again on the final RTL (doc/known_issues.rst).
+The processor time and memory of the last three runs were not recorded. make framerate-team-sim was run
+again on the release RTL, as section 8.2.7 gives.
 
 The memory of the 1280x800 job was read from the process list while it ran. make gate-sim and make
 gate-reset read the netlist of make synth, so a change of the RTL needs all three, about 18 minutes in all
