@@ -2544,6 +2544,12 @@ between the slower machine of section 8.2 and this one, the run would take about
 there, or about 100 minutes on two cores. That is inside the limit of 120 minutes but above the aim of 90
 minutes and far above the specification's aim of about half an hour (doc/known_issues.rst).
 
+.ci/run also ran on all eight cores from a clean clone of 4264140, which holds the release RTL, with an empty
+HOME and nothing else running but the 1280x800 job on one core. nproc gave 8, so the proofs took two cores
+beside the tests from the start. Every step passed in 18 min 51 s of wall-clock time and 6,681 s of
+processor time (6,138 s user and 543 s system). The test step took 638 s (2,603 s of processor time), the
+second simulator 31 s, the mutants 461 s (3,907 s) and the formal step, beside them, 912 s.
+
 make regress ran on a clean checkout of a10675d as taskset -c 4-7 make regress JOBS=4, with its default
 limit of 300 s a test, while the two-core CI run and the 1280x800 job used other cores. It ran 253 tests in
 17 builds, and all passed, the longest in 172 s (top_random_edge_groups_2). It took 24 min 29 s of wall-clock

@@ -85,7 +85,9 @@ From a clean clone of 755a7e4, the release tree but for the seed writer's regist
 passed on two cores (taskset -c 0,1, empty HOME) in 56 min 14 s with 6,498 s of processor time on
 2026-12-22, while the other six cores of the machine ran synthesis, layout and the 1280x800 job
 (doc/verification.rst, section 8.2.7). Every step passed: lint, the test step (169 tests), the second
-simulator (16 tests), elab, coverage, the mutants (79 rows of ten units) and formal (23 runs). make regress
+simulator (16 tests), elab, coverage, the mutants (79 rows of ten units) and formal (23 runs). On all eight
+cores, from a clean clone of the release tree (4264140), it passed in 18 min 51 s with 6,681 s of processor
+time. make regress
 passed all 253 tests on the release tree (a10675d). Finished builds delete their objects, so build/ stays
 under 4 GB.
 
