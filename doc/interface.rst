@@ -94,15 +94,15 @@ An access in the first cycle after rst_n rises is accepted normally. Abort stops
 4.1 Map
 -------
 
-The register window is 4 KB. Registers are 32 bits wide at the byte offsets below. A read of an unmapped
-offset returns 0 with SLVERR, and a write to one is ignored with SLVERR. A write to a read-only register is
-ignored with OKAY.
+The register window is 4 KB. Registers are 32 bits wide at the byte offsets below. Address bits [1:0] are
+ignored. A read of an unmapped offset returns 0 with SLVERR, and a write to one is ignored with SLVERR. A
+write to a read-only register is ignored with OKAY.
 
 ============  ==============  ======  ====================================================================
 offset        name            access  fields
 ============  ==============  ======  ====================================================================
 0x000         ID              RO      0x44475631
-0x008         CTRL            WO      [0] SUBMIT, [1] ABORT, write 1 to act, reads 0
+0x008         CTRL            WO      [0] SUBMIT, [1] ABORT, write 1 with byte 0 enabled to act, reads 0
 0x00C         STATUS          RO      [0] job running, [3:1] queued jobs, [6:4] completion records,
                                       [8] abort in progress
 0x010         INT_STATUS      W1C     [0] DONE, [1] ERROR, [2] REJECT, [3] ABORT_DONE
@@ -111,7 +111,7 @@ offset        name            access  fields
 0x020         COMP_ID         RO      [15:0] job ID, [18:16] status, [31] record valid
 0x024         COMP_CYCLES     RO      cycles from job start to job end
 0x028         COMP_UPDATES    RO      node updates of the job
-0x02C         COMP_POP        WO      any write removes the head record
+0x02C         COMP_POP        WO      any write removes the head record, whatever its strobes
 0x100         JOB_ID          RW      [15:0] job ID
 0x104         FRAME           RW      [11:0] width W0, [26:16] height H0
 0x108         ALGO            RW      [1:0] algorithm, [6:4] levels N, [8] half_res, [9] median_en,
@@ -126,13 +126,13 @@ offset        name            access  fields
 0x128         POST            RW      [7:0] uniqueness threshold, [15:8] conf_scale
 0x130, 0x134  LEFT_BASE       RW      left image address, bits [31:0] and [39:32]
 0x138, 0x13C  RIGHT_BASE      RW      right image address
-0x140         IMG_STRIDE      RW      bytes per image row, both images
+0x140         IMG_STRIDE      RW      [31:0] bytes per image row, both images
 0x148, 0x14C  DISP_BASE       RW      disparity map address
-0x150         DISP_STRIDE     RW      bytes per disparity row
+0x150         DISP_STRIDE     RW      [31:0] bytes per disparity row
 0x158, 0x15C  CONF_BASE       RW      confidence map address
-0x160         CONF_STRIDE     RW      bytes per confidence row
+0x160         CONF_STRIDE     RW      [31:0] bytes per confidence row
 0x168, 0x16C  SCRATCH_BASE    RW      scratch area address
-0x170         SCRATCH_SIZE    RW      scratch area size in bytes
+0x170         SCRATCH_SIZE    RW      [31:0] scratch area size in bytes
 0x180-0x1A0   SPATIAL_LUT     RW      36 bytes, entry 9 · phase + k at byte offset 9 · phase + k
 0x1C0-0x1DC   RANGE_LUT       RW      32 bytes, entry r at byte offset r
 ============  ==============  ======  ====================================================================
@@ -223,8 +223,9 @@ code  name          meaning
 3     ABORTED       ended by CTRL.ABORT
 ====  ============  ===========================================================================
 
-The interrupt is the OR of the INT_STATUS bits that are enabled in INT_ENABLE. Every status bit is set by its
-event and cleared by writing 1 to it.
+The interrupt is the OR of the INT_STATUS bits that are enabled in INT_ENABLE, registered, so irq follows
+INT_STATUS by one cycle. A status bit is set at the end of the cycle of its event. A write of 1 to it, with
+byte 0 enabled, clears it at the end of the cycle after both the AW and the W of the write have been taken.
 
 5.3 Abort
 ---------
@@ -286,8 +287,8 @@ direction (0 towards increasing coordinate, 1 towards decreasing) and position j
 
 Every burst is INCR with 16-byte beats, 1 to 16 beats long, and never crosses a 4 KB boundary. Addresses are
 16-byte aligned. Partial beats of a write carry byte strobes. A read is issued only when its client has room
-for the whole burst, so R is never back-pressured (rready stays high outside reset). A write is issued only
-when all its data is buffered, so W never waits for data.
+for the whole burst, so R is never back-pressured (rready is high whenever rst_n is high). A write is issued
+only when all its data is buffered, so W never waits for data.
 
 7.2 IDs and ordering
 --------------------
@@ -307,7 +308,9 @@ may pass a held read while it waits.
 7.3 Error responses
 -------------------
 
-An SLVERR or DECERR response on R or B ends the running job. Both DMAs stop issuing bursts, every outstanding
+An SLVERR or DECERR response on R or B ends the running job. From the third cycle after the cycle in which the
+response is taken, both DMAs take no new request from their clients and choose no new burst. A read already in
+the AR register and a write already chosen for AW are still issued, the write with its data. Every outstanding
 response is collected, the engines are flushed, the record gets status READ_ERROR or WRITE_ERROR (the first
 error seen), and then the next queued job starts. Data beats of a failed read are discarded. Maps of a failed
 job are incomplete.
