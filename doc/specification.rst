@@ -201,21 +201,22 @@ quotient bit per pipeline stage.
 2.8 Post-filter
 ---------------
 
-The post-pass runs when the job is at half resolution, has the median enabled, or has a uniqueness
-threshold above zero. It reads the raw maps of level f. A pixel whose confidence is below the uniqueness
-threshold becomes invalid. With the median enabled the output disparity is the fifth smallest value of the
-3x3 window, with coordinates clamped to the map and the invalid code 0xFFFF sorting above every valid value.
-An invalid centre stays invalid, so a window with five or more invalid pixels gives invalid. The confidence
-is the centre's, and 0 for an invalid output.
+The post-pass runs when the job is at half resolution, has the median enabled, or has a uniqueness threshold
+above zero. It reads the raw maps of level f. A pixel whose confidence is below the uniqueness threshold
+becomes invalid. With the median enabled the output disparity is the fifth smallest value of the 3x3 window of
+the thresholded map, with coordinates clamped to the map and the invalid code 0xFFFF sorting above every valid
+value. An invalid centre stays invalid, so a window with five or more invalid pixels gives invalid. The
+confidence is the centre's, and 0 for an invalid output.
 
 2.9 Upsampler
 -------------
 
 A half-resolution job is brought back to full size by joint bilateral upsampling with the left image as the
-guide (the second reference document, Section 3.1). Each full-resolution pixel (X, Y) is formed from the 3x3
-window of level-1 pixels around (X >> 1, Y >> 1), with coordinates clamped to the level-1 map. The window
-offset (dx, dy) gives the index k = 3 (dy + 1) + (dx + 1), and the phase is (X and 1) + 2 (Y and 1). The
-weights and the result are defined below.
+guide (the second reference document, Section 3.1). At half resolution the upsampler takes the post-filter's
+output. Each full-resolution pixel (X, Y) is formed from the 3x3 window of level-1 pixels around
+(X >> 1, Y >> 1), with coordinates clamped to the level-1 map. The window offset (dx, dy) gives the index
+k = 3 (dy + 1) + (dx + 1), and the phase is (X and 1) + 2 (Y and 1). The weights and the result are defined
+below.
 
 =============  ==========================================================================================
 quantity       definition
@@ -276,8 +277,11 @@ units above.
 RAMs sit behind dgv_ram_1r1w and dgv_ram_1rw, which map arrays above 4096 bits onto the ASAP7 fakeram and
 fakeregfile macros and keep smaller arrays in flops. dgv_ram_1r1w has a write mask of MaskWidth bits (1 by
 default), each of which enables one field of Width / MaskWidth bits. It drives the per-bit wmask_in pins of
-the fakeregfile macros, and the flop arrays honour it too. Width must be a multiple of MaskWidth. The
-message banks use one mask bit per 16-bit slot, and every other instance ties its single mask bit high.
+the fakeregfile macros, and the flop arrays honour it too. Width must be a multiple of MaskWidth. The message
+banks use one mask bit per 16-bit slot, and every other instance ties its single mask bit high. The read_data
+output is defined only in the cycle after a read (en high and write_en low for dgv_ram_1rw, read_en high for
+dgv_ram_1r1w), because the flop and macro mappings differ in later cycles. A read of dgv_ram_1r1w in the cycle
+of a write to the same address returns the old word.
 
 4 Engine
 ========
@@ -1070,7 +1074,8 @@ request over a flush, and a valid head that overlaps an entry of the table and i
 
 The post-pass starts when every raw-map write of the final sweep has its write response. The scheduler gives
 both post units the shadow set and the base of the raw maps, starts them, and ends the job when both report
-done.
+done. Only the post-filter reads the raw maps. At half resolution it passes its output to the upsampler, which
+writes the output maps. At full resolution it writes them itself, and the upsampler reports done at once.
 
 The correctness invariants are checked as follows.
 
@@ -1117,6 +1122,25 @@ disparity on the synthetic scenes                            model and of the to
 fixed point more than one disparity from double              model comparison of the two modes
 precision in at most 1 % of pixels
 ===========================================================  ===========================================
+
+The utilization and frame-rate figures of this section were measured by the util test of the top-level
+testbench (+TEST=util) with the memory and job settings below. They are those of the util tests' lines in
+dv/tests/top.list and dv/tests/long/framerate.list and the testbench's defaults.
+
+======================  ==========================================================================
+setting                 value
+======================  ==========================================================================
+read latency            100 to 300 cycles, uniform (mean 200), drawn per burst, from its AR
+                        handshake to the earliest offer of its first beat
+write response latency  6 to 18 cycles, uniform (mean 12), from the later of the AW and the last W beat
+AR, AW and W ready      high in 70 % of cycles, drawn every cycle
+R and B valid           high in 80 % of the cycles in which a beat or response is due
+R bursts                not interleaved
+OV                      0
+census window           5x5
+cost weights            w_census = 4, w_ad = 2, ad_thresh = 32
+post-pass               none
+======================  ==========================================================================
 
 A cost channel spends ceil(L / 8) cycles on each of the H(l) · 2^l level-0 rows of a step, twice that at
 level 3 and four times at level 4. A step lasts T · (2L + 5) cycles or more, because the zigzag period is
@@ -1196,15 +1220,16 @@ more rows per step. The first tile's fill is charged to job start.
 The cost channel takes 2.15 and 2.34 cycles per level-0 row at levels 1 and 2 at L = 16, against
 ceil(L / 8) = 2 (cost_rate_l16). The accounts of the same hierarchical job at L = 16 show where this
 matters. They were measured by make test SUITE=top TEST=top_util_hier_l16_t32 and TEST=top_util_hier_l16_t4
-in the team simulator.
+in Verilator.
 
 =====================================  ===============  ===============
 figure                                 T = 32           T = 4
 =====================================  ===============  ===============
 step at levels 1 and 2, cycles         1184             148
 costs of a step at rate 2, cycles      256              256
-store waits for costs                  0.07 %           21.33 %
-utilization                            87.58 %          49.55 %
+job cycles                             442,142          97,753
+store waits for costs                  0.07 %           22.42 %
+utilization                            87.54 %          49.50 %
 =====================================  ===============  ===============
 
 At T = 32, which is the specification's pairing for L = 16, a step lasts more than four times as long as its
