@@ -103,11 +103,11 @@ listed there at present.
        No layout of the whole design has been made, so the estimate is the only whole-design figure.
    * - The cost channel misses its rate at L = 16 on levels 1 and 2.
      - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
-       each need a fresh fill bound by read latency (cost_rate_l16). At T = 32 it costs no utilization
-       (cost waits 0.07 %, 87.30 % in top_util_hier_l16_t32). At T = 4 the cost channel is slower than the
-       PEs even at its nominal rate, and the hierarchical job reaches 49.12 % (top_util_hier_l16_t4). A
-       second attempt let a tile take over the chunks it shared with the tile before it (2.00 cycles at
-       every level, 56.84 % at T = 4), but a block-based job at L = 16, T = 4 with an overlap of 10
+       each need a fresh fill bound by read latency (cost_rate_l16). At T = 32 it costs no utilization, and
+       at T = 4 the cost channel is slower than the PEs even at its nominal rate. The utilization of both
+       jobs (top_util_hier_l16_t32 and top_util_hier_l16_t4) is given in doc/specification.rst, section
+       7.2. A second attempt let a tile take over the chunks it shared with the tile before it (2.00 cycles
+       at every level, 56.84 % at T = 4), but a block-based job at L = 16, T = 4 with an overlap of 10
        (top_block_overlap) then stopped making progress, and the change was withdrawn.
    * - Cost pixel buffers use 0.7 Mbit and 96 macros per channel.
      - The budget was about 0.6 Mbit.
