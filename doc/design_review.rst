@@ -10,11 +10,11 @@ through it. A second review of the plan added cases S1 to S3, a review of issue 
 (specification, section 5) added cases P1 to P6, and a review of the store and message array built as a
 column of lane groups added cases R12 to R16. Case T1 was found by a failing top-level test, case T2 by a
 regression run from a random initial state, case T3 by a reading of the store checker's reset against it,
-and case I1 by the random initial-state runs (Verification, section 8.2.5). A review of the release
-candidate added cases C1 to C3. Every finding below was checked against the plan. The fix of every finding
-is part of the design specification and the RTL, except those of T2, T3 and I1, which are faults of a
-checker or a testbench. The table gives the failing case, its severity, the fix, and the test or run that covers
-it.
+case T4 by the flush rule of the selection and boundary checkers, and case I1 by the random initial-state
+runs (Verification, section 8.2.5). A review of the release candidate added cases C1 to C3. Every finding
+below was checked against the plan. The fix of every finding is part of the design specification and the
+RTL, except those of T2, T3 and I1, which are faults of a checker or a testbench. The table gives the
+failing case, its severity, the fix, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -211,6 +211,22 @@ it.
      - false failure (checker)
      - the store checker is held in reset while the delayed core reset or group 0's reset is asserted
      - top_reset_zigzag (seed 28, reset at cycle 6,000), passing; it fails on the earlier checker
+   * - T4
+     - block-based 64x32, TW(0) = 32, L = 16, T = 4, memory latency 4: an SLVERR on one of engine 1's map
+       write responses (any of the job's write responses 498 to 510) one cycle before engine 0's last map
+       write response. Selection's done, registered in the cycle before the flush, is high in the flush's
+       first cycle (a_flush_refuses, dgv_select_checker, engine 0). An ABORT 0 to 7 cycles after the
+       SUBMIT's response at memory latency 1, in any algorithm, does the same in engine 0's boundary unit,
+       whose block-based tile finishes at once (a_flush_refuses, dgv_boundary_checker). ChainHops 2 and 16.
+     - flush rule broken, and the failed job's update count may include a discarded tile
+     - the flush masks the done at the port of selection, the boundary unit, the store, the cost channel,
+       the pyramid unit, both post units and the engine control, one gate after the register or counter
+       that holds it, and each of their checkers asserts that no done is reported during a flush
+     - the select, boundary, engine, nodeplane, cost and post suites and top_write_error, top_abort,
+       top_held_abort, top_held_export_error, top_held_map_error, top_flush_points, top_last_zigzag_abort,
+       top_held_command_abort and top_held_command_error, passing; mutant rows 16, 28 and 62 of the changed
+       files, killed; the directed tests top_flush_error_tile_end, top_abort_block_release and
+       top_abort_tile_end
    * - C1
      - every lane group held the first-pass copy of the north border edge (16 bits by MaxDisp), which only
        group 0 writes and reads: seven idle copies per engine, 28,672 flops in the two engines, about 6 %

@@ -691,6 +691,7 @@ a_ahead_owed       The distance from each read pointer to the write pointer equa
 a_flush_empties    In the cycle after a flush every read pointer equals the write pointer.
 a_flush_quiet      No command is offered to a unit or taken from the scheduler during a flush.
 a_flush_done       No tile completion is pending in the cycle after a flush.
+a_flush_no_done    No done is reported to the scheduler during a flush.
 =================  =========================================================================================
 
 4.8 Lane groups
@@ -1096,8 +1097,11 @@ one cycle per failed beat or response, so the first cause is kept by the schedul
 
 The flush discards every issued tile in every unit of both engines, released or not, and the scheduler sends
 no release during the flush and clears a release still on its way, as the boundary unit clears its count of
-releases. The drain waits for the outstanding responses and for the units to be idle, never for a tile to
-finish, so a tile that waits for its release cannot hold up the next job.
+releases. No unit reports a done or takes a command while flush is high, in its first cycle too, and the
+engine control reports no done to the scheduler. A tile whose engine done would have fallen in that first
+cycle is discarded with the rest, and its updates are not counted. The drain waits for the outstanding
+responses and for the units to be idle, never for a tile to finish, so a tile that waits for its release
+cannot hold up the next job.
 
 7 Performance
 =============

@@ -479,7 +479,9 @@ module dgv_boundary
     end
   end
 
-  assign tile.done = tile_done;
+  // The counters hold a done from the cycle before a flush until the end of
+  // its first cycle, so the flush masks it at the port
+  assign tile.done = tile_done && !flush;
   assign tile.updates = '0;
   assign tile.idle    = !prep_busy_q && (queue_empty == '1) && (part_busy[2:0] == '0) && export_idle
                      && (part_pending == '0);

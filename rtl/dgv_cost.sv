@@ -600,16 +600,20 @@ module dgv_cost
   // Completion
   // ---------------------------------------------------------------------------
   logic pipeline_busy;
+  logic done_q;
 
   assign pipeline_busy = read_item.valid || window_item.valid || census_item.valid || blend_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      tile.done <= 1'b0;
+      done_q <= 1'b0;
     end else begin
-      tile.done <= pop && head_beat.last;
+      done_q <= pop && head_beat.last;
     end
   end
+
+  // A done loaded in the cycle before a flush is masked at the port
+  assign tile.done = done_q && !flush;
 
   assign tile.updates = '0;
   assign tile.idle    = !tile_busy && reads_idle && !pipeline_busy && buffer_count == '0;

@@ -187,7 +187,7 @@ module dgv_cost_checker
   else $error("beat at d %0d", out_d_base);
 
   a_done_after_last :
-  assert property (out_valid && out_ready && out_last && !flush |=> done)
+  assert property (out_valid && out_ready && out_last && !flush |=> flush || done)
   else $error("last beat taken without done");
 
   a_done_only :
@@ -197,6 +197,10 @@ module dgv_cost_checker
   a_no_cmd_in_flush :
   assert property (flush |-> !cmd_ready)
   else $error("command taken during flush");
+
+  a_no_done_in_flush :
+  assert property (flush |-> !done)
+  else $error("tile done during flush");
 
   a_idle_quiet :
   assert property (idle |-> !req_valid && !out_valid)

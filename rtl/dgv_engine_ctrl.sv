@@ -299,7 +299,9 @@ module dgv_engine_ctrl
     end
   end
 
-  assign tile.done = engine_done;
+  // The counters hold a done from the cycle before a flush until the end of
+  // its first cycle, so the flush masks it at the port
+  assign tile.done = engine_done && !tile.flush;
   assign tile.updates = update_fifo[update_head];
   assign tile.idle    = &unit_idle && !(|queue_nonempty) && store_pending == '0
                       && select_pending == '0 && boundary_pending == '0;

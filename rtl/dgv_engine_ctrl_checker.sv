@@ -14,6 +14,7 @@ module dgv_engine_ctrl_checker
     input logic                                     flush,
     input logic                                     cmd_valid,
     input logic                                     cmd_take,
+    input logic                                     done,
     input logic                                     queued,
     input logic                                     units_idle,
     input logic                                     pending,
@@ -104,6 +105,10 @@ module dgv_engine_ctrl_checker
   assert property (@(posedge clk) disable iff (!checking) $past(flush) -> !pending)
   else $error("tile completion still pending after a flush");
 
+  a_flush_no_done :
+  assert property (@(posedge clk) disable iff (!checking) flush -> !done)
+  else $error("tile done toward the scheduler during a flush");
+
 endmodule
 
 bind dgv_engine_ctrl dgv_engine_ctrl_checker #(
@@ -115,6 +120,7 @@ bind dgv_engine_ctrl dgv_engine_ctrl_checker #(
     .flush     (tile.flush),
     .cmd_valid (tile.cmd_valid),
     .cmd_take  (cmd_take),
+    .done      (tile.done),
     .queued    (queue_nonempty != '0),
     .units_idle(unit_idle == '1),
     .pending   (store_pending != '0 || select_pending != '0 || boundary_pending != '0),

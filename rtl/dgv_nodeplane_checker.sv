@@ -166,6 +166,10 @@ module dgv_nodeplane_checker
   assert property (flush && $past(flush) |-> !cmd_ready)
   else $error("command port open during a flush");
 
+  a_flush_no_done :
+  assert property (flush |-> !done)
+  else $error("tile done during a flush");
+
   a_beats_whole :
   assert property (valid && !last |=> valid)
   else $error("zigzag beats not contiguous");

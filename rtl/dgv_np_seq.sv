@@ -373,15 +373,20 @@ module dgv_np_seq
   // ---------------------------------------------------------------------------
   // Completion
   // ---------------------------------------------------------------------------
+  logic done_q;
+
   assign tile_port.idle = (state == StateIdle) && groups_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tile_port.done <= 1'b0;
+      done_q <= 1'b0;
     end else begin
-      tile_port.done <= finish && !tile_port.flush;
+      done_q <= finish && !tile_port.flush;
     end
   end
+
+  // A tile that finished in the cycle before a flush is masked at the port
+  assign tile_port.done = done_q && !tile_port.flush;
 
   always_ff @(posedge clk) begin
     if (finish) begin

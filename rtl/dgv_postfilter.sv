@@ -61,7 +61,7 @@ module dgv_postfilter
 
   assign ctrl.start_ready = (state == StateIdle) && !ctrl.flush;
   assign ctrl.idle        = (state == StateIdle);
-  assign ctrl.done        = (state == StateDone);
+  assign ctrl.done        = (state == StateDone) && !ctrl.flush;
   assign clear            = (state != StateRun) && (state != StateFinish);
 
   always_ff @(posedge clk) begin

@@ -64,6 +64,10 @@ module dgv_postfilter_checker
   assert property (ctrl.flush && ctrl.desc.half_res |=> ctrl.idle)
   else $error("half-resolution pass not idle one cycle after flush");
 
+  a_flush_no_done :
+  assert property (ctrl.flush |-> !ctrl.done)
+  else $error("done during a flush");
+
   // ---------------------------------------------------------------------------
   // Raw map reads
   // ---------------------------------------------------------------------------

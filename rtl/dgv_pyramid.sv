@@ -496,13 +496,18 @@ module dgv_pyramid
   // ---------------------------------------------------------------------------
   // Completion
   // ---------------------------------------------------------------------------
+  logic done_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      tile.done <= 1'b0;
+      done_q <= 1'b0;
     end else begin
-      tile.done <= out_pop && out_beat.last;
+      done_q <= out_pop && out_beat.last;
     end
   end
+
+  // A done loaded in the cycle before a flush is masked at the port
+  assign tile.done = done_q && !flush;
 
   assign tile.updates = '0;
   assign tile.idle = ctx_count == '0 && !in_valid && !weigh_valid && !sum_valid && out_count == '0;

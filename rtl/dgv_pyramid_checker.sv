@@ -107,8 +107,12 @@ module dgv_pyramid_checker
   else $error("pyramid output buffer overflow");
 
   a_done_after_last :
-  assert property (out_valid && out_ready && out_last && !flush |=> done)
+  assert property (out_valid && out_ready && out_last && !flush |=> flush || done)
   else $error("last pyramid beat taken without done");
+
+  a_no_done_in_flush :
+  assert property (flush |-> !done)
+  else $error("pyramid tile done during flush");
 
   a_idle_quiet :
   assert property (idle |-> !out_valid && ctx_count == '0)

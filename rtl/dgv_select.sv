@@ -315,6 +315,7 @@ module dgv_select
   logic                  done_empty;
   logic [CountWidth-1:0] done_mark;
   logic                  done_now;
+  logic                  done_q;
 
   assign drain_push = (tile_q == TileRun && nodes_taken_q == nodes_expected_q)
                     || (tile_q == TileIdle && cmd_take && tile.cmd.out_kind == OutNone);
@@ -352,11 +353,15 @@ module dgv_select
 
   always_ff @(posedge clk) begin
     if (!rst_n || tile.flush) begin
-      tile.done <= 1'b0;
+      done_q <= 1'b0;
     end else begin
-      tile.done <= done_now;
+      done_q <= done_now;
     end
   end
+
+  // A done loaded in the cycle before a flush is masked at the port, because
+  // the flush clears the register only at the end of its first cycle
+  assign tile.done = done_q && !tile.flush;
 
   assign tile.idle = (tile_q == TileIdle) && drain_empty && done_empty && track_empty && pack_idle;
 

@@ -54,7 +54,7 @@ module dgv_upsample
 
   assign ctrl.start_ready = (state == StateIdle) && !ctrl.flush;
   assign ctrl.idle        = (state == StateIdle);
-  assign ctrl.done        = (state == StateDone);
+  assign ctrl.done        = (state == StateDone) && !ctrl.flush;
   assign clear            = (state != StateRun);
 
   always_ff @(posedge clk) begin

@@ -68,6 +68,10 @@ module dgv_upsample_checker
   assert property (ctrl.done && ctrl.desc.half_res |-> $past(writer_finished))
   else $error("done before every write has its response");
 
+  a_flush_no_done :
+  assert property (ctrl.flush |-> !ctrl.done)
+  else $error("done during a flush");
+
   // ---------------------------------------------------------------------------
   // Guide reads
   // ---------------------------------------------------------------------------
