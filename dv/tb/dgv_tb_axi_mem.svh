@@ -179,6 +179,7 @@ class dgv_tb_axi_mem;
   function void report_write_settings();
     $display("memory: AW and W ready %0d %%, scratch write responses held %0d to %0d cycles",
              write_ready_percent, scratch_hold_min, scratch_hold_max);
+    $display("memory: scratch write latency %0d", scratch_write_latency);
   endfunction
 
   function void clear_statistics();
