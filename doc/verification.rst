@@ -175,8 +175,9 @@ top        dv/tb                        whole jobs bit-exact against the model, 
                                         zigzags, and edge tiles ending in each lane group and at
                                         each row of a group, fixed and at random, with one and two
                                         register hops to the lane groups (section 4.6)
-top_long   dv/tb                        five top-level tests at their lengths before they were
-                                        shortened for CI, in make regress only (section 8.9)
+top_long   dv/tb                        the seven shortened top-level tests at their lengths before
+                                        shortening, and two at an intermediate length, in make
+                                        regress only (section 8.9)
 =========  ===========================  =============================================================
 
 4.1 Write-port stress
@@ -1954,7 +1955,7 @@ file.
 
 The test step runs the 130 tests of dv/tests/ci.select and the 39 tests of dv/coverage/units.select and
 dv/coverage/top.select, 169 tests in fourteen builds with coverage counters, and the coverage step reports on
-their data. Together they run every unit testbench, the engine at its default ChainHops of 2 and 36 of the 80
+their data. Together they run every unit testbench, the engine at its default ChainHops of 2 and 36 of the 84
 top-level tests, 32 of dv/tests/ci.select and four of dv/coverage/top.select. A test left CI only for its
 length, and only where CI keeps another test of the same feature, corner case or cover point. The engine
 builds at ChainHops 1 and 16 are the exception, because each is a build of its own, and the ChainHops
@@ -2011,7 +2012,7 @@ tb_top build that tools/run_tests.py had made of the same RTL and testbench, in 
 but top_tile_edge_groups, the known failure (62.1 s). The 40 top-level tests of the test step took 616 s
 and its 109 unit tests 287 s, and the tests that left CI for the coverage step took 114 s. The tests that
 run in make regress only are listed below with their processor time in that run, 53 that left CI and the
-five new tests of section 8.9. They took 1,618 s at the top level and 372 s in the units.
+five tests that dv/tests/top_long.list then held. They took 1,618 s at the top level and 372 s in the units.
 
 ==================================  ============  =======  ======  ======
 test                                testbench     change   CPU, s  result
@@ -2590,25 +2591,36 @@ That figure is an estimate, because the whole of .ci/run was not run again.
 8.4 Shortened top-level tests
 -----------------------------
 
-Five of the slowest top-level tests were shortened for CI, as listed below. Each keeps its frame, its levels,
-its outer iterations and its memory settings, and still compares every pixel and every boundary record with
-the model. The random tests run the first jobs of the same random sequence, so their jobs are a subset of
-the longer runs. The tests whose figures the README quotes (top_util_hier, top_util_hier_l16_t32 and
-top_accuracy_hier) were left at their frames.
+Seven of the slowest top-level tests were shortened for CI, five in this section's step and two more in that
+of section 8.8, which also cut top_random_post and top_slow_export_responses further. Each keeps its frame,
+its levels and its memory settings, and still compares every pixel and every boundary record with the
+model. The random tests run the first jobs of the same random sequence, so their jobs are a subset of the
+longer runs. The tests whose figures the README quotes (top_util_hier, top_util_hier_l16_t32 and
+top_accuracy_hier) were left at their frames. The table below gives each test's length in dv/tests/top.list,
+its length before it was shortened and the sections that shortened it. make regress also runs every one of
+them at that earlier length (section 8.9).
 
-=========================  ===============================================================================
-test                       change
-=========================  ===============================================================================
-top_random_block           4 jobs instead of 8, which are its first queued group of four
-top_random_post            6 jobs instead of 8, which keep its group of four post-pass jobs in the queue
-top_random_all             3 jobs instead of 6, which are its first queued group (a hierarchical job, a
-                           block-based job on its scratch area and a second hierarchical job)
-top_hier_k2_three_levels   T = 4 instead of 8, with three levels, K = 2 and OV = 2
-top_slow_export_responses  T = 4 instead of 8, with two levels, K = 3 and scratch write responses after
-                           3000 cycles
-=========================  ===============================================================================
+=========================  ===================================  =================  ============
+test                       length in top.list                   before shortening  shortened in
+=========================  ===================================  =================  ============
+top_random_block           4 jobs, its first queued group       8 jobs             8.4
+top_random_post            5 jobs                               8 jobs             8.4, 8.8
+top_random_all             3 jobs, its first queued group (a    6 jobs             8.4
+                           hierarchical job, a block-based job
+                           on its scratch area and a second
+                           hierarchical job)
+top_hier_k2_three_levels   T = 4, with three levels, K = 2      T = 8              8.4
+                           and OV = 2
+top_slow_export_responses  T = 4, K = 2, with two levels and    T = 8, K = 3       8.4, 8.8
+                           scratch write responses after 3000
+                           cycles
+top_tile_t32_l16           K = 2                                K = 3              8.8
+top_behind_tile            K = 2 for its first tile-based job   K = 3              8.8
+=========================  ===================================  =================  ============
 
-The old and new lines were run together by tools/run_tests.py --jobs 2 on the tb_top build of make test
+The four tests of this section's first cut were measured before and after it. top_random_post went from
+eight jobs to six and K stayed at 3 in top_slow_export_responses, and section 8.8 gives the later cuts. The
+old and new lines were run together by tools/run_tests.py --jobs 2 on the tb_top build of make test
 SUITE=top, on the shared machine at a load of about 19. The simulated cycles and the processor time of the
 simulator are the figures to compare. All eight runs passed.
 
@@ -3068,9 +3080,9 @@ Four more top-level tests were shortened, as listed below. Each keeps its frame,
 settings and every check. The second outer iteration of a job already imports the exports of the first, and
 top_slow_export_responses still changes level with every scratch write response held for 3000 cycles. In the
 random sequence of top_random_post, the queued groups are now of one, one, one, two and one job, so five jobs
-keep its only queued pair. The group of four that section 8.4 names is no longer drawn. Each old and new line
-was run on the same tb_top build at a load average of about 20, and all eight runs passed. The simulated time
-is given at the $finish of each run.
+keep its only queued pair. The group of four post-pass jobs that its six-job line was first kept for is no
+longer drawn. Each old and new line was run on the same tb_top build at a load average of about 20, and all
+eight runs passed. The simulated time is given at the $finish of each run.
 
 =========================  ==============================  ===========  ===========  ========  ========
 test                       change                          time before  time after   CPU, s    CPU, s
@@ -3152,21 +3164,47 @@ was then listed in dv/tests/known_fail.list. The other steps passed.
 --------------
 
 make regress runs every test of every list in dv/tests, on the seeds of the lists, in the simulator named by
-SIM. It holds every test that make test ran before the CI selection, the tests of the selection and the five
-top-level tests of dv/tests/top_long.list, which run at the lengths they had before sections 8.4 and 8.8
-shortened them for CI. Each keeps the seed and the plusargs of its shorter line, with the job count or outer
-iteration count of the longer one, as listed below.
+SIM. It holds every test that make test ran before the CI selection, the tests of the selection and the nine
+top-level tests of dv/tests/top_long.list. These run the seven shortened tests of section 8.4 at their
+lengths before shortening, and two of them also at an intermediate length. Each keeps the seed and the other
+plusargs of its shorter test, and differs only in the job count, tile count or outer iteration count listed
+below.
 
-=============================  =========================  ============================================
+=============================  =========================  ==================================================
 regression test                shorter test               length
-=============================  =========================  ============================================
+=============================  =========================  ==================================================
 top_random_all_six             top_random_all             six jobs (+JOBS=6) instead of three
 top_random_post_six            top_random_post            six jobs (+JOBS=6) instead of five
+top_random_post_eight          top_random_post            eight jobs (+JOBS=8) instead of five
+top_random_block_eight         top_random_block           eight jobs (+JOBS=8) instead of four
 top_tile_t32_l16_k3            top_tile_t32_l16           K = 3 (+OUTER=3) instead of 2
 top_behind_tile_k3             top_behind_tile            K = 3 (+OUTER=3) instead of 2 for its first
                                                           tile-based job
-top_slow_export_responses_k3   top_slow_export_responses  K = 3 (+OUTER=3) instead of 2
-=============================  =========================  ============================================
+top_hier_k2_three_levels_t8    top_hier_k2_three_levels   T = 8 (+T=8) instead of 4
+top_slow_export_responses_k3   top_slow_export_responses  K = 3 (+OUTER=3) instead of 2, at T = 4
+top_slow_export_responses_t8   top_slow_export_responses  K = 3 and T = 8 (+OUTER=3 +T=8) instead of K = 2
+                                                          and T = 4
+=============================  =========================  ==================================================
+
+top_slow_export_responses_t8 runs its hierarchical job at L = 64 and T = 8, the store's full 512 nodes,
+while every scratch write response is held for 3000 cycles. The write DMA's table of 16 writes then
+fills with slow scratch writes while selection writes the node results of full tiles.
+
+The four tests added last were run on 2026-12-23 with make test TEST=<test> TEST_TIMEOUT=1800 and a shared
+object cache, at most two at a time, on one tb_top build of 9405758 at a load average of 9 to 15. All four
+passed. The table below gives the processor time of the simulator and the cycle at which the last job ended.
+Each took less than 300 s, so none has a limit of its own. The figures of the same lengths in section 8.4
+were taken on an earlier tree.
+
+=============================  ====  ====================  =======  ======
+test                           jobs  last job ends, cycle  wall, s  CPU, s
+=============================  ====  ====================  =======  ======
+top_random_block_eight         8     314,460               92.1     91.8
+top_random_post_eight          8     346,339               97.1     96.9
+top_hier_k2_three_levels_t8    1     364,721               120.5    119.1
+top_slow_export_responses_t8   1     527,990               149.9    148.5
+total                                                               456.3
+=============================  ====  ====================  =======  ======
 
 A regression test that fails is listed in dv/tests/known_fail.list and doc/known_issues.rst like any other,
 and the runner reports it as a known failure. make regress DRY_RUN=1 and make test DRY_RUN=1 list the builds
@@ -3178,9 +3216,10 @@ New tests go into their list, and into dv/tests/ci.select if CI is to run them. 
 second tb_top build (for example one at ChainHops 1) belongs in make regress only, because each distinct
 top-level build adds about 1,000 s of processor time to CI.
 
-make regress DRY_RUN=1 lists 253 tests in 17 builds, and make test DRY_RUN=1 lists 169 tests in 14 builds.
+make regress DRY_RUN=1 lists 257 tests in 17 builds, and make test DRY_RUN=1 lists 169 tests in 14 builds.
 The dry run also gives the limit of each test that has one of its own. make regress passed on the release
-tree, with every one of its 253 tests, as section 8.2.7 gives.
+tree with the 253 tests it then held, as section 8.2.7 gives. It has not been run as a whole since the four
+tests above were added.
 
 8.10 Where each test runs
 -------------------------
@@ -3447,258 +3486,8 @@ top_random_post_six                 tb_top        make regress only
 top_tile_t32_l16_k3                 tb_top        make regress only
 top_behind_tile_k3                  tb_top        make regress only
 top_slow_export_responses_k3        tb_top        make regress only
-==================================  ============  ==================================================
-==================================  ============  ==================================================
-boundary_tile_l64_ov0               tb_boundary   make test
-boundary_tile_l16_ov8               tb_boundary   make test (coverage selection)
-boundary_tile_l37_ov6               tb_boundary   make test
-boundary_hier_l128_ov4              tb_boundary   make test
-boundary_hier_half_l64              tb_boundary   make test (coverage selection)
-boundary_hier_ov0                   tb_boundary   make test (coverage selection)
-boundary_wide_l16                   tb_boundary   make test (coverage selection)
-boundary_slow_memory                tb_boundary   make test
-boundary_fast_store                 tb_boundary   make test
-boundary_flush                      tb_boundary   make test (coverage selection)
-boundary_flush_early                tb_boundary   make test
-boundary_late_release               tb_boundary   make test
-boundary_slow_responses             tb_boundary   make test
-cost_census5                        tb_cost       make test
-cost_census7_odd                    tb_cost       make test (coverage selection), make test-team-sim
-cost_census9_blend                  tb_cost       make test
-cost_smallest_frame                 tb_cost       make test (coverage selection)
-cost_odd_sizes                      tb_cost       make test
-cost_level4                         tb_cost       make test (coverage selection)
-cost_coarse_only                    tb_cost       make test
-cost_left_edge_ad                   tb_cost       make test
-cost_census_only                    tb_cost       make test
-cost_flush                          tb_cost       make test
-cost_backpressure                   tb_cost       make test
-cost_page_crossing                  tb_cost       make test
-cost_rate_l64                       tb_cost       make test
-cost_rate_l128                      tb_cost       make test
-cost_rate_l16                       tb_cost       make test
-cost_slow_consumer                  tb_cost       make test
-cost_widest_frame                   tb_cost       make test
-cost_tallest_frame                  tb_cost       make test
-cost_flush_first_beat               tb_cost       make test
-cost_few_reads                      tb_cost       make test
-cost_random_a                       tb_cost       make test
-cost_random_b                       tb_cost       make test (coverage selection)
-cost_random_c                       tb_cost       make test
-cost_read_footprint                 tb_cost       make test
-cost_reset_pulse                    tb_cost       make test
-cost_base_1mb                       tb_cost       make test
-cost_base_4gb                       tb_cost       make test
-rdma_random                         tb_rdma       make test (coverage selection)
-rdma_random_2                       tb_rdma       make test
-rdma_long                           tb_rdma       make test, make test-team-sim
-wdma_random                         tb_wdma       make test
-wdma_random_2                       tb_wdma       make test (coverage selection)
-wdma_long                           tb_wdma       make test, make test-team-sim
-wdma_flush                          tb_wdma       make test
-engine_t8_l64                       tb_engine     make test-team-sim
-engine_t4_l128                      tb_engine     make regress only
-engine_t32_l16                      tb_engine     make regress only
-engine_edge                         tb_engine     make test
-engine_flat                         tb_engine     make regress only
-engine_max_cost                     tb_engine     make test (coverage selection)
-engine_random_1                     tb_engine     make regress only
-engine_random_2                     tb_engine     make regress only
-engine_random_3                     tb_engine     make regress only
-engine_tile_ov4                     tb_engine     make regress only
-engine_tile_ov0                     tb_engine     make regress only
-engine_tile_edges                   tb_engine     make regress only
-engine_tile_long                    tb_engine     make regress only
-engine_tile_seeded                  tb_engine     make test (coverage selection)
-engine_t4_l16                       tb_engine     make test
-engine_slow_writes                  tb_engine     make test (coverage selection)
-engine_export_flush                 tb_engine     make regress only
-engine_costbound_l128_t4_r21        tb_engine     make regress only
-engine_heights_ns                   tb_engine     make regress only
-engine_tile_levels_ov0              tb_engine     make regress only
-engine_tile_levels_ov10             tb_engine     make regress only
-engine_max_cost_l2                  tb_engine     make regress only
-engine_max_cost_l3                  tb_engine     make test
-engine_max_cost_l4_half             tb_engine     make test
-engine_seeded_hier                  tb_engine     make regress only
-engine_costbound_l128_t4_r21_hops1  tb_engine     make regress only
-engine_heights_ns_hops1             tb_engine     make regress only
-engine_tile_levels_ov0_hops1        tb_engine     make regress only
-engine_tile_levels_ov10_hops1       tb_engine     make regress only
-engine_max_cost_l2_hops1            tb_engine     make regress only
-engine_max_cost_l3_hops1            tb_engine     make regress only
-engine_max_cost_l4_half_hops1       tb_engine     make regress only
-engine_seeded_hier_hops1            tb_engine     make regress only
-engine_t4_l128_hops1                tb_engine     make regress only
-engine_tile_seeded_hops1            tb_engine     make regress only
-engine_export_flush_hops1           tb_engine     make regress only
-engine_t32_l16_hops16               tb_engine     make regress only
-model_dpi                           tb_model      make test, make test-team-sim
-nodeplane_t8_l64                    tb_nodeplane  make test, make test-team-sim
-nodeplane_t4_l128                   tb_nodeplane  make test (coverage selection)
-nodeplane_t32_l16                   tb_nodeplane  make test
-nodeplane_t6_l85                    tb_nodeplane  make test
-nodeplane_t16_l32                   tb_nodeplane  make test
-nodeplane_t30_l17                   tb_nodeplane  make test
-nodeplane_t10_l51                   tb_nodeplane  make test
-nodeplane_period_t8_l64             tb_nodeplane  make test
-nodeplane_period_t4_l128            tb_nodeplane  make test
-nodeplane_period_t32_l16            tb_nodeplane  make test
-nodeplane_flush                     tb_nodeplane  make test
-nodeplane_flush_t4_l100             tb_nodeplane  make test (coverage selection)
-nodeplane_flush_t32_l16             tb_nodeplane  make test
-nodeplane_stream_t4_l16             tb_nodeplane  make test
-nodeplane_stream_t8_l24             tb_nodeplane  make test
-nodeplane_export_t8_l64             tb_nodeplane  make regress only
-nodeplane_export_t4_l128            tb_nodeplane  make test
-nodeplane_export_t32_l16            tb_nodeplane  make regress only
-nodeplane_export_t6_l85             tb_nodeplane  make regress only
-nodeplane_export_t16_l32            tb_nodeplane  make regress only
-nodeplane_export_t30_l17            tb_nodeplane  make regress only
-nodeplane_export_t10_l51            tb_nodeplane  make regress only
-nodeplane_export_hold_t32_l16       tb_nodeplane  make test
-nodeplane_export_hold_t16_l32       tb_nodeplane  make regress only
-nodeplane_export_done_t8_l64        tb_nodeplane  make regress only
-nodeplane_export_done_t4_l16        tb_nodeplane  make test (coverage selection)
-nodeplane_export_flush_t8_l64       tb_nodeplane  make regress only
-nodeplane_export_flush_t4_l16       tb_nodeplane  make test
-nodeplane_export_watchdog_t4_l16    tb_nodeplane  make test
-nodeplane_idle_hold_t8_l32          tb_nodeplane  make test
-nodeplane_idle_hold_export_t4_l16   tb_nodeplane  make test
-nodeplane_promote_west_t4_l16       tb_nodeplane  make test
-pe_random                           tb_pe         make test
-pe_random_long                      tb_pe         make test, make test-team-sim
-pe_norm_forwarded                   tb_pe         make test (coverage selection)
-pe_norm_clamp_l16                   tb_pe         make test
-pe_norm_clamp_l64                   tb_pe         make test
-pe_norm_clamp_l128                  tb_pe         make test
-pe_norm_clamp_l23                   tb_pe         make test
-pe_norm_clamp_l67                   tb_pe         make test
-pe_norm_clamp_l126                  tb_pe         make test
-post_threshold                      tb_post       make test (coverage selection)
-post_median                         tb_post       make test
-post_clusters                       tb_post       make test
-post_odd                            tb_post       make test
-post_wide                           tb_post       make test
-post_odd_range                      tb_post       make test
-post_slow_memory                    tb_post       make test
-post_half_lut0                      tb_post       make test
-post_half_lut1                      tb_post       make test (coverage selection)
-post_half_wide                      tb_post       make test (coverage selection)
-post_half_flat                      tb_post       make test
-post_half_odd_range                 tb_post       make test, make test-team-sim
-post_half_odd_high                  tb_post       make test (coverage selection)
-post_half_seed                      tb_post       make test
-post_half_slow_memory               tb_post       make test
-post_half_backpressure              tb_post       make test (coverage selection)
-post_flush                          tb_post       make test
-post_flush_full                     tb_post       make test (coverage selection)
-post_half_flush_slow                tb_post       make test (coverage selection)
-post_two_jobs                       tb_post       make test
-ram_random                          tb_ram        make test (coverage selection)
-ram_random_long                     tb_ram        make test, make test-team-sim
-regs_map                            tb_regs       make test (coverage selection)
-regs_irq                            tb_regs       make test (coverage selection)
-regs_reject                         tb_regs       make test (coverage selection)
-regs_random                         tb_regs       make test, make test-team-sim
-regs_queue                          tb_regs       make test (coverage selection)
-regs_r10                            tb_regs       make test
-regs_abort                          tb_regs       make test
-regs_reset                          tb_regs       make test
-sched_block                         tb_sched      make test
-sched_rows116                       tb_sched      make test
-sched_tile                          tb_sched      make test
-sched_hier                          tb_sched      make test (coverage selection)
-sched_read_error                    tb_sched      make test
-sched_write_error                   tb_sched      make test
-sched_abort                         tb_sched      make test (coverage selection)
-sched_fault_tie                     tb_sched      make test
-sched_post                          tb_sched      make test (coverage selection)
-sched_random                        tb_sched      make test, make test-team-sim
-select_random                       tb_select     make test, make test-team-sim
-select_full_rate                    tb_select     make test
-select_slow_writes                  tb_select     make test (coverage selection)
-select_random_long                  tb_select     make regress only
-select_buffer_wait                  tb_select     make test (coverage selection)
-select_writes_10pc                  tb_select     make test
-select_reset_pulse                  tb_select     make test
-top_regs                            tb_top        make test (coverage selection), make test-team-sim
-top_reject                          tb_top        make regress only
-top_queue                           tb_top        make regress only
-top_queue_full                      tb_top        make regress only
-top_five_jobs                       tb_top        make regress only
-top_poll_queued                     tb_top        make test
-top_read_error                      tb_top        make test
-top_read_error_count_decerr         tb_top        make test
-top_write_error                     tb_top        make test
-top_write_error_count_decerr        tb_top        make test
-top_abort                           tb_top        make test
-top_reset_submit                    tb_top        make test
-top_reset_read                      tb_top        make test
-top_reset_write                     tb_top        make test
-top_held_export_error               tb_top        make test
-top_held_map_error                  tb_top        make test
-top_held_read_error                 tb_top        make test
-top_held_abort                      tb_top        make test, make test-team-sim
-top_flush_points                    tb_top        make regress only
-top_last_zigzag_abort               tb_top        make regress only
-top_held_command_abort              tb_top        make test (coverage selection), make test-team-sim
-top_held_command_error              tb_top        make test (coverage selection)
-top_block_64x32                     tb_top        make test, make test-team-sim
-top_block_2048x64                   tb_top        make regress only
-top_block_odd_size                  tb_top        make test
-top_block_overlap                   tb_top        make regress only
-top_block_t8_l64                    tb_top        make regress only
-top_block_t4_l128                   tb_top        make test
-top_block_t32_l16                   tb_top        make test
-top_block_census_5x5                tb_top        make test
-top_block_census_7x7                tb_top        make test
-top_block_census_9x7                tb_top        make test
-top_block_left_edge                 tb_top        make test
-top_block_flat                      tb_top        make test
-top_block_max_cost                  tb_top        make test
-top_block_post_pass                 tb_top        make test
-top_block_half_res                  tb_top        make test
-top_random_block                    tb_top        make regress only
-top_random_post                     tb_top        make regress only
-top_random_interleave               tb_top        make regress only
-top_tile_k2_ov0                     tb_top        make test
-top_tile_k3_ov6                     tb_top        make regress only
-top_hier_k2                         tb_top        make regress only
-top_hier_max_cost                   tb_top        make regress only
-top_half_res_hier                   tb_top        make test
-top_half_res_luts                   tb_top        make regress only
-top_tile_k2_ov4                     tb_top        make regress only
-top_tile_k3_ov0                     tb_top        make regress only
-top_tile_128x32                     tb_top        make test (coverage selection)
-top_tile_t8_l64                     tb_top        make regress only
-top_tile_t4_l128                    tb_top        make regress only
-top_tile_t32_l16                    tb_top        make regress only
-top_tile_edge                       tb_top        make test
-top_tile_remainder                  tb_top        make regress only
-top_tile_edge_groups                tb_top        make regress only
-top_random_edge_groups              tb_top        make regress only
-top_random_edge_groups_2            tb_top        make regress only
-top_random_edge_groups_hops1        tb_top        make regress only
-top_hier_k2_three_levels            tb_top        make regress only
-top_seeds_read                      tb_top        make regress only
-top_behind_tile                     tb_top        make regress only
-top_boundary_scoreboard             tb_top        make test
-top_random_all                      tb_top        make test
-top_slow_export_responses           tb_top        make regress only
-top_write_pressure_block            tb_top        make test
-top_write_pressure_tile             tb_top        make regress only
-top_held_exports                    tb_top        make regress only
-top_request_mux                     tb_top        make regress only
-top_accuracy_block                  tb_top        make regress only
-top_accuracy_hier                   tb_top        make regress only
-top_util_block                      tb_top        make regress only
-top_util_hier                       tb_top        make test
-top_util_hier_l16_t32               tb_top        make regress only
-top_util_hier_l16_t4                tb_top        make regress only
-top_random_all_six                  tb_top        make regress only
-top_random_post_six                 tb_top        make regress only
-top_tile_t32_l16_k3                 tb_top        make regress only
-top_behind_tile_k3                  tb_top        make regress only
-top_slow_export_responses_k3        tb_top        make regress only
+top_random_block_eight              tb_top        make regress only
+top_random_post_eight               tb_top        make regress only
+top_hier_k2_three_levels_t8         tb_top        make regress only
+top_slow_export_responses_t8        tb_top        make regress only
 ==================================  ============  ==================================================

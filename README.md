@@ -67,11 +67,13 @@ doc/known_issues.rst lists what is open):
 The test command is `make test`. It runs the CI tests, those of dv/tests/ci.select and of
 dv/coverage/*.select, in builds with coverage counters, one build per testbench, and `make coverage` checks
 the coverage of that run. Between them they run every unit testbench, the engine at its default of two chain
-hops and 36 of the 80 top-level tests, among them a test of every top-level corner case that
+hops and 36 of the 84 top-level tests, among them a test of every top-level corner case that
 doc/verification.rst lists in section 8.2.1 and the utilization measurement. `make regress` runs every test
-of every list: also the 44 top-level tests that do not run in CI, among them the edge tiles that end in each
-lane group, the store at one chain hop, the engine at one and at 16 chain hops, and five top-level tests at their lengths before they were shortened for CI (doc/verification.rst, sections
-8.2 and 8.9). `make test SUITE=<suite>` and `make test TEST=<test>` run a whole list or one test of any list.
+of every list: also the 48 top-level tests that do not run in CI, among them the edge tiles that end in each
+lane group, the store at one chain hop, the engine at one and at 16 chain hops, and the seven top-level tests
+that were shortened for CI, each also at its length before shortening (doc/verification.rst, sections 8.4 and
+8.9). `make regress DRY_RUN=1` lists 257 tests in 17 builds. `make test SUITE=<suite>` and
+`make test TEST=<test>` run a whole list or one test of any list.
 
 `.ci/run` installs what it needs and runs seven steps: lint, test, the tests of dv/tests/team_sim.select in
 the second simulator, elab (synthesis lint), coverage, formal and the mutants of the units that have joined
@@ -87,9 +89,9 @@ passed on two cores (taskset -c 0,1, empty HOME) in 56 min 14 s with 6,498 s of 
 (doc/verification.rst, section 8.2.7). Every step passed: lint, the test step (169 tests), the second
 simulator (16 tests), elab, coverage, the mutants (79 rows of ten units) and formal (23 runs). On all eight
 cores, from a clean clone of the release tree (4264140), it passed in 18 min 51 s with 6,681 s of processor
-time. make regress
-passed all 253 tests on the release tree (a10675d). Finished builds delete their objects, so build/ stays
-under 4 GB.
+time. make regress passed all 253 tests that it held on the release tree (a10675d), and the four tests added
+to it since passed on their own (doc/verification.rst, section 8.9). Finished builds delete their objects, so
+build/ stays under 4 GB.
 
 ## Measured results
 
