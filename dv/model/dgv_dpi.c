@@ -465,9 +465,10 @@ DGV_EXPORT int dgv_dpi_accuracy(int tolerance_x16)
   dgv_accuracy_t accuracy;
 
   if (!scene_valid) return -1;
-  dgv_accuracy(&scene, result_disp, tolerance_x16, 20, &accuracy);
-  printf("dgv_dpi_accuracy: %d of %d pixels within %d/16, %d invalid\n", accuracy.within,
-         accuracy.counted, tolerance_x16, accuracy.invalid);
+  dgv_accuracy(&scene, result_disp, tolerance_x16, 10, &accuracy);
+  printf("dgv_dpi_accuracy: %d of %d pixels within %d/16, %d missed (%d invalid)\n",
+         accuracy.within, accuracy.counted, tolerance_x16, accuracy.counted - accuracy.within,
+         accuracy.invalid);
   if (accuracy.counted == 0) return -1;
   return (int)((int64_t)accuracy.within * 1000 / accuracy.counted);
 }

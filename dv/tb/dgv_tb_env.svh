@@ -20,7 +20,8 @@ class dgv_tb_env;
   int                    read_latency_mean;
   bit                    background_done;
 
-  localparam int GuardBytes = 256;
+  localparam int GuardBytes             = 256;
+  localparam int AccuracyTargetPerMille = 950;
 
   function new(virtual dgv_tb_ctrl_if control, virtual dgv_tb_axil_if axil,
                virtual dgv_tb_axi_if axi);
@@ -476,8 +477,19 @@ class dgv_tb_env;
       end
     end
     per_mille = dgv_dpi_accuracy(job.accuracy_tolerance);
+    if (per_mille < 0) begin
+      fail($sformatf("job %0d: accuracy not measured, no scene or no counted pixel", job.job_id));
+      return;
+    end
     $display("job %0d: accuracy %0d.%0d %% of non-occluded valid pixels within %0d/16 pixel",
              job.job_id, per_mille / 10, per_mille % 10, job.accuracy_tolerance);
+
+    // Per mille rounds down, so a figure just below the target fails
+    if (per_mille < AccuracyTargetPerMille) begin
+      fail($sformatf("job %0d: accuracy %0d.%0d %% below the target of %0d.%0d %%: %s",
+                     job.job_id, per_mille / 10, per_mille % 10, AccuracyTargetPerMille / 10,
+                     AccuracyTargetPerMille % 10, job.describe()));
+    end
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -69,15 +69,26 @@ static int split_pixels(const dgv_map_t *fixed, const dgv_map_t *real, double *l
   for (size_t i = 0; i < (size_t)fixed->width * fixed->height; i++) {
     int fixed_invalid = fixed->disp[i] == DGV_DISP_INVALID;
     int real_invalid = real->disp_real[i] < 0.0;
-    if (fixed_invalid != real_invalid) {
-      count++;
-      continue;
+    double difference = 0.0;
+    if (!fixed_invalid && !real_invalid) {
+      difference = fixed->disp[i] / 16.0 - real->disp_real[i];
+      if (difference < 0.0) difference = -difference;
+      if (difference > *largest) *largest = difference;
     }
-    if (fixed_invalid) continue;
-    double difference = fixed->disp[i] / 16.0 - real->disp_real[i];
-    if (difference < 0.0) difference = -difference;
-    if (difference > *largest) *largest = difference;
-    if (difference > 1.0) count++;
+    if (fixed_invalid == real_invalid && difference <= 1.0) continue;
+
+    if (count < MISSES_PRINTED) {
+      int x = (int)(i % fixed->width);
+      int y = (int)(i / fixed->width);
+      if (fixed_invalid)
+        printf("apart (%d, %d): fixed invalid, double %.4f\n", x, y, real->disp_real[i]);
+      else if (real_invalid)
+        printf("apart (%d, %d): fixed %.4f, double invalid\n", x, y, fixed->disp[i] / 16.0);
+      else
+        printf("apart (%d, %d): fixed %.4f, double %.4f\n", x, y, fixed->disp[i] / 16.0,
+               real->disp_real[i]);
+    }
+    count++;
   }
   return count;
 }
@@ -122,30 +133,33 @@ int main(int argc, char **argv)
         dgv_accuracy(&scene, codes, 16, MISSES_PRINTED, &accuracy);
         disp_codes(&real.final, codes);
         dgv_accuracy(&scene, codes, 16, 0, &accuracy_real);
-        int per_mille = (int)((int64_t)accuracy.within * 1000 / accuracy.counted);
         double largest;
         int split = split_pixels(&fixed.final, &real.final, &largest);
-        int split_per_mille = (int)((int64_t)split * 1000 / (width * height));
         int pixels = width * height;
 
-        printf("%s %s seed %d: fixed %d/%d within 1 (%.2f %%, %d invalid), double %.2f %%, "
-               "apart %d of %d (%.3f %%, largest %.4f), %llu updates\n",
+        printf("%s %s seed %d: fixed %d/%d within 1 (%.2f %%, %d missed, %d invalid), "
+               "double %.2f %%, apart %d of %d (%.3f %%, largest %.4f), %llu updates\n",
                jobs[j].name, kind == DGV_SCENE_RANDOM_DOT ? "random-dot" : "textured", seed,
                accuracy.within, accuracy.counted, 100.0 * accuracy.within / accuracy.counted,
-               accuracy.invalid, 100.0 * accuracy_real.within / accuracy_real.counted, split,
-               pixels, 100.0 * split / pixels, largest, (unsigned long long)fixed.updates);
+               accuracy.counted - accuracy.within, accuracy.invalid,
+               100.0 * accuracy_real.within / accuracy_real.counted, split, pixels,
+               100.0 * split / pixels, largest, (unsigned long long)fixed.updates);
 
-        /* targets */
-        if (per_mille >= ACCURACY_TARGET_PER_MILLE) {
+        /* targets, compared exactly in whole pixels */
+        if (accuracy.counted > 0 &&
+            (int64_t)accuracy.within * 1000 >= (int64_t)ACCURACY_TARGET_PER_MILLE * accuracy.counted) {
           passed++;
         } else {
-          printf("ACCURACY MISSED: %.2f %% below 95 %%\n", 100.0 * accuracy.within / accuracy.counted);
+          printf("ACCURACY MISSED: %.2f %% below the target of %.1f %%\n",
+                 accuracy.counted ? 100.0 * accuracy.within / accuracy.counted : 0.0,
+                 ACCURACY_TARGET_PER_MILLE / 10.0);
           failed++;
         }
-        if (split_per_mille <= SPLIT_LIMIT_PER_MILLE && split * 100 <= pixels) {
+        if ((int64_t)split * 1000 <= (int64_t)SPLIT_LIMIT_PER_MILLE * pixels) {
           passed++;
         } else {
-          printf("FIXED VS DOUBLE MISSED: %.3f %% above 1 %%\n", 100.0 * split / pixels);
+          printf("FIXED VS DOUBLE MISSED: %.3f %% above the limit of %.1f %%\n",
+                 100.0 * split / pixels, SPLIT_LIMIT_PER_MILLE / 10.0);
           failed++;
         }
 
@@ -157,5 +171,5 @@ int main(int argc, char **argv)
     }
   }
   printf("accuracy: %d passed, %d failed\n", passed, failed);
-  return failed ? 1 : 0;
+  return failed || !passed ? 1 : 0;
 }
