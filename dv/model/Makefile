@@ -35,9 +35,14 @@ $(BUILD):
 # Self-checks
 # -----------------------------------------------------------------------------
 
-check: $(TEST_BINARIES)
+# Both accuracy targets on one seed of each scene kind, half the jobs of
+# make accuracy
+CHECK_SEEDS ?= 1
+
+check: $(TEST_BINARIES) $(BUILD)/accuracy
 	@status=0; \
 	for test in $(TEST_BINARIES); do $$test || status=1; done; \
+	$(BUILD)/accuracy $(CHECK_SEEDS) || status=1; \
 	exit $$status
 
 # -----------------------------------------------------------------------------
