@@ -109,6 +109,14 @@ listed there at present.
        second attempt let a tile take over the chunks it shared with the tile before it (2.00 cycles at
        every level, 56.84 % at T = 4), but a block-based job at L = 16, T = 4 with an overlap of 10
        (top_block_overlap) then stopped making progress, and the change was withdrawn.
+   * - The node-plane store misses its required size. The requirements give each engine 1 Mbit of 16-bit
+       messages (2 Mbit for both engines) and 256 Kbit of costs (512 Kbit for both). Each engine holds
+       2 Mbit of messages (4 Mbit for both), 64 rows of two parity banks of 256 words of 64 bits, and
+       1 Mbit of costs (2 Mbit for both), 32 row pairs of one RAM of 128 words of 256 bits.
+     - The message banks are 256 words deep because a bank of 192 words, the size that 2HTL messages
+       suggest, overflows at L = 128 and T = 4 (doc/specification.rst, sections 4.2 and 8). Costs are kept
+       at 16 bits so that coarse sums are not clipped, and each row's ring of 64 words holds the T + 3
+       columns that the cost channel writes ahead of the back.
    * - Cost pixel buffers use 0.7 Mbit and 96 macros per channel.
      - The budget was about 0.6 Mbit.
    * - A held boundary read also holds the later image reads of its own engine.

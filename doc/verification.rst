@@ -672,13 +672,30 @@ PE utilization, hierarchical job,      at least 85 %              top_util_hier 
 256x128, L = 64, 200 cycles latency                               with the loss account and its residue
 1280x800 at L = 64                     at least 30 frames/s at    make framerate (framerate_1280x800),
                                        400 MHz                    checked against the model, outside CI
-accuracy on synthetic scenes           at least 95 % within one   model accuracy program and top test
-                                       disparity
+accuracy on synthetic scenes           at least 95 % of           model accuracy program, top_accuracy_block,
+                                       non-occluded valid pixels  top_accuracy_hier and
+                                       within one disparity       top_accuracy_hier_textured
 fixed point against double precision   at most 1 % of pixels      model accuracy program
                                        more than one disparity
                                        apart
 zigzag period                          2L + 6 cycles or less      PE and engine tests
 =====================================  =========================  ==========================================
+
+A missed accuracy target fails its check. The model's accuracy program (dv/model/tests/accuracy.c) runs
+block-based, tile-based and hierarchical jobs of 256x128 at L = 64 on random-dot and textured scenes, each in
+fixed point and in double precision. It exits with an error when a fixed-point job has fewer than 95 % of its
+non-occluded valid pixels within one disparity of the ground truth, or when more than 1 % of its pixels lie
+more than one disparity from the double-precision run. For each job it prints the number of misses and the
+first ten, with their position, truth and result, and the first ten pixels that lie apart. make -C dv/model
+check, which make test and make regress run first unless SUITE is given, runs it on one seed of each scene
+kind (12 jobs), and make -C dv/model accuracy on two (24 jobs).
+
+At the top level, a test with +ACCURACY=16 hands the maps that the RTL wrote to the model's accuracy check
+after comparing them with the model. The testbench prints the figure, the number of misses and the first ten
+misses, and raises an error when the figure is below AccuracyTargetPerMille (950, dv/tb/dgv_tb_env.svh) or
+when no pixel could be counted. top_accuracy_block (random-dot, block-based, 256x128) and
+top_accuracy_hier_textured (textured, three levels, 128x64) run in CI, and top_accuracy_hier (random-dot,
+three levels, 256x128) in make regress.
 
 The cost channel sends a column pair row by row, and level 1 of a step reads the new pair, so a zigzag can
 wait for costs in a narrow tile. The engine test measures such a period from the cycle in which the store
@@ -1993,10 +2010,10 @@ utilization of at least 85 %               top_util_hier
 =========================================  ===========================================================
 
 The cover points of the test plan are hit by the coverage step, which checks them with the line and branch
-minimums of every unit (section 6.1). The accuracy targets are measured by the model (make -C dv/model
-accuracy) and, at the top level, by top_accuracy_block and top_accuracy_hier in make regress. The other
-utilization figures (top_util_block, top_util_hier_l16_t32 and top_util_hier_l16_t4) are also measured in
-make regress.
+minimums of every unit (section 6.1). The accuracy targets are checked by the model's accuracy program in
+make -C dv/model check and, at the top level, by top_accuracy_block and top_accuracy_hier_textured in the
+test step and top_accuracy_hier in make regress (section 5). The other utilization figures (top_util_block,
+top_util_hier_l16_t32 and top_util_hier_l16_t4) are also measured in make regress.
 
 The second simulator runs the sixteen tests of dv/tests/team_sim.select, one test of each of its twelve
 unit and model testbenches and four top-level tests: top_regs, top_block_64x32, and top_held_abort and
@@ -2559,6 +2576,38 @@ make framerate-team-sim ran on a checkout of a10675d under taskset -c 3. The 128
 maps bit-exact to the model in 12,458,604 cycles, 32.11 frames/s at 400 MHz and 89.00 % utilization, in
 37 min 46 s of wall-clock time and 2,245 s of processor time, with 1.5 GB of memory. A run on 7201693,
 before the seed writer's registered bounds, gave the same cycle count in 37 min 27 s.
+
+8.2.8 Accuracy runs
+...................
+
+The accuracy checks of section 5 were run on the RTL of the release tree (a10675d) with the testbench and
+model of this tree, on the shared machine at a load average of 9 to 15. top_accuracy_block and
+top_accuracy_hier ran on one tb_top build (634.7 s of processor time), and top_accuracy_hier_textured on a
+build of the final testbench and model (537.7 s), on which top_accuracy_block passed again in 45.7 s. Every
+map matched the model in every pixel. The processor time is that of the simulator or of the program alone.
+
+==========================================  ==================================================  ======
+run                                         result                                              CPU, s
+==========================================  ==================================================  ======
+make test TEST=top_accuracy_block           passed, 30,230 of 30,265 pixels within one          41.3
+                                            disparity (99.88 %), 35 missed
+make test TEST=top_accuracy_hier            passed, 29,617 of 29,637 (99.93 %), 20 missed       126.0
+make test TEST=top_accuracy_hier_textured   passed, 7,053 of 7,101 (99.32 %), 48 missed         46.1
+make -C dv/model check, accuracy program    passed, 12 jobs, 99.68 to 99.85 %, no pixel more    24.3
+                                            than one disparity from double precision
+make -C dv/model accuracy                   passed, 24 jobs, 99.66 to 99.91 %, no pixel more    44.7
+                                            than one disparity from double precision, at most
+                                            0.0623 disparity apart
+==========================================  ==================================================  ======
+
+The two top-level tests that joined the test step add about 90 s of processor time to CI, and the
+accuracy program adds about 24 s to the model's checks, which run once before the test step.
+
+In a local copy that was not committed, with AccuracyTargetPerMille at 999 make test
+TEST=top_accuracy_block failed with "accuracy 99.8 % below the target of 99.9 %", and make -C dv/model
+check failed with ACCURACY_TARGET_PER_MILLE at 999 (six of its twelve jobs below the target) and again
+with SPLIT_LIMIT_PER_MILLE at −1, below the measured figure of 0 (the six fixed-versus-double checks).
+The limits were then restored to 950 and 10 and both checks passed as above.
 
 8.3 Mutant builds
 -----------------
@@ -3178,7 +3227,7 @@ New tests go into their list, and into dv/tests/ci.select if CI is to run them. 
 second tb_top build (for example one at ChainHops 1) belongs in make regress only, because each distinct
 top-level build adds about 1,000 s of processor time to CI.
 
-make regress DRY_RUN=1 lists 253 tests in 17 builds, and make test DRY_RUN=1 lists 169 tests in 14 builds.
+make regress DRY_RUN=1 lists 254 tests in 17 builds, and make test DRY_RUN=1 lists 171 tests in 14 builds.
 The dry run also gives the limit of each test that has one of its own. make regress passed on the release
 tree, with every one of its 253 tests, as section 8.2.7 gives.
 
@@ -3436,262 +3485,9 @@ top_write_pressure_block            tb_top        make test
 top_write_pressure_tile             tb_top        make regress only
 top_held_exports                    tb_top        make regress only
 top_request_mux                     tb_top        make regress only
-top_accuracy_block                  tb_top        make regress only
+top_accuracy_block                  tb_top        make test
 top_accuracy_hier                   tb_top        make regress only
-top_util_block                      tb_top        make regress only
-top_util_hier                       tb_top        make test
-top_util_hier_l16_t32               tb_top        make regress only
-top_util_hier_l16_t4                tb_top        make regress only
-top_random_all_six                  tb_top        make regress only
-top_random_post_six                 tb_top        make regress only
-top_tile_t32_l16_k3                 tb_top        make regress only
-top_behind_tile_k3                  tb_top        make regress only
-top_slow_export_responses_k3        tb_top        make regress only
-==================================  ============  ==================================================
-==================================  ============  ==================================================
-boundary_tile_l64_ov0               tb_boundary   make test
-boundary_tile_l16_ov8               tb_boundary   make test (coverage selection)
-boundary_tile_l37_ov6               tb_boundary   make test
-boundary_hier_l128_ov4              tb_boundary   make test
-boundary_hier_half_l64              tb_boundary   make test (coverage selection)
-boundary_hier_ov0                   tb_boundary   make test (coverage selection)
-boundary_wide_l16                   tb_boundary   make test (coverage selection)
-boundary_slow_memory                tb_boundary   make test
-boundary_fast_store                 tb_boundary   make test
-boundary_flush                      tb_boundary   make test (coverage selection)
-boundary_flush_early                tb_boundary   make test
-boundary_late_release               tb_boundary   make test
-boundary_slow_responses             tb_boundary   make test
-cost_census5                        tb_cost       make test
-cost_census7_odd                    tb_cost       make test (coverage selection), make test-team-sim
-cost_census9_blend                  tb_cost       make test
-cost_smallest_frame                 tb_cost       make test (coverage selection)
-cost_odd_sizes                      tb_cost       make test
-cost_level4                         tb_cost       make test (coverage selection)
-cost_coarse_only                    tb_cost       make test
-cost_left_edge_ad                   tb_cost       make test
-cost_census_only                    tb_cost       make test
-cost_flush                          tb_cost       make test
-cost_backpressure                   tb_cost       make test
-cost_page_crossing                  tb_cost       make test
-cost_rate_l64                       tb_cost       make test
-cost_rate_l128                      tb_cost       make test
-cost_rate_l16                       tb_cost       make test
-cost_slow_consumer                  tb_cost       make test
-cost_widest_frame                   tb_cost       make test
-cost_tallest_frame                  tb_cost       make test
-cost_flush_first_beat               tb_cost       make test
-cost_few_reads                      tb_cost       make test
-cost_random_a                       tb_cost       make test
-cost_random_b                       tb_cost       make test (coverage selection)
-cost_random_c                       tb_cost       make test
-cost_read_footprint                 tb_cost       make test
-cost_reset_pulse                    tb_cost       make test
-cost_base_1mb                       tb_cost       make test
-cost_base_4gb                       tb_cost       make test
-rdma_random                         tb_rdma       make test (coverage selection)
-rdma_random_2                       tb_rdma       make test
-rdma_long                           tb_rdma       make test, make test-team-sim
-wdma_random                         tb_wdma       make test
-wdma_random_2                       tb_wdma       make test (coverage selection)
-wdma_long                           tb_wdma       make test, make test-team-sim
-wdma_flush                          tb_wdma       make test
-engine_t8_l64                       tb_engine     make test-team-sim
-engine_t4_l128                      tb_engine     make regress only
-engine_t32_l16                      tb_engine     make regress only
-engine_edge                         tb_engine     make test
-engine_flat                         tb_engine     make regress only
-engine_max_cost                     tb_engine     make test (coverage selection)
-engine_random_1                     tb_engine     make regress only
-engine_random_2                     tb_engine     make regress only
-engine_random_3                     tb_engine     make regress only
-engine_tile_ov4                     tb_engine     make regress only
-engine_tile_ov0                     tb_engine     make regress only
-engine_tile_edges                   tb_engine     make regress only
-engine_tile_long                    tb_engine     make regress only
-engine_tile_seeded                  tb_engine     make test (coverage selection)
-engine_t4_l16                       tb_engine     make test
-engine_slow_writes                  tb_engine     make test (coverage selection)
-engine_export_flush                 tb_engine     make regress only
-engine_costbound_l128_t4_r21        tb_engine     make regress only
-engine_heights_ns                   tb_engine     make regress only
-engine_tile_levels_ov0              tb_engine     make regress only
-engine_tile_levels_ov10             tb_engine     make regress only
-engine_max_cost_l2                  tb_engine     make regress only
-engine_max_cost_l3                  tb_engine     make test
-engine_max_cost_l4_half             tb_engine     make test
-engine_seeded_hier                  tb_engine     make regress only
-engine_costbound_l128_t4_r21_hops1  tb_engine     make regress only
-engine_heights_ns_hops1             tb_engine     make regress only
-engine_tile_levels_ov0_hops1        tb_engine     make regress only
-engine_tile_levels_ov10_hops1       tb_engine     make regress only
-engine_max_cost_l2_hops1            tb_engine     make regress only
-engine_max_cost_l3_hops1            tb_engine     make regress only
-engine_max_cost_l4_half_hops1       tb_engine     make regress only
-engine_seeded_hier_hops1            tb_engine     make regress only
-engine_t4_l128_hops1                tb_engine     make regress only
-engine_tile_seeded_hops1            tb_engine     make regress only
-engine_export_flush_hops1           tb_engine     make regress only
-engine_t32_l16_hops16               tb_engine     make regress only
-model_dpi                           tb_model      make test, make test-team-sim
-nodeplane_t8_l64                    tb_nodeplane  make test, make test-team-sim
-nodeplane_t4_l128                   tb_nodeplane  make test (coverage selection)
-nodeplane_t32_l16                   tb_nodeplane  make test
-nodeplane_t6_l85                    tb_nodeplane  make test
-nodeplane_t16_l32                   tb_nodeplane  make test
-nodeplane_t30_l17                   tb_nodeplane  make test
-nodeplane_t10_l51                   tb_nodeplane  make test
-nodeplane_period_t8_l64             tb_nodeplane  make test
-nodeplane_period_t4_l128            tb_nodeplane  make test
-nodeplane_period_t32_l16            tb_nodeplane  make test
-nodeplane_flush                     tb_nodeplane  make test
-nodeplane_flush_t4_l100             tb_nodeplane  make test (coverage selection)
-nodeplane_flush_t32_l16             tb_nodeplane  make test
-nodeplane_stream_t4_l16             tb_nodeplane  make test
-nodeplane_stream_t8_l24             tb_nodeplane  make test
-nodeplane_export_t8_l64             tb_nodeplane  make regress only
-nodeplane_export_t4_l128            tb_nodeplane  make test
-nodeplane_export_t32_l16            tb_nodeplane  make regress only
-nodeplane_export_t6_l85             tb_nodeplane  make regress only
-nodeplane_export_t16_l32            tb_nodeplane  make regress only
-nodeplane_export_t30_l17            tb_nodeplane  make regress only
-nodeplane_export_t10_l51            tb_nodeplane  make regress only
-nodeplane_export_hold_t32_l16       tb_nodeplane  make test
-nodeplane_export_hold_t16_l32       tb_nodeplane  make regress only
-nodeplane_export_done_t8_l64        tb_nodeplane  make regress only
-nodeplane_export_done_t4_l16        tb_nodeplane  make test (coverage selection)
-nodeplane_export_flush_t8_l64       tb_nodeplane  make regress only
-nodeplane_export_flush_t4_l16       tb_nodeplane  make test
-nodeplane_export_watchdog_t4_l16    tb_nodeplane  make test
-nodeplane_idle_hold_t8_l32          tb_nodeplane  make test
-nodeplane_idle_hold_export_t4_l16   tb_nodeplane  make test
-nodeplane_promote_west_t4_l16       tb_nodeplane  make test
-pe_random                           tb_pe         make test
-pe_random_long                      tb_pe         make test, make test-team-sim
-pe_norm_forwarded                   tb_pe         make test (coverage selection)
-pe_norm_clamp_l16                   tb_pe         make test
-pe_norm_clamp_l64                   tb_pe         make test
-pe_norm_clamp_l128                  tb_pe         make test
-pe_norm_clamp_l23                   tb_pe         make test
-pe_norm_clamp_l67                   tb_pe         make test
-pe_norm_clamp_l126                  tb_pe         make test
-post_threshold                      tb_post       make test (coverage selection)
-post_median                         tb_post       make test
-post_clusters                       tb_post       make test
-post_odd                            tb_post       make test
-post_wide                           tb_post       make test
-post_odd_range                      tb_post       make test
-post_slow_memory                    tb_post       make test
-post_half_lut0                      tb_post       make test
-post_half_lut1                      tb_post       make test (coverage selection)
-post_half_wide                      tb_post       make test (coverage selection)
-post_half_flat                      tb_post       make test
-post_half_odd_range                 tb_post       make test, make test-team-sim
-post_half_odd_high                  tb_post       make test (coverage selection)
-post_half_seed                      tb_post       make test
-post_half_slow_memory               tb_post       make test
-post_half_backpressure              tb_post       make test (coverage selection)
-post_flush                          tb_post       make test
-post_flush_full                     tb_post       make test (coverage selection)
-post_half_flush_slow                tb_post       make test (coverage selection)
-post_two_jobs                       tb_post       make test
-ram_random                          tb_ram        make test (coverage selection)
-ram_random_long                     tb_ram        make test, make test-team-sim
-regs_map                            tb_regs       make test (coverage selection)
-regs_irq                            tb_regs       make test (coverage selection)
-regs_reject                         tb_regs       make test (coverage selection)
-regs_random                         tb_regs       make test, make test-team-sim
-regs_queue                          tb_regs       make test (coverage selection)
-regs_r10                            tb_regs       make test
-regs_abort                          tb_regs       make test
-regs_reset                          tb_regs       make test
-sched_block                         tb_sched      make test
-sched_rows116                       tb_sched      make test
-sched_tile                          tb_sched      make test
-sched_hier                          tb_sched      make test (coverage selection)
-sched_read_error                    tb_sched      make test
-sched_write_error                   tb_sched      make test
-sched_abort                         tb_sched      make test (coverage selection)
-sched_fault_tie                     tb_sched      make test
-sched_post                          tb_sched      make test (coverage selection)
-sched_random                        tb_sched      make test, make test-team-sim
-select_random                       tb_select     make test, make test-team-sim
-select_full_rate                    tb_select     make test
-select_slow_writes                  tb_select     make test (coverage selection)
-select_random_long                  tb_select     make regress only
-select_buffer_wait                  tb_select     make test (coverage selection)
-select_writes_10pc                  tb_select     make test
-select_reset_pulse                  tb_select     make test
-top_regs                            tb_top        make test (coverage selection), make test-team-sim
-top_reject                          tb_top        make regress only
-top_queue                           tb_top        make regress only
-top_queue_full                      tb_top        make regress only
-top_five_jobs                       tb_top        make regress only
-top_poll_queued                     tb_top        make test
-top_read_error                      tb_top        make test
-top_read_error_count_decerr         tb_top        make test
-top_write_error                     tb_top        make test
-top_write_error_count_decerr        tb_top        make test
-top_abort                           tb_top        make test
-top_reset_submit                    tb_top        make test
-top_reset_read                      tb_top        make test
-top_reset_write                     tb_top        make test
-top_held_export_error               tb_top        make test
-top_held_map_error                  tb_top        make test
-top_held_read_error                 tb_top        make test
-top_held_abort                      tb_top        make test, make test-team-sim
-top_flush_points                    tb_top        make regress only
-top_last_zigzag_abort               tb_top        make regress only
-top_held_command_abort              tb_top        make test (coverage selection), make test-team-sim
-top_held_command_error              tb_top        make test (coverage selection)
-top_block_64x32                     tb_top        make test, make test-team-sim
-top_block_2048x64                   tb_top        make regress only
-top_block_odd_size                  tb_top        make test
-top_block_overlap                   tb_top        make regress only
-top_block_t8_l64                    tb_top        make regress only
-top_block_t4_l128                   tb_top        make test
-top_block_t32_l16                   tb_top        make test
-top_block_census_5x5                tb_top        make test
-top_block_census_7x7                tb_top        make test
-top_block_census_9x7                tb_top        make test
-top_block_left_edge                 tb_top        make test
-top_block_flat                      tb_top        make test
-top_block_max_cost                  tb_top        make test
-top_block_post_pass                 tb_top        make test
-top_block_half_res                  tb_top        make test
-top_random_block                    tb_top        make regress only
-top_random_post                     tb_top        make regress only
-top_random_interleave               tb_top        make regress only
-top_tile_k2_ov0                     tb_top        make test
-top_tile_k3_ov6                     tb_top        make regress only
-top_hier_k2                         tb_top        make regress only
-top_hier_max_cost                   tb_top        make regress only
-top_half_res_hier                   tb_top        make test
-top_half_res_luts                   tb_top        make regress only
-top_tile_k2_ov4                     tb_top        make regress only
-top_tile_k3_ov0                     tb_top        make regress only
-top_tile_128x32                     tb_top        make test (coverage selection)
-top_tile_t8_l64                     tb_top        make regress only
-top_tile_t4_l128                    tb_top        make regress only
-top_tile_t32_l16                    tb_top        make regress only
-top_tile_edge                       tb_top        make test
-top_tile_remainder                  tb_top        make regress only
-top_tile_edge_groups                tb_top        make regress only
-top_random_edge_groups              tb_top        make regress only
-top_random_edge_groups_2            tb_top        make regress only
-top_random_edge_groups_hops1        tb_top        make regress only
-top_hier_k2_three_levels            tb_top        make regress only
-top_seeds_read                      tb_top        make regress only
-top_behind_tile                     tb_top        make regress only
-top_boundary_scoreboard             tb_top        make test
-top_random_all                      tb_top        make test
-top_slow_export_responses           tb_top        make regress only
-top_write_pressure_block            tb_top        make test
-top_write_pressure_tile             tb_top        make regress only
-top_held_exports                    tb_top        make regress only
-top_request_mux                     tb_top        make regress only
-top_accuracy_block                  tb_top        make regress only
-top_accuracy_hier                   tb_top        make regress only
+top_accuracy_hier_textured          tb_top        make test
 top_util_block                      tb_top        make regress only
 top_util_hier                       tb_top        make test
 top_util_hier_l16_t32               tb_top        make regress only

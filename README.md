@@ -67,11 +67,14 @@ doc/known_issues.rst lists what is open):
 The test command is `make test`. It runs the CI tests, those of dv/tests/ci.select and of
 dv/coverage/*.select, in builds with coverage counters, one build per testbench, and `make coverage` checks
 the coverage of that run. Between them they run every unit testbench, the engine at its default of two chain
-hops and 36 of the 80 top-level tests, among them a test of every top-level corner case that
+hops and 38 of the 81 top-level tests, among them a test of every top-level corner case that
 doc/verification.rst lists in section 8.2.1 and the utilization measurement. `make regress` runs every test
-of every list: also the 44 top-level tests that do not run in CI, among them the edge tiles that end in each
+of every list: also the 43 top-level tests that do not run in CI, among them the edge tiles that end in each
 lane group, the store at one chain hop, the engine at one and at 16 chain hops, and five top-level tests at their lengths before they were shortened for CI (doc/verification.rst, sections
 8.2 and 8.9). `make test SUITE=<suite>` and `make test TEST=<test>` run a whole list or one test of any list.
+Without SUITE, `make test` and `make regress` start with `make -C dv/model check`, which runs the model's accuracy program on one seed of each scene
+kind and fails when either accuracy target is missed, and the top-level accuracy tests fail when fewer than
+95 % of non-occluded valid pixels are within one disparity (doc/verification.rst, section 5).
 
 `.ci/run` installs what it needs and runs seven steps: lint, test, the tests of dv/tests/team_sim.select in
 the second simulator, elab (synthesis lint), coverage, formal and the mutants of the units that have joined
@@ -97,9 +100,8 @@ Every figure below names the make target that measured it. Utilization and accur
 Verilator runs recorded in doc/verification.rst unless a simulator is named. The hierarchical utilization
 and the coverage were measured in the two-core CI run of doc/verification.rst, section 8.2.7, the zigzag
 period in make regress and the 1280x800 job on the release tree's RTL (commit a10675d), at the default of
-two chain hops. The accuracy figures of the
-RTL, the cost channel's rate and the block-based utilization were measured before the store was built of
-lane groups and have not been measured since.
+two chain hops. The cost channel's rate and the block-based
+utilization were measured before the store was built of lane groups and have not been measured since.
 
 | figure | value | target | measured by |
 |---|---|---|---|
@@ -107,8 +109,10 @@ lane groups and have not been measured since.
 | PE utilization, same frame as a block-based job | 94.82 % | | `make test SUITE=top TEST=top_util_block` |
 | 1280x800 hierarchical job, L = 64, T = 8, three levels of eight full-plane iterations, 200 cycles read latency, maps checked | 12,458,604 cycles, 32.11 frames/s at 400 MHz (89.00 % utilization), in the second simulator | 30 frames/s | `make framerate-team-sim` |
 | non-occluded valid pixels within one disparity, 256x128, L = 64 (model) | 99.67 to 99.91 % block, 99.66 to 99.91 % tile, 99.72 to 99.86 % hierarchical | at least 95 % | `make -C dv/model accuracy` |
-| fixed point more than one disparity from double precision (model) | 0 % | at most 1 % | `make -C dv/model accuracy` |
-| non-occluded valid pixels within one disparity, 256x128 block / hierarchical job, L = 64 (RTL) | 99.8 % / 99.9 % | at least 95 % | `make test SUITE=top TEST=top_accuracy_block` / `TEST=top_accuracy_hier` |
+| fixed point more than one disparity from double precision (model) | 0 % (no pixel in any of the 24 jobs, at most 0.0623 disparity apart) | at most 1 % | `make -C dv/model accuracy` |
+| non-occluded valid pixels within one disparity, L = 64 (RTL), random-dot 256x128 block job / random-dot 256x128 hierarchical job / textured 128x64 hierarchical job | 99.88 % (35 of 30,265 missed) / 99.93 % (20 of 29,637 missed) / 99.32 % (48 of 7,101 missed) | at least 95 % | `make test TEST=top_accuracy_block` / `TEST=top_accuracy_hier` / `TEST=top_accuracy_hier_textured` |
+| node-plane store of each engine, messages (both engines) | 2 Mbit (4 Mbit), 64 rows of two parity banks of 256 words of 64 bits, missed because a bank of 192 words overflows at L = 128, T = 4 | 1 Mbit (2 Mbit) | rtl/dgv_np_pkg.sv, macro count of `make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f` |
+| node-plane store of each engine, costs (both engines) | 1 Mbit (2 Mbit), 32 row pairs of 128 words of 256 bits, missed because costs are kept at 16 bits for the coarse sums and the ring holds T + 3 columns | 256 Kbit (512 Kbit) | rtl/dgv_np_pkg.sv, macro count of `make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f` |
 | zigzag period | 2L + 5 (133 cycles at L = 64) | 2L + 6 or less | `make test SUITE=engine` |
 | cost channel, cycles per level-0 row at levels 0 to 2, 200 cycles read latency | 8.00 at L = 64, 16.00 at L = 128, 2.00 to 2.34 at L = 16 | ceil(L / 8) | `make test SUITE=cost` |
 | read DMA, 16-beat bursts at 200 cycles latency | 1 beat per cycle | | `make test SUITE=dma` |
@@ -207,5 +211,6 @@ next tile when it took their last beat in the cycle of that tile's promotion. Th
 that beat (doc/design_review.rst, case T1), and top_tile_edge_groups, the store's directed test
 nodeplane_promote_west_t4_l16 and the random tests of edge tiles ending in every lane group and row pass.
 
-The engines and dgv_top have not been laid out whole, CI takes more processor time than its aim, and the
-other open items are listed in doc/known_issues.rst with their figures.
+The engines and dgv_top have not been laid out whole, the node-plane store holds twice the required messages
+and four times the required costs, CI takes more processor time than its aim, and the other open items are
+listed in doc/known_issues.rst with their figures.
