@@ -673,13 +673,30 @@ PE utilization, hierarchical job,      at least 85 %              top_util_hier 
 256x128, L = 64, 200 cycles latency                               with the loss account and its residue
 1280x800 at L = 64                     at least 30 frames/s at    make framerate (framerate_1280x800),
                                        400 MHz                    checked against the model, outside CI
-accuracy on synthetic scenes           at least 95 % within one   model accuracy program and top test
-                                       disparity
+accuracy on synthetic scenes           at least 95 % of           model accuracy program, top_accuracy_block,
+                                       non-occluded valid pixels  top_accuracy_hier and
+                                       within one disparity       top_accuracy_hier_textured
 fixed point against double precision   at most 1 % of pixels      model accuracy program
                                        more than one disparity
                                        apart
 zigzag period                          2L + 6 cycles or less      PE and engine tests
 =====================================  =========================  ==========================================
+
+A missed accuracy target fails its check. The model's accuracy program (dv/model/tests/accuracy.c) runs
+block-based, tile-based and hierarchical jobs of 256x128 at L = 64 on random-dot and textured scenes, each in
+fixed point and in double precision. It exits with an error when a fixed-point job has fewer than 95 % of its
+non-occluded valid pixels within one disparity of the ground truth, or when more than 1 % of its pixels lie
+more than one disparity from the double-precision run. For each job it prints the number of misses and the
+first ten, with their position, truth and result, and the first ten pixels that lie apart. make -C dv/model
+check, which make test and make regress run first unless SUITE is given, runs it on one seed of each scene
+kind (12 jobs), and make -C dv/model accuracy on two (24 jobs).
+
+At the top level, a test with +ACCURACY=16 hands the maps that the RTL wrote to the model's accuracy check
+after comparing them with the model. The testbench prints the figure, the number of misses and the first ten
+misses, and raises an error when the figure is below AccuracyTargetPerMille (950, dv/tb/dgv_tb_env.svh) or
+when no pixel could be counted. top_accuracy_block (random-dot, block-based, 256x128) and
+top_accuracy_hier_textured (textured, three levels, 128x64) run in CI, and top_accuracy_hier (random-dot,
+three levels, 256x128) in make regress.
 
 The cost channel sends a column pair row by row, and level 1 of a step reads the new pair, so a zigzag can
 wait for costs in a narrow tile. The engine test measures such a period from the cycle in which the store
@@ -1994,10 +2011,10 @@ utilization of at least 85 %               top_util_hier
 =========================================  ===========================================================
 
 The cover points of the test plan are hit by the coverage step, which checks them with the line and branch
-minimums of every unit (section 6.1). The accuracy targets are measured by the model (make -C dv/model
-accuracy) and, at the top level, by top_accuracy_block and top_accuracy_hier in make regress. The other
-utilization figures (top_util_block, top_util_hier_l16_t32 and top_util_hier_l16_t4) are also measured in
-make regress.
+minimums of every unit (section 6.1). The accuracy targets are checked by the model's accuracy program in
+make -C dv/model check and, at the top level, by top_accuracy_block and top_accuracy_hier_textured in the
+test step and top_accuracy_hier in make regress (section 5). The other utilization figures (top_util_block,
+top_util_hier_l16_t32 and top_util_hier_l16_t4) are also measured in make regress.
 
 The second simulator runs the sixteen tests of dv/tests/team_sim.select, one test of each of its twelve
 unit and model testbenches and four top-level tests: top_regs, top_block_64x32, and top_held_abort and
@@ -2560,6 +2577,38 @@ make framerate-team-sim ran on a checkout of a10675d under taskset -c 3. The 128
 maps bit-exact to the model in 12,458,604 cycles, 32.11 frames/s at 400 MHz and 89.00 % utilization, in
 37 min 46 s of wall-clock time and 2,245 s of processor time, with 1.5 GB of memory. A run on 7201693,
 before the seed writer's registered bounds, gave the same cycle count in 37 min 27 s.
+
+8.2.8 Accuracy runs
+...................
+
+The accuracy checks of section 5 were run on the RTL of the release tree (a10675d) with the testbench and
+model of this tree, on the shared machine at a load average of 9 to 15. top_accuracy_block and
+top_accuracy_hier ran on one tb_top build (634.7 s of processor time), and top_accuracy_hier_textured on a
+build of the final testbench and model (537.7 s), on which top_accuracy_block passed again in 45.7 s. Every
+map matched the model in every pixel. The processor time is that of the simulator or of the program alone.
+
+==========================================  ==================================================  ======
+run                                         result                                              CPU, s
+==========================================  ==================================================  ======
+make test TEST=top_accuracy_block           passed, 30,230 of 30,265 pixels within one          41.3
+                                            disparity (99.88 %), 35 missed
+make test TEST=top_accuracy_hier            passed, 29,617 of 29,637 (99.93 %), 20 missed       126.0
+make test TEST=top_accuracy_hier_textured   passed, 7,053 of 7,101 (99.32 %), 48 missed         46.1
+make -C dv/model check, accuracy program    passed, 12 jobs, 99.68 to 99.85 %, no pixel more    24.3
+                                            than one disparity from double precision
+make -C dv/model accuracy                   passed, 24 jobs, 99.66 to 99.91 %, no pixel more    44.7
+                                            than one disparity from double precision, at most
+                                            0.0623 disparity apart
+==========================================  ==================================================  ======
+
+The two top-level tests that joined the test step add about 90 s of processor time to CI, and the
+accuracy program adds about 24 s to the model's checks, which run once before the test step.
+
+In a local copy that was not committed, with AccuracyTargetPerMille at 999 make test
+TEST=top_accuracy_block failed with "accuracy 99.8 % below the target of 99.9 %", and make -C dv/model
+check failed with ACCURACY_TARGET_PER_MILLE at 999 (six of its twelve jobs below the target) and again
+with SPLIT_LIMIT_PER_MILLE at −1, below the measured figure of 0 (the six fixed-versus-double checks).
+The limits were then restored to 950 and 10 and both checks passed as above.
 
 8.3 Mutant builds
 -----------------
@@ -3216,7 +3265,7 @@ New tests go into their list, and into dv/tests/ci.select if CI is to run them. 
 second tb_top build (for example one at ChainHops 1) belongs in make regress only, because each distinct
 top-level build adds about 1,000 s of processor time to CI.
 
-make regress DRY_RUN=1 lists 257 tests in 17 builds, and make test DRY_RUN=1 lists 169 tests in 14 builds.
+make regress DRY_RUN=1 lists 258 tests in 17 builds, and make test DRY_RUN=1 lists 171 tests in 14 builds.
 The dry run also gives the limit of each test that has one of its own. make regress passed on the release
 tree with the 253 tests it then held, as section 8.2.7 gives. It has not been run as a whole since the four
 tests above were added.
@@ -3475,8 +3524,9 @@ top_write_pressure_block            tb_top        make test
 top_write_pressure_tile             tb_top        make regress only
 top_held_exports                    tb_top        make regress only
 top_request_mux                     tb_top        make regress only
-top_accuracy_block                  tb_top        make regress only
+top_accuracy_block                  tb_top        make test
 top_accuracy_hier                   tb_top        make regress only
+top_accuracy_hier_textured          tb_top        make test
 top_util_block                      tb_top        make regress only
 top_util_hier                       tb_top        make test
 top_util_hier_l16_t32               tb_top        make regress only
