@@ -19,6 +19,7 @@ module dgv_nodeplane_checker
 ) (
     input logic clk,
     input logic rst_n,
+    input logic core_rst_n,
 
     // Tile port
     input logic      cmd_valid,
@@ -109,11 +110,20 @@ module dgv_nodeplane_checker
   default clocking @(posedge clk);
   endclocking
 
+  // The tile, cost and boundary signals can reach the checker later than the
+  // PE port and banks, so they enter reset in another cycle. Rules on those
+  // signals alone use core_rst_n, their own reset, and every rule that reads
+  // the PE port or banks uses rst_n.
   logic settled;
+  logic core_settled;
+  logic core_checks_off;
 
   always_ff @(posedge clk) begin
-    settled <= rst_n;
+    settled      <= rst_n;
+    core_settled <= core_rst_n;
   end
+
+  assign core_checks_off = !core_rst_n || !core_settled;
 
   default disable iff (!rst_n || !settled);
 
@@ -135,11 +145,15 @@ module dgv_nodeplane_checker
   // Handshakes
   // ---------------------------------------------------------------------------
   a_cmd_hold :
-  assert property (cmd_valid && !cmd_ready && !flush |=> flush || (cmd_valid && $stable(cmd)))
+  assert property (disable iff (core_checks_off)
+                   cmd_valid && !cmd_ready && !flush |=> flush || (cmd_valid && $stable(
+      cmd
+  )))
   else $error("tile command changed while waiting");
 
   a_cost_hold :
-  assert property (cost_valid && !cost_ready && !flush |=> flush || (cost_valid && $stable(
+  assert property (disable iff (core_checks_off)
+                   cost_valid && !cost_ready && !flush |=> flush || (cost_valid && $stable(
       cost_row
   ) && $stable(
       cost_col
@@ -151,7 +165,7 @@ module dgv_nodeplane_checker
   else $error("cost beat changed while waiting");
 
   a_done_pulse :
-  assert property (done |=> !done)
+  assert property (disable iff (core_checks_off) done |=> !done)
   else $error("done longer than one cycle");
 
   a_idle_quiet :
@@ -159,11 +173,11 @@ module dgv_nodeplane_checker
   else $error("beats while idle");
 
   a_idle_ready :
-  assert property (idle && !flush && !$past(flush) |-> cmd_ready)
+  assert property (disable iff (core_checks_off) idle && !flush && !$past(flush) |-> cmd_ready)
   else $error("command port closed while idle");
 
   a_flush_closed :
-  assert property (flush && $past(flush) |-> !cmd_ready)
+  assert property (disable iff (core_checks_off) flush && $past(flush) |-> !cmd_ready)
   else $error("command port open during a flush");
 
   a_beats_whole :
@@ -204,30 +218,36 @@ module dgv_nodeplane_checker
   // Boundary buffers
   // ---------------------------------------------------------------------------
   a_import_before_reads :
-  assert property (vert_valid && vert_ready && !vert_take_next |-> !vert_loaded[vert_side])
+  assert property (disable iff (core_checks_off)
+                   vert_valid && vert_ready && !vert_take_next |-> !vert_loaded[vert_side])
   else $error("import record written after the sweep began to read its side");
 
   a_import_next_west :
-  assert property (vert_take_next |-> west_dead && (vert_side == 1'b0))
+  assert property (disable iff (core_checks_off)
+                   vert_take_next |-> west_dead && (vert_side == 1'b0))
   else $error("next tile's import written while the sweep still reads it");
 
   a_capture_room :
-  assert property ((vert_capture_write[0] |-> !vert_capture_full[0])
+  assert property (disable iff (core_checks_off)
+                   (vert_capture_write[0] |-> !vert_capture_full[0])
                    and (vert_capture_write[1] |-> !vert_capture_full[1]))
   else $error("west or east export captured into a full buffer");
 
   a_capture_slot :
-  assert property ((horiz_capture_write[0] |-> !horiz_capture_busy[0])
+  assert property (disable iff (core_checks_off)
+                   (horiz_capture_write[0] |-> !horiz_capture_busy[0])
                    and (horiz_capture_write[1] |-> !horiz_capture_busy[1]))
   else $error("north or south export captured into a slot still to be sent");
 
   a_vert_hold :
-  assert property (vert_valid && !vert_ready && !flush |=> flush || vert_valid)
+  assert property (disable iff (core_checks_off)
+                   vert_valid && !vert_ready && !flush |=> flush || vert_valid)
   else $error("import beat withdrawn");
 
   // A flush withdraws every export beat not yet taken, and so does reset
   a_export_hold :
-  assert property (exp_valid && !exp_ready && !flush |=> exp_valid && $stable(
+  assert property (disable iff (core_checks_off)
+                   exp_valid && !exp_ready && !flush |=> exp_valid && $stable(
       exp_side
   ) && $stable(
       exp_pos
@@ -241,11 +261,11 @@ module dgv_nodeplane_checker
   else $error("export beat withdrawn or changed while waiting");
 
   a_export_flush :
-  assert property (flush |=> !exp_valid)
+  assert property (disable iff (core_checks_off) flush |=> !exp_valid)
   else $error("export beat offered after a flush");
 
   a_export_reset :
-  assert property (disable iff (1'b0) !rst_n |=> !exp_valid)
+  assert property (disable iff (1'b0) !core_rst_n |=> !exp_valid)
   else $error("export beat offered after reset");
 
   // Beat counts and order of every stream, against the tile commands
@@ -279,7 +299,7 @@ module dgv_nodeplane_checker
   endfunction
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!core_rst_n || flush) begin
       vert_queue.delete();
       horiz_queue.delete();
       for (int j = 0; j < NumEdges; j++) begin
@@ -289,7 +309,7 @@ module dgv_nodeplane_checker
       vert_count       = 0;
       horiz_count      = 0;
       west_full_serial = -1;
-      if (!rst_n) begin
+      if (!core_rst_n) begin
         stream_serial = 0;
       end
     end else begin

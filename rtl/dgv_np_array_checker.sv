@@ -222,9 +222,10 @@ module dgv_np_array_checker
     assign group_belief_valid[g]                 = g_group[g].u_group.u_lanes.belief_valid;
   end
 
-  // A reset in mid-tile stops the lanes' beats when group 0 enters reset, one
-  // cycle after the core and ChainHops cycles before the lagged core reset, so
-  // the store checks stop with the earlier of the two
+  // Group 0 enters reset one cycle after the core and ChainHops cycles before
+  // the lagged core reset shows it. The checks that read group 0's beats or
+  // banks stop with the earlier of the two, and the rules on lagged core
+  // signals alone take the lagged core reset, which lines up with them.
   logic store_rst_n;
 
   assign store_rst_n = lagged.rst_n && g_group[0].group_rst_n;
@@ -234,6 +235,7 @@ module dgv_np_array_checker
   ) u_checker (
       .clk                (clk),
       .rst_n              (store_rst_n),
+      .core_rst_n         (lagged.rst_n),
       .cmd_valid          (lagged.cmd_valid),
       .cmd_ready          (lagged.cmd_ready),
       .cmd                (lagged.cmd),
