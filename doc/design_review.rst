@@ -10,11 +10,11 @@ through it. A second review of the plan added cases S1 to S3, a review of issue 
 (specification, section 5) added cases P1 to P6, and a review of the store and message array built as a
 column of lane groups added cases R12 to R16. Case T1 was found by a failing top-level test, case T2 by a
 regression run from a random initial state, case T3 by a reading of the store checker's reset against it,
-and case I1 by the random initial-state runs (Verification, section 8.2.5). A review of the release
-candidate added cases C1 to C3. Every finding below was checked against the plan. The fix of every finding
-is part of the design specification and the RTL, except those of T2, T3 and I1, which are faults of a
-checker or a testbench. The table gives the failing case, its severity, the fix, and the test or run that covers
-it.
+case T4 by resets at random points of tile-based and hierarchical jobs, and case I1 by the random
+initial-state runs (Verification, section 8.2.5). A review of the release candidate added cases C1 to C3.
+Every finding below was checked against the plan. The fix of every finding is part of the design
+specification and the RTL, except those of T2, T3, T4 and I1, which are faults of a checker or a testbench.
+The table gives the failing case, its severity, the fix, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -209,8 +209,28 @@ it.
        lanes one cycle after the core, so a_beats_whole saw a beat cut by the reset (19,088,750 ps with
        the reset held to cycle 7,632)
      - false failure (checker)
-     - the store checker is held in reset while the delayed core reset or group 0's reset is asserted
+     - the store checks that read group 0's beats or banks are held in reset while the delayed core reset
+       or group 0's reset is asserted
      - top_reset_zigzag (seed 28, reset at cycle 6,000), passing; it fails on the earlier checker
+   * - T4
+     - tile-based, 64x40, L = 16, T = 4, TW(0) = 32, OV = 2, K(0) = 2, memory latency of one cycle, a
+       reset while the tiles export their records at the end of outer iteration 1: after the fix of T3,
+       a_export_reset compared group 0's reset, which falls one cycle after the core's, with the export
+       valid taken through the line of ChainHops + 1 registers, which still showed the beats held before
+       the reset. The rule fired in the cycles after the reset at ChainHops 2 and 16, and resets of 2 to
+       20 cycles at random points of tile-based and hierarchical jobs failed in the same way in about
+       7 % of cases. The core resets its held count and flight line, so its own stream is empty after
+       reset.
+     - false failure (checker)
+     - every rule on the core's tile, cost and boundary signals alone, a_export_reset included, takes
+       the delayed core reset, which is in the time of those signals
+     - top_reset_export; the reset test with this job at eleven reset points and with a hierarchical
+       job (96x48, N = 2) at six, at ChainHops 2, and the first six points and three hierarchical points
+       at ChainHops 16, all passing with the next jobs bit-exact. At ChainHops 2 the earlier checker
+       fails at four of the eleven tile-based points, whose resets come at cycles 3,892 (twice), 3,926
+       and 4,300, in engines 0 and 1. The node-plane suite, engine_export_flush, engine_t4_l16,
+       engine_tile_ov0, engine_tile_edges, engine_tile_seeded, engine_t32_l16_hops16, top_reset_submit,
+       top_reset_read, top_reset_write, top_reset_zigzag, top_tile_edge and top_util_hier pass.
    * - C1
      - every lane group held the first-pass copy of the north border edge (16 bits by MaxDisp), which only
        group 0 writes and reads: seven idle copies per engine, 28,672 flops in the two engines, about 6 %
