@@ -64,6 +64,8 @@ class dgv_tb_axi_mem;
   int unsigned                             scratch_hold_min;
   int unsigned                             scratch_hold_max;
   bit                                      interleave;
+  bit                                      fixed_latency;
+  bit                                      in_order;
   bit                                      hold_requests;
   bit                                      hold_reads;
   bit                                      hold_writes;
@@ -138,6 +140,8 @@ class dgv_tb_axi_mem;
     if (!$value$plusargs("MEM_WREADY=%d", write_ready_percent)) write_ready_percent = ready_percent;
     if (!$value$plusargs("MEM_VALID=%d", valid_percent)) valid_percent = 80;
     if (!$value$plusargs("MEM_INTERLEAVE=%d", interleave)) interleave = 0;
+    if (!$value$plusargs("MEM_FIXED_LAT=%d", fixed_latency)) fixed_latency = 0;
+    if (!$value$plusargs("MEM_IN_ORDER=%d", in_order)) in_order = 0;
     if (!$value$plusargs("MEM_HOLD_MIN=%d", scratch_hold_min)) scratch_hold_min = 0;
     if (!$value$plusargs("MEM_HOLD_MAX=%d", scratch_hold_max)) scratch_hold_max = 0;
     hold_requests         = 0;
@@ -410,7 +414,7 @@ class dgv_tb_axi_mem;
   endfunction
 
   function int unsigned draw_latency(input int unsigned mean);
-    if (mean == 0) return 0;
+    if (mean == 0 || fixed_latency) return mean;
     return mean / 2 + $urandom_range(mean);
   endfunction
 
@@ -515,11 +519,13 @@ class dgv_tb_axi_mem;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Read data: the oldest due burst of each ID, one drawn at random
+  // Read data: the oldest due burst of each ID, one drawn at random, or the
+  // oldest burst of all when the reads return in order
   // ---------------------------------------------------------------------------
   function int pick_read();
     int candidates[$];
     if (!interleave && serving >= 0) return serving;
+    if (in_order) return reads.size() > 0 && reads[0].due <= cycle ? 0 : -1;
     foreach (reads[i]) begin
       bit older_same_id = 0;
       for (int j = 0; j < i; j++) if (reads[j].id == reads[i].id) older_same_id = 1;

@@ -1235,6 +1235,7 @@ class dgv_tb_tests extends dgv_tb_env;
   `include "dgv_tb_tests_abort.svh"
   `include "dgv_tb_tests_command.svh"
   `include "dgv_tb_tests_groups.svh"
+  `include "dgv_tb_tests_flush.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1259,33 +1260,37 @@ class dgv_tb_tests extends dgv_tb_env;
     if (test != "regs") repeat (random_range(0, 3)) @(posedge ctrl.clk);
 
     case (test)
-      "job":                 test_job();
-      "util":                test_util();
-      "random":              test_random();
-      "queue":               test_queue();
-      "read_error":          test_bus_error(0);
-      "write_error":         test_bus_error(1);
-      "abort":               test_abort();
-      "queue_full":          test_queue_full();
-      "five_jobs":           test_five_jobs();
-      "half_res_luts":       test_half_res_luts();
-      "seeds_read":          test_seeds_read();
-      "behind_tile":         test_behind_tile();
-      "boundary_scoreboard": test_boundary_scoreboard();
-      "write_pressure":      test_write_pressure();
-      "held_exports":        test_held_exports();
-      "request_mux":         test_request_mux();
-      "held_error":          test_held_error();
-      "held_abort":          test_held_abort();
-      "held_command":        test_held_command();
-      "edge_groups":         test_edge_groups();
-      "random_edge_groups":  test_random_edge_groups();
-      "flush_points":        test_flush_points();
-      "last_zigzag_abort":   test_last_zigzag_abort();
-      "reject":              test_reject();
-      "reset":               test_reset();
-      "regs":                test_regs();
-      default:               fail($sformatf("unknown test %s", test));
+      "job":                  test_job();
+      "util":                 test_util();
+      "random":               test_random();
+      "queue":                test_queue();
+      "read_error":           test_bus_error(0);
+      "write_error":          test_bus_error(1);
+      "abort":                test_abort();
+      "queue_full":           test_queue_full();
+      "five_jobs":            test_five_jobs();
+      "half_res_luts":        test_half_res_luts();
+      "seeds_read":           test_seeds_read();
+      "behind_tile":          test_behind_tile();
+      "boundary_scoreboard":  test_boundary_scoreboard();
+      "write_pressure":       test_write_pressure();
+      "held_exports":         test_held_exports();
+      "request_mux":          test_request_mux();
+      "held_error":           test_held_error();
+      "held_abort":           test_held_abort();
+      "held_command":         test_held_command();
+      "edge_groups":          test_edge_groups();
+      "random_edge_groups":   test_random_edge_groups();
+      "flush_points":         test_flush_points();
+      "last_zigzag_abort":    test_last_zigzag_abort();
+      "flush_error_tile_end": test_flush_error_tile_end();
+      "abort_block_release":  test_abort_block_release();
+      "abort_tile_end":       test_abort_tile_end();
+      "reset_export":         test_reset_export();
+      "reject":               test_reject();
+      "reset":                test_reset();
+      "regs":                 test_regs();
+      default:                fail($sformatf("unknown test %s", test));
     endcase
     finish_test();
   endtask
