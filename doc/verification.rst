@@ -96,8 +96,9 @@ AXI4 memory              sparse memory with random latency (mean settable, 200 c
                          transaction count, every write response held on a test's request, protocol
                          assertions, a scoreboard that checks every scratch read against the last write
                          of that line, a flag on every read that overlaps a write whose B response
-                         has not been sent, and a set number of responses let through while the rest
-                         are held
+                         has not been sent, a set number of responses let through while the rest
+                         are held, and a mode of fixed latency with reads returned in order
+                         (MEM_FIXED_LAT, MEM_IN_ORDER)
 boundary scoreboard      at the end of a tile-based or hierarchical job, compares every boundary record
                          in the scratch area with the model's and prints the first that differ by level,
                          parity, border, tile, direction, position and value index
@@ -171,10 +172,12 @@ top        dv/tb                        whole jobs bit-exact against the model, 
                                         (top_reset_zigzag), accuracy and utilization, a slow write
                                         port and held export write responses (section 4.1), an error
                                         or abort while both engines hold tiles and a further tile
-                                        waits for them (section 4.3), aborts in a tile's last
-                                        zigzags, and edge tiles ending in each lane group and at
-                                        each row of a group, fixed and at random, with one and two
-                                        register hops to the lane groups (section 4.6)
+                                        waits for them (section 4.3), an error, abort or reset at
+                                        a tile's edge, also at 16 register hops (section 4.3),
+                                        aborts in a tile's last zigzags, and edge tiles ending in
+                                        each lane group and at each row of a group, fixed and at
+                                        random, with one and two register hops to the lane groups
+                                        (section 4.6)
 top_long   dv/tb                        five top-level tests at their lengths before they were
                                         shortened for CI, in make regress only (section 8.9)
 =========  ===========================  =============================================================
@@ -418,6 +421,74 @@ Each failed job must end with READ_ERROR, WRITE_ERROR or ABORTED and leave its g
 an error the queued job runs. After an abort the queued job gets no record, no burst is outstanding at
 ABORT_DONE, and the discarded job then runs as a new one. Every job that runs to its end must match the
 model bit-exact.
+
+The four tests below end a job at the edge of a tile, where a unit may finish or start a tile in the first
+cycle of the flush or of the reset. The memory gives every R and B response a fixed latency and returns them
+in order, with AR, AW and W always ready and R and B valid as soon as they are due, and the register bus runs
+without gaps, so every copy of a job runs to the same cycle. Each point is one job, followed by a fresh copy of
+the same job that must match the model bit-exact. The points are swept over a window, so that the tests still
+reach the case when the timing of the block moves by a few cycles. The jobs are 64x32 of two tiles (TW = 32,
+one tile for each engine) or 64x40 of three tiles, all with L = 16, T = 4 and the 5x5 census.
+
+========================  ======================================  ================================================
+test                      job and memory latency                  event at each point
+========================  ======================================  ================================================
+top_flush_error_tile_end  block-based 64x32, latency 4            SLVERR on write response n of the job, counted
+                                                                  from 1, for n = 488 to the job's last (512)
+top_abort_block_release   64x32, block-based, tile-based          CTRL.ABORT written 0 to 15 cycles after the
+                          (K = 2) and hierarchical (N = 2, TW =   SUBMIT's write response
+                          32 and 16, K = 2), latency 1
+top_abort_tile_end        block-based 64x32, latency 1            CTRL.ABORT written 0 to 28 cycles before the
+                                                                  cycle in which the record of a clean first run
+                                                                  raised the interrupt
+top_reset_export          tile-based 64x40, TW = 32, OV = 2,      rst_n low for one cycle every 20 cycles from
+                          K = 2, latency 1                        3,180 to 3,440 cycles after the SUBMIT's write
+                                                                  response, and for 2, 4, 10 and 20 cycles at
+                                                                  3,200, 3,280, 3,340 and 3,420
+========================  ======================================  ================================================
+
+The first three tests check the flush (design specification, section 6). It discards every issued tile in
+every unit of both engines, and no unit may report a tile done or take a command while the flush is high,
+which the checkers of selection and the boundary unit assert (a_flush_refuses). The failed job must end with
+WRITE_ERROR (interface, section 7.3) or ABORTED. In top_abort_tile_end a copy that ended before the abort
+arrived must carry OK and match the model, and top_abort_block_release accepts a job that was discarded from
+the queue without a record. top_reset_export checks that no export beat is offered after a reset
+(a_export_reset of the store checker) and that STATUS, INT_STATUS, INT_ENABLE, REJECT_CODE, COMP_ID and every
+descriptor register read 0 after it (interface, section 3). Its 14 one-cycle points cover the end of the first
+outer iteration, in which the tiles export their boundary records. The plusargs ERR_FIRST, ERR_LAST,
+ABORT_FIRST, ABORT_LAST, RESET_FIRST, RESET_LAST, RESET_STEP and MEM_LAT move the windows and the latency.
+Each test also runs at the specification's limit of 16 chain hops, as <test>_hops16 with dv/tb/top_hops16.f.
+
+All eight tests fail on the current RTL, and are listed in dv/tests/known_fail.list and doc/known_issues.rst.
+Each run stops at the first failed assertion, so the later points of its sweep have not been run. The table
+below gives the first failed assertion with its simulation time, the point, and the processor time of the
+run, from make test SELECT=<a file naming the eight tests> JOBS=2 in Verilator.
+
+===============================  ====  ====  ==============================================  ===============  =====
+test                             seed  hops  first failed assertion                          point            cpu s
+===============================  ====  ====  ==============================================  ===============  =====
+top_flush_error_tile_end         92    2     a_flush_refuses, selection of engine 0, at      response 505     34.3
+                                             312,168,750 ps
+top_flush_error_tile_end_hops16  96    16    the same, at 314,871,250 ps                     response 505     34.9
+top_abort_block_release          93    2     a_flush_refuses, boundary unit of engine 0, at  block-based, 9   11.1
+                                             84,861,250 ps                                   cycles after
+top_abort_block_release_hops16   97    16    the same, at 85,268,750 ps                      block-based, 9   10.4
+                                                                                             cycles after
+top_abort_tile_end               94    2     a_flush_refuses, selection of engine 1, at      10 cycles        19.4
+                                             191,766,250 ps                                  before the end
+top_abort_tile_end_hops16        98    16    the same, at 192,798,750 ps                     10 cycles        24.8
+                                                                                             before the end
+top_reset_export                 95    2     a_export_reset, store of engine 1, at           3,240 cycles,    10.9
+                                             110,701,250 ps                                  one cycle
+top_reset_export_hops16          99    16    a_export_reset, store of engine 0, at           3,260 cycles,    14.5
+                                             139,483,750 ps                                  one cycle
+===============================  ====  ====  ==============================================  ===============  =====
+
+Every point before the failing one passed, with its failed job ending in the expected status and the job
+after it bit-exact. The clean first run of top_abort_tile_end raised the interrupt 3,263 cycles after the
+SUBMIT response at ChainHops = 2 and 3,291 at 16, and the block-based job has 512 write responses at both.
+In the clean first run of top_reset_export the export bursts of the first outer iteration were accepted 3,266
+to 3,503 cycles after the SUBMIT response at ChainHops = 2 and 3,294 to 3,514 at 16.
 
 4.4 Engine flush with a held export beat
 ----------------------------------------
@@ -1952,10 +2023,10 @@ file.
 8.2.1 What CI runs
 ..................
 
-The test step runs the 130 tests of dv/tests/ci.select and the 39 tests of dv/coverage/units.select and
-dv/coverage/top.select, 169 tests in fourteen builds with coverage counters, and the coverage step reports on
-their data. Together they run every unit testbench, the engine at its default ChainHops of 2 and 36 of the 80
-top-level tests, 32 of dv/tests/ci.select and four of dv/coverage/top.select. A test left CI only for its
+The test step runs the 132 tests of dv/tests/ci.select and the 39 tests of dv/coverage/units.select and
+dv/coverage/top.select, 171 tests in fourteen builds with coverage counters, and the coverage step reports on
+their data. Together they run every unit testbench, the engine at its default ChainHops of 2 and 38 of the 88
+top-level tests, 34 of dv/tests/ci.select and four of dv/coverage/top.select. A test left CI only for its
 length, and only where CI keeps another test of the same feature, corner case or cover point. The engine
 builds at ChainHops 1 and 16 are the exception, because each is a build of its own, and the ChainHops
 parameter is tested in make regress. make regress (section 8.9) runs every list.
@@ -1980,6 +2051,8 @@ message saturation, maximum cost           top_block_max_cost
 AXI error with another job queued          top_read_error, top_write_error and their DECERR variants,
                                            top_held_export_error, top_held_map_error,
                                            top_held_read_error, top_held_command_error
+error or abort at a tile's end             top_flush_error_tile_end, top_abort_tile_end (known
+                                           failures, section 4.3)
 reset in mid-traffic                       top_reset_submit, top_reset_read, top_reset_write
 abort                                      top_abort, top_held_abort, top_held_command_abort
 tile-based and hierarchical jobs, seeds    top_tile_k2_ov0, top_tile_128x32, top_half_res_hier,
@@ -3178,7 +3251,7 @@ New tests go into their list, and into dv/tests/ci.select if CI is to run them. 
 second tb_top build (for example one at ChainHops 1) belongs in make regress only, because each distinct
 top-level build adds about 1,000 s of processor time to CI.
 
-make regress DRY_RUN=1 lists 253 tests in 17 builds, and make test DRY_RUN=1 lists 169 tests in 14 builds.
+make regress DRY_RUN=1 lists 261 tests in 18 builds, and make test DRY_RUN=1 lists 171 tests in 14 builds.
 The dry run also gives the limit of each test that has one of its own. make regress passed on the release
 tree, with every one of its 253 tests, as section 8.2.7 gives.
 
@@ -3390,260 +3463,14 @@ top_flush_points                    tb_top        make regress only
 top_last_zigzag_abort               tb_top        make regress only
 top_held_command_abort              tb_top        make test (coverage selection), make test-team-sim
 top_held_command_error              tb_top        make test (coverage selection)
-top_block_64x32                     tb_top        make test, make test-team-sim
-top_block_2048x64                   tb_top        make regress only
-top_block_odd_size                  tb_top        make test
-top_block_overlap                   tb_top        make regress only
-top_block_t8_l64                    tb_top        make regress only
-top_block_t4_l128                   tb_top        make test
-top_block_t32_l16                   tb_top        make test
-top_block_census_5x5                tb_top        make test
-top_block_census_7x7                tb_top        make test
-top_block_census_9x7                tb_top        make test
-top_block_left_edge                 tb_top        make test
-top_block_flat                      tb_top        make test
-top_block_max_cost                  tb_top        make test
-top_block_post_pass                 tb_top        make test
-top_block_half_res                  tb_top        make test
-top_random_block                    tb_top        make regress only
-top_random_post                     tb_top        make regress only
-top_random_interleave               tb_top        make regress only
-top_tile_k2_ov0                     tb_top        make test
-top_tile_k3_ov6                     tb_top        make regress only
-top_hier_k2                         tb_top        make regress only
-top_hier_max_cost                   tb_top        make regress only
-top_half_res_hier                   tb_top        make test
-top_half_res_luts                   tb_top        make regress only
-top_tile_k2_ov4                     tb_top        make regress only
-top_tile_k3_ov0                     tb_top        make regress only
-top_tile_128x32                     tb_top        make test (coverage selection)
-top_tile_t8_l64                     tb_top        make regress only
-top_tile_t4_l128                    tb_top        make regress only
-top_tile_t32_l16                    tb_top        make regress only
-top_tile_edge                       tb_top        make test
-top_tile_remainder                  tb_top        make regress only
-top_tile_edge_groups                tb_top        make regress only
-top_random_edge_groups              tb_top        make regress only
-top_random_edge_groups_2            tb_top        make regress only
-top_random_edge_groups_hops1        tb_top        make regress only
-top_hier_k2_three_levels            tb_top        make regress only
-top_seeds_read                      tb_top        make regress only
-top_behind_tile                     tb_top        make regress only
-top_boundary_scoreboard             tb_top        make test
-top_random_all                      tb_top        make test
-top_slow_export_responses           tb_top        make regress only
-top_write_pressure_block            tb_top        make test
-top_write_pressure_tile             tb_top        make regress only
-top_held_exports                    tb_top        make regress only
-top_request_mux                     tb_top        make regress only
-top_accuracy_block                  tb_top        make regress only
-top_accuracy_hier                   tb_top        make regress only
-top_util_block                      tb_top        make regress only
-top_util_hier                       tb_top        make test
-top_util_hier_l16_t32               tb_top        make regress only
-top_util_hier_l16_t4                tb_top        make regress only
-top_random_all_six                  tb_top        make regress only
-top_random_post_six                 tb_top        make regress only
-top_tile_t32_l16_k3                 tb_top        make regress only
-top_behind_tile_k3                  tb_top        make regress only
-top_slow_export_responses_k3        tb_top        make regress only
-==================================  ============  ==================================================
-==================================  ============  ==================================================
-boundary_tile_l64_ov0               tb_boundary   make test
-boundary_tile_l16_ov8               tb_boundary   make test (coverage selection)
-boundary_tile_l37_ov6               tb_boundary   make test
-boundary_hier_l128_ov4              tb_boundary   make test
-boundary_hier_half_l64              tb_boundary   make test (coverage selection)
-boundary_hier_ov0                   tb_boundary   make test (coverage selection)
-boundary_wide_l16                   tb_boundary   make test (coverage selection)
-boundary_slow_memory                tb_boundary   make test
-boundary_fast_store                 tb_boundary   make test
-boundary_flush                      tb_boundary   make test (coverage selection)
-boundary_flush_early                tb_boundary   make test
-boundary_late_release               tb_boundary   make test
-boundary_slow_responses             tb_boundary   make test
-cost_census5                        tb_cost       make test
-cost_census7_odd                    tb_cost       make test (coverage selection), make test-team-sim
-cost_census9_blend                  tb_cost       make test
-cost_smallest_frame                 tb_cost       make test (coverage selection)
-cost_odd_sizes                      tb_cost       make test
-cost_level4                         tb_cost       make test (coverage selection)
-cost_coarse_only                    tb_cost       make test
-cost_left_edge_ad                   tb_cost       make test
-cost_census_only                    tb_cost       make test
-cost_flush                          tb_cost       make test
-cost_backpressure                   tb_cost       make test
-cost_page_crossing                  tb_cost       make test
-cost_rate_l64                       tb_cost       make test
-cost_rate_l128                      tb_cost       make test
-cost_rate_l16                       tb_cost       make test
-cost_slow_consumer                  tb_cost       make test
-cost_widest_frame                   tb_cost       make test
-cost_tallest_frame                  tb_cost       make test
-cost_flush_first_beat               tb_cost       make test
-cost_few_reads                      tb_cost       make test
-cost_random_a                       tb_cost       make test
-cost_random_b                       tb_cost       make test (coverage selection)
-cost_random_c                       tb_cost       make test
-cost_read_footprint                 tb_cost       make test
-cost_reset_pulse                    tb_cost       make test
-cost_base_1mb                       tb_cost       make test
-cost_base_4gb                       tb_cost       make test
-rdma_random                         tb_rdma       make test (coverage selection)
-rdma_random_2                       tb_rdma       make test
-rdma_long                           tb_rdma       make test, make test-team-sim
-wdma_random                         tb_wdma       make test
-wdma_random_2                       tb_wdma       make test (coverage selection)
-wdma_long                           tb_wdma       make test, make test-team-sim
-wdma_flush                          tb_wdma       make test
-engine_t8_l64                       tb_engine     make test-team-sim
-engine_t4_l128                      tb_engine     make regress only
-engine_t32_l16                      tb_engine     make regress only
-engine_edge                         tb_engine     make test
-engine_flat                         tb_engine     make regress only
-engine_max_cost                     tb_engine     make test (coverage selection)
-engine_random_1                     tb_engine     make regress only
-engine_random_2                     tb_engine     make regress only
-engine_random_3                     tb_engine     make regress only
-engine_tile_ov4                     tb_engine     make regress only
-engine_tile_ov0                     tb_engine     make regress only
-engine_tile_edges                   tb_engine     make regress only
-engine_tile_long                    tb_engine     make regress only
-engine_tile_seeded                  tb_engine     make test (coverage selection)
-engine_t4_l16                       tb_engine     make test
-engine_slow_writes                  tb_engine     make test (coverage selection)
-engine_export_flush                 tb_engine     make regress only
-engine_costbound_l128_t4_r21        tb_engine     make regress only
-engine_heights_ns                   tb_engine     make regress only
-engine_tile_levels_ov0              tb_engine     make regress only
-engine_tile_levels_ov10             tb_engine     make regress only
-engine_max_cost_l2                  tb_engine     make regress only
-engine_max_cost_l3                  tb_engine     make test
-engine_max_cost_l4_half             tb_engine     make test
-engine_seeded_hier                  tb_engine     make regress only
-engine_costbound_l128_t4_r21_hops1  tb_engine     make regress only
-engine_heights_ns_hops1             tb_engine     make regress only
-engine_tile_levels_ov0_hops1        tb_engine     make regress only
-engine_tile_levels_ov10_hops1       tb_engine     make regress only
-engine_max_cost_l2_hops1            tb_engine     make regress only
-engine_max_cost_l3_hops1            tb_engine     make regress only
-engine_max_cost_l4_half_hops1       tb_engine     make regress only
-engine_seeded_hier_hops1            tb_engine     make regress only
-engine_t4_l128_hops1                tb_engine     make regress only
-engine_tile_seeded_hops1            tb_engine     make regress only
-engine_export_flush_hops1           tb_engine     make regress only
-engine_t32_l16_hops16               tb_engine     make regress only
-model_dpi                           tb_model      make test, make test-team-sim
-nodeplane_t8_l64                    tb_nodeplane  make test, make test-team-sim
-nodeplane_t4_l128                   tb_nodeplane  make test (coverage selection)
-nodeplane_t32_l16                   tb_nodeplane  make test
-nodeplane_t6_l85                    tb_nodeplane  make test
-nodeplane_t16_l32                   tb_nodeplane  make test
-nodeplane_t30_l17                   tb_nodeplane  make test
-nodeplane_t10_l51                   tb_nodeplane  make test
-nodeplane_period_t8_l64             tb_nodeplane  make test
-nodeplane_period_t4_l128            tb_nodeplane  make test
-nodeplane_period_t32_l16            tb_nodeplane  make test
-nodeplane_flush                     tb_nodeplane  make test
-nodeplane_flush_t4_l100             tb_nodeplane  make test (coverage selection)
-nodeplane_flush_t32_l16             tb_nodeplane  make test
-nodeplane_stream_t4_l16             tb_nodeplane  make test
-nodeplane_stream_t8_l24             tb_nodeplane  make test
-nodeplane_export_t8_l64             tb_nodeplane  make regress only
-nodeplane_export_t4_l128            tb_nodeplane  make test
-nodeplane_export_t32_l16            tb_nodeplane  make regress only
-nodeplane_export_t6_l85             tb_nodeplane  make regress only
-nodeplane_export_t16_l32            tb_nodeplane  make regress only
-nodeplane_export_t30_l17            tb_nodeplane  make regress only
-nodeplane_export_t10_l51            tb_nodeplane  make regress only
-nodeplane_export_hold_t32_l16       tb_nodeplane  make test
-nodeplane_export_hold_t16_l32       tb_nodeplane  make regress only
-nodeplane_export_done_t8_l64        tb_nodeplane  make regress only
-nodeplane_export_done_t4_l16        tb_nodeplane  make test (coverage selection)
-nodeplane_export_flush_t8_l64       tb_nodeplane  make regress only
-nodeplane_export_flush_t4_l16       tb_nodeplane  make test
-nodeplane_export_watchdog_t4_l16    tb_nodeplane  make test
-nodeplane_idle_hold_t8_l32          tb_nodeplane  make test
-nodeplane_idle_hold_export_t4_l16   tb_nodeplane  make test
-nodeplane_promote_west_t4_l16       tb_nodeplane  make test
-pe_random                           tb_pe         make test
-pe_random_long                      tb_pe         make test, make test-team-sim
-pe_norm_forwarded                   tb_pe         make test (coverage selection)
-pe_norm_clamp_l16                   tb_pe         make test
-pe_norm_clamp_l64                   tb_pe         make test
-pe_norm_clamp_l128                  tb_pe         make test
-pe_norm_clamp_l23                   tb_pe         make test
-pe_norm_clamp_l67                   tb_pe         make test
-pe_norm_clamp_l126                  tb_pe         make test
-post_threshold                      tb_post       make test (coverage selection)
-post_median                         tb_post       make test
-post_clusters                       tb_post       make test
-post_odd                            tb_post       make test
-post_wide                           tb_post       make test
-post_odd_range                      tb_post       make test
-post_slow_memory                    tb_post       make test
-post_half_lut0                      tb_post       make test
-post_half_lut1                      tb_post       make test (coverage selection)
-post_half_wide                      tb_post       make test (coverage selection)
-post_half_flat                      tb_post       make test
-post_half_odd_range                 tb_post       make test, make test-team-sim
-post_half_odd_high                  tb_post       make test (coverage selection)
-post_half_seed                      tb_post       make test
-post_half_slow_memory               tb_post       make test
-post_half_backpressure              tb_post       make test (coverage selection)
-post_flush                          tb_post       make test
-post_flush_full                     tb_post       make test (coverage selection)
-post_half_flush_slow                tb_post       make test (coverage selection)
-post_two_jobs                       tb_post       make test
-ram_random                          tb_ram        make test (coverage selection)
-ram_random_long                     tb_ram        make test, make test-team-sim
-regs_map                            tb_regs       make test (coverage selection)
-regs_irq                            tb_regs       make test (coverage selection)
-regs_reject                         tb_regs       make test (coverage selection)
-regs_random                         tb_regs       make test, make test-team-sim
-regs_queue                          tb_regs       make test (coverage selection)
-regs_r10                            tb_regs       make test
-regs_abort                          tb_regs       make test
-regs_reset                          tb_regs       make test
-sched_block                         tb_sched      make test
-sched_rows116                       tb_sched      make test
-sched_tile                          tb_sched      make test
-sched_hier                          tb_sched      make test (coverage selection)
-sched_read_error                    tb_sched      make test
-sched_write_error                   tb_sched      make test
-sched_abort                         tb_sched      make test (coverage selection)
-sched_fault_tie                     tb_sched      make test
-sched_post                          tb_sched      make test (coverage selection)
-sched_random                        tb_sched      make test, make test-team-sim
-select_random                       tb_select     make test, make test-team-sim
-select_full_rate                    tb_select     make test
-select_slow_writes                  tb_select     make test (coverage selection)
-select_random_long                  tb_select     make regress only
-select_buffer_wait                  tb_select     make test (coverage selection)
-select_writes_10pc                  tb_select     make test
-select_reset_pulse                  tb_select     make test
-top_regs                            tb_top        make test (coverage selection), make test-team-sim
-top_reject                          tb_top        make regress only
-top_queue                           tb_top        make regress only
-top_queue_full                      tb_top        make regress only
-top_five_jobs                       tb_top        make regress only
-top_poll_queued                     tb_top        make test
-top_read_error                      tb_top        make test
-top_read_error_count_decerr         tb_top        make test
-top_write_error                     tb_top        make test
-top_write_error_count_decerr        tb_top        make test
-top_abort                           tb_top        make test
-top_reset_submit                    tb_top        make test
-top_reset_read                      tb_top        make test
-top_reset_write                     tb_top        make test
-top_held_export_error               tb_top        make test
-top_held_map_error                  tb_top        make test
-top_held_read_error                 tb_top        make test
-top_held_abort                      tb_top        make test, make test-team-sim
-top_flush_points                    tb_top        make regress only
-top_last_zigzag_abort               tb_top        make regress only
-top_held_command_abort              tb_top        make test (coverage selection), make test-team-sim
-top_held_command_error              tb_top        make test (coverage selection)
+top_flush_error_tile_end            tb_top        make test
+top_abort_block_release             tb_top        make regress only
+top_abort_tile_end                  tb_top        make test
+top_reset_export                    tb_top        make regress only
+top_flush_error_tile_end_hops16     tb_top        make regress only
+top_abort_block_release_hops16      tb_top        make regress only
+top_abort_tile_end_hops16           tb_top        make regress only
+top_reset_export_hops16             tb_top        make regress only
 top_block_64x32                     tb_top        make test, make test-team-sim
 top_block_2048x64                   tb_top        make regress only
 top_block_odd_size                  tb_top        make test
