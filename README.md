@@ -67,9 +67,9 @@ doc/known_issues.rst lists what is open):
 The test command is `make test`. It runs the CI tests, those of dv/tests/ci.select and of
 dv/coverage/*.select, in builds with coverage counters, one build per testbench, and `make coverage` checks
 the coverage of that run. Between them they run every unit testbench, the engine at its default of two chain
-hops and 38 of the 85 top-level tests, among them a test of every top-level corner case that
+hops and 40 of the 93 top-level tests, among them a test of every top-level corner case that
 doc/verification.rst lists in section 8.2.1, the utilization measurement and two accuracy measurements.
-`make regress` runs every test of every list: also the 47 top-level tests that do not run in CI, among them
+`make regress` runs every test of every list: also the 53 top-level tests that do not run in CI, among them
 the edge tiles that end in each lane group, the store at one chain hop, the engine at one and at 16 chain
 hops, and the seven top-level tests that were shortened for CI, each also at its length before shortening
 (doc/verification.rst, sections 8.4 and 8.9). `make test SUITE=<suite>` and `make test TEST=<test>` run a
