@@ -6,8 +6,8 @@ Dungarvan-SDE Stereo Depth Engine: Known Issues
 =============
 
 Each open issue, missed target and feature not yet built is listed below with its reason. Tests named in
-dv/tests/known_fail.list run in every test run and are reported, and each has a line here. Eight tests are
-listed there at present, the first four entries below, each at ChainHops = 2 and 16 (suffix _hops16).
+dv/tests/known_fail.list run in every test run and are reported, and each has a line here. No test is
+listed there at present.
 
 .. list-table::
    :header-rows: 1
@@ -15,18 +15,6 @@ listed there at present, the first four entries below, each at ChainHops = 2 and
 
    * - issue
      - reason
-   * - top_flush_error_tile_end fails: selection reports its tile done in the first cycle of a flush.
-     - An SLVERR on write response 505 of the block-based 64x32 job of two tiles fires a_flush_refuses of
-       selection in engine 0, at ChainHops = 2 and 16.
-   * - top_abort_block_release fails: the boundary unit reports its tile done in the first cycle of a flush.
-     - CTRL.ABORT written 9 cycles after the SUBMIT response of the block-based two-tile job fires
-       a_flush_refuses of the boundary unit in engine 0, at ChainHops = 2 and 16.
-   * - top_abort_tile_end fails: selection reports its tile done in the first cycle of a flush.
-     - CTRL.ABORT written 10 cycles before the end of the block-based two-tile job fires a_flush_refuses of
-       selection in engine 1, at ChainHops = 2 and 16.
-   * - top_reset_export fails: the store offers an export beat just after a one-cycle reset.
-     - A one-cycle reset 3,240 cycles after the SUBMIT response of the tile-based 64x40 job (3,260 at
-       ChainHops = 16), as its tiles export boundary records, fires a_export_reset of the store checker.
    * - The export stream holds 1,792 data flops at ChainHops = 2, 1,536 more than with a one-cycle read.
      - A drain word comes back 2 · ChainHops + 3 cycles after its grant, so the output buffer of the export
        stream holds 2 · ChainHops + 4 beats of 128 bits, and the north and south words, which are read in

@@ -460,8 +460,9 @@ outer iteration, in which the tiles export their boundary records. The plusargs 
 ABORT_FIRST, ABORT_LAST, RESET_FIRST, RESET_LAST, RESET_STEP and MEM_LAT move the windows and the latency.
 Each test also runs at the specification's limit of 16 chain hops, as <test>_hops16 with dv/tb/top_hops16.f.
 
-All eight tests fail on the current RTL, and are listed in dv/tests/known_fail.list and doc/known_issues.rst.
-Each run stops at the first failed assertion, so the later points of its sweep have not been run. The table
+All eight tests failed on the RTL of the release (afe78ae), before the flush mask on every unit's done and
+the store checker's rules in one time base (design review, cases T4 and T5). Each run stops at the first
+failed assertion, so the later points of its sweep did not run there. The table
 below gives the first failed assertion with its simulation time, the point, and the processor time of the
 run, from make test SELECT=<a file naming the eight tests> JOBS=2 in Verilator.
 
@@ -490,6 +491,22 @@ after it bit-exact. The clean first run of top_abort_tile_end raised the interru
 SUBMIT response at ChainHops = 2 and 3,291 at 16, and the block-based job has 512 write responses at both.
 In the clean first run of top_reset_export the export bursts of the first outer iteration were accepted 3,266
 to 3,503 cycles after the SUBMIT response at ChainHops = 2 and 3,294 to 3,514 at 16.
+
+On the RTL with both fixes (ea6e2de) every point of all eight tests passed, in make test SELECT=<a file
+naming the eight tests> JOBS=4 in Verilator, with the following processor times.
+
+===============================  ======
+test                             cpu s
+===============================  ======
+top_flush_error_tile_end         42.1
+top_flush_error_tile_end_hops16  44.6
+top_abort_block_release          81.6
+top_abort_block_release_hops16   83.9
+top_abort_tile_end               51.2
+top_abort_tile_end_hops16        50.4
+top_reset_export                 55.3
+top_reset_export_hops16          54.6
+===============================  ======
 
 4.4 Engine flush with a held export beat
 ----------------------------------------
@@ -2069,8 +2086,7 @@ message saturation, maximum cost           top_block_max_cost
 AXI error with another job queued          top_read_error, top_write_error and their DECERR variants,
                                            top_held_export_error, top_held_map_error,
                                            top_held_read_error, top_held_command_error
-error or abort at a tile's end             top_flush_error_tile_end, top_abort_tile_end (known
-                                           failures, section 4.3)
+error or abort at a tile's end             top_flush_error_tile_end, top_abort_tile_end (section 4.3)
 reset in mid-traffic                       top_reset_submit, top_reset_read, top_reset_write
 abort                                      top_abort, top_held_abort, top_held_command_abort
 tile-based and hierarchical jobs, seeds    top_tile_k2_ov0, top_tile_128x32, top_half_res_hier,
