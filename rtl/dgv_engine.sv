@@ -16,6 +16,52 @@ module dgv_engine
 );
 
   // ---------------------------------------------------------------------------
+  // Unit resets
+  // ---------------------------------------------------------------------------
+  logic cost_rst_n;
+  logic pyramid_rst_n;
+  logic store_rst_n;
+  logic boundary_rst_n;
+  logic select_rst_n;
+  logic ctrl_rst_n;
+
+  dgv_reset_stage u_cost_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(cost_rst_n)
+  );
+
+  dgv_reset_stage u_pyramid_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(pyramid_rst_n)
+  );
+
+  dgv_reset_stage u_store_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(store_rst_n)
+  );
+
+  dgv_reset_stage u_boundary_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(boundary_rst_n)
+  );
+
+  dgv_reset_stage u_select_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(select_rst_n)
+  );
+
+  dgv_reset_stage u_ctrl_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(ctrl_rst_n)
+  );
+
+  // ---------------------------------------------------------------------------
   // Unit tile ports
   // ---------------------------------------------------------------------------
   dgv_tile_if cost_tile ();
@@ -43,7 +89,7 @@ module dgv_engine
 
   dgv_cost u_cost (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (cost_rst_n),
       .tile    (cost_tile),
       .img_rd  (cost_rd),
       .cost_out(level0_cost)
@@ -51,7 +97,7 @@ module dgv_engine
 
   dgv_pyramid u_pyramid (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (pyramid_rst_n),
       .tile    (pyramid_tile),
       .cost_in (level0_cost),
       .cost_out(level_cost)
@@ -61,7 +107,7 @@ module dgv_engine
       .ChainHops(ChainHops)
   ) u_np_array (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (store_rst_n),
       .tile   (store_tile),
       .cost_in(level_cost),
       .bnd    (bnd),
@@ -70,7 +116,7 @@ module dgv_engine
 
   dgv_boundary u_boundary (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(boundary_rst_n),
       .tile (boundary_tile),
       .bnd  (bnd),
       .rd   (boundary_rd),
@@ -79,7 +125,7 @@ module dgv_engine
 
   dgv_select u_select (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (select_rst_n),
       .tile  (select_tile),
       .belief(node_belief),
       .map_wr(select_wr)
@@ -90,7 +136,7 @@ module dgv_engine
   // ---------------------------------------------------------------------------
   dgv_engine_ctrl u_ctrl (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (ctrl_rst_n),
       .tile         (tile),
       .cost_tile    (cost_tile),
       .pyramid_tile (pyramid_tile),

@@ -17,6 +17,7 @@ rtl/dgv_belief_if.sv
 rtl/dgv_bnd_if.sv
 rtl/dgv_ram_1r1w.sv
 rtl/dgv_ram_1rw.sv
+rtl/dgv_reset_stage.sv
 rtl/dgv_fifo.sv
 rtl/dgv_arb_rr.sv
 rtl/dgv_div_iter.sv

@@ -134,6 +134,52 @@ module dgv_top
   assign m_axi_rready   = axi.rready;
 
   // ---------------------------------------------------------------------------
+  // Unit resets
+  // ---------------------------------------------------------------------------
+  logic regs_rst_n;
+  logic sched_rst_n;
+  logic rdma_rst_n;
+  logic wdma_rst_n;
+  logic postfilter_rst_n;
+  logic upsample_rst_n;
+
+  dgv_reset_stage u_regs_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(regs_rst_n)
+  );
+
+  dgv_reset_stage u_sched_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(sched_rst_n)
+  );
+
+  dgv_reset_stage u_rdma_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(rdma_rst_n)
+  );
+
+  dgv_reset_stage u_wdma_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(wdma_rst_n)
+  );
+
+  dgv_reset_stage u_postfilter_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(postfilter_rst_n)
+  );
+
+  dgv_reset_stage u_upsample_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(upsample_rst_n)
+  );
+
+  // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
   dgv_job_if job ();
@@ -145,7 +191,7 @@ module dgv_top
 
   dgv_regs u_regs (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(regs_rst_n),
       .axil (axil),
       .job  (job),
       .irq  (irq)
@@ -153,7 +199,7 @@ module dgv_top
 
   dgv_sched u_sched (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (sched_rst_n),
       .job          (job),
       .engine       (engine_tile),
       .post_filter  (filter_ctrl),
@@ -178,7 +224,7 @@ module dgv_top
       .NumClients(NumClients)
   ) u_rdma (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (rdma_rst_n),
       .client(mem_rd),
       .axi   (axi),
       .ctrl  (rd_ctrl),
@@ -189,7 +235,7 @@ module dgv_top
       .NumClients(NumClients)
   ) u_wdma (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (wdma_rst_n),
       .client(mem_wr),
       .axi   (axi),
       .ctrl  (wr_ctrl),
@@ -218,7 +264,7 @@ module dgv_top
 
   dgv_postfilter u_postfilter (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (postfilter_rst_n),
       .ctrl  (filter_ctrl),
       .rd    (mem_rd[FilterClient]),
       .wr    (mem_wr[FilterClient]),
@@ -227,7 +273,7 @@ module dgv_top
 
   dgv_upsample u_upsample (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (upsample_rst_n),
       .ctrl  (upsample_ctrl),
       .pixels(filtered),
       .rd    (mem_rd[UpsampleClient]),
