@@ -49,9 +49,12 @@ read_rtl {*}$read_args {*}$sources
 
 read_sdc $sdc
 
-# The reset net has no buffers before placement, so its paths would make the
-# whole clock look late here; the layout times them once it is buffered.
-if {[llength [get_ports -quiet rst_n]] > 0} {
+# A unit alone sends rst_n to all of its registers on a net that has no
+# buffers before placement, so its paths would make the whole clock look late
+# here. The unit's layout times them once the net is buffered. In dgv_top the
+# port drives only the reset stage in front of each unit and is timed like
+# any other input.
+if {$top ne "dgv_top" && [llength [get_ports -quiet rst_n]] > 0} {
   set_false_path -from [get_ports rst_n]
 }
 
@@ -67,3 +70,12 @@ report_checks -path_count 10 > $out_dir/worst_paths.txt
 report_checks -path_count 200 -format end > $out_dir/endpoints.txt
 report_cell_usage -flat > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
+
+# Paths of the reset pin and of the reset registers in front of the units
+if {$top eq "dgv_top"} {
+  set reset_report $out_dir/reset_paths.txt
+  report_checks -from [get_ports rst_n] -path_count 40 -format end > $reset_report
+  report_checks -from [get_ports rst_n] >> $reset_report
+  report_checks -from [get_pins -hierarchical *_reset/unit_rst_n*/CLK] -path_count 40 -format end >> $reset_report
+  report_checks -from [get_pins -hierarchical *_reset/unit_rst_n*/CLK] >> $reset_report
+}

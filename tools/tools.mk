@@ -50,8 +50,10 @@ elab:
 
 SYNTH_THREADS ?= 3
 
-# The whole design does not fit in memory flat, so each engine is built once
-SYNTH_KEEP_dgv_top := dgv_engine
+# The whole design does not fit in memory flat, so each engine is built once.
+# The reset register in front of each unit is kept apart, because synthesis
+# would otherwise join the equal registers into a few that drive many units.
+SYNTH_KEEP_dgv_top := dgv_engine dgv_reset_stage
 
 # Each lane group has its own chains, which synthesis would otherwise join into
 # one chain that drives every group
