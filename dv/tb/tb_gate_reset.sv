@@ -13,6 +13,7 @@ module tb_gate_reset;
   logic        clk;
   logic        rst_n;
   logic        irq;
+  logic [ 9:0] handshake;
   logic [10:0] control;
 
   initial begin
@@ -41,8 +42,7 @@ module tb_gate_reset;
   // ---------------------------------------------------------------------------
   // Control outputs
   // ---------------------------------------------------------------------------
-  assign control = {
-    irq,
+  assign handshake = {
     axil.awready,
     axil.wready,
     axil.bvalid,
@@ -54,6 +54,8 @@ module tb_gate_reset;
     axi.arvalid,
     axi.rready
   };
+
+  assign control = {irq, handshake};
 
   // ---------------------------------------------------------------------------
   // Idle ports
@@ -72,12 +74,18 @@ module tb_gate_reset;
   // ---------------------------------------------------------------------------
   int errors = 0;
 
-  // The block resets synchronously, so the outputs are checked from the second
-  // edge in reset on
+  // The reset registers take rst_n at the first edge, which clears the handshake
+  // outputs, and the units take their reset at the second edge
   initial begin
     rst_n = 1'b0;
     #1ps $display("control outputs at the start %b", control);
-    repeat (2) @(posedge clk);
+    @(posedge clk);
+    @(negedge clk);
+    if ($isunknown(handshake) || handshake != '0) begin
+      $error("handshake outputs %b after the first edge in reset", handshake);
+      errors++;
+    end
+
     repeat (ResetCycles) begin
       @(negedge clk);
       if ($isunknown(control) || control != '0) begin
@@ -86,7 +94,14 @@ module tb_gate_reset;
       end
     end
 
+    // Low until the reset registers take the released rst_n at the next edge
     rst_n = 1'b1;
+    #1ps;
+    if ($isunknown(handshake) || handshake != '0) begin
+      $error("handshake outputs %b before the reset registers leave reset", handshake);
+      errors++;
+    end
+
     repeat (IdleCycles) begin
       @(negedge clk);
       if ($isunknown(control)) begin

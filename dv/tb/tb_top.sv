@@ -172,11 +172,32 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Ports in reset
   // ---------------------------------------------------------------------------
-  // The block resets synchronously, so its outputs are checked from the second reset edge
-  assert property (@(posedge clk) !ctrl.rst_n && $past(
-      !ctrl.rst_n
-  ) |-> !(axil.awready || axil.wready || axil.bvalid || axil.arready || axil.rvalid ||
-          axi.awvalid || axi.wvalid || axi.bready || axi.arvalid || axi.rready))
+  // The reset registers in front of the units power up unknown and take rst_n
+  // at the first edge, and the store clears its lane groups' reset chains at
+  // the second. A unit or a lane group can run from its power-up state until
+  // then, and the store checker sees the core ChainHops + 1 cycles late, so
+  // assertions are switched on once those samples have passed. A netlist
+  // carries no checkers.
+`ifndef DGV_GATE_NETLIST
+  initial begin
+    $assertoff;
+    repeat (dut.u_top.ChainHops + 4) @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+`endif
+
+  // The reset registers take rst_n at an edge, and the handshake outputs follow
+  // them. The outputs are low in every cycle after an edge at which rst_n was
+  // low, up to and including the first edge at which it is high.
+  logic stage_in_reset;
+
+  initial stage_in_reset = 1'b0;
+  always @(posedge clk) stage_in_reset <= !ctrl.rst_n;
+
+  assert property (@(posedge clk) stage_in_reset |->
+      !(axil.awready || axil.wready || axil.bvalid || axil.arready || axil.rvalid ||
+        axi.awvalid || axi.wvalid || axi.bready || axi.arvalid || axi.rready))
   else $error("a ready or valid output of the block is high in reset");
 
   // ---------------------------------------------------------------------------
