@@ -11,7 +11,8 @@ through it. A second review of the plan added cases S1 to S3, a review of issue 
 column of lane groups added cases R12 to R16. Case T1 was found by a failing top-level test, case T2 by a
 regression run from a random initial state, case T3 by a reading of the store checker's reset against it,
 and case I1 by the random initial-state runs (Verification, section 8.2.5). A review of the release
-candidate added cases C1 to C3. Every finding below was checked against the plan. The fix of every finding
+candidate added cases C1 to C3, and case C4 was found by checking the reasons of the synthesis timing
+exceptions against the requirements. Every finding below was checked against the plan. The fix of every finding
 is part of the design specification and the RTL, except those of T2, T3 and I1, which are faults of a
 checker or a testbench. The table gives the failing case, its severity, the fix, and the test or run that covers
 it.
@@ -250,6 +251,26 @@ it.
      - the node-plane and engine suites and the top-level hierarchical tests (top_util_hier at 87.94 % in
        the same 403,462 cycles); make synth (+8.0 ps before buffering), make gate-sim, make gate-reset;
        make pnr and make equiv of dgv_np_array16_flat and dgv_np_array_flat, clean at WC and BC
+   * - C4
+     - make synth of dgv_top took every path from rst_n off timing, because the layout would time the net
+       once it is buffered. The design is laid out only unit by unit, and each unit's layout takes rst_n
+       as a data input 500 ps after the clock, while dgv_top sent rst_n without a register to the
+       register block, the scheduler, both DMAs and every unit of both engines. The net from the pin to
+       most of the block's registers, across both engine columns, was timed nowhere, and its arrival
+       requirement at the pin was unstated.
+     - untimed path
+     - a reset register (dgv_reset_stage) in front of each unit, six in dgv_top and six in each engine,
+       kept apart in synthesis. rst_n loads only these 18 registers and is timed in the whole-design
+       synthesis against the input delays of syn/dgv_top.sdc, and every unit enters and leaves reset one
+       cycle after the pin, all in the same cycle (Interface, section 3). A unit synthesized alone keeps
+       its reset port off timing, and its layout times it.
+     - make synth (+1,975 ps from rst_n to each of the 18 reset registers and +866 ps on the worst path
+       from one, before buffering), make gate-reset (handshake outputs low after the first edge in reset
+       and every control output after the second) and make gate-sim, passing; tb_top's check that no
+       handshake output is high from the first edge at which rst_n is low to the first at which it is
+       high, in top_regs, top_reset_submit, top_reset_read, top_reset_write, top_reset_zigzag, top_queue,
+       top_abort, top_write_error, top_read_error, top_tile_edge, top_util_hier and top_random_block,
+       passing
    * - S1
      - L = 128, T = 4, front F = 7, even row: positions 2 and 6 share the odd parity bank and are both
        live, needing 256 words in a bank of 192

@@ -20,7 +20,7 @@ The top level, dgv_top, has the flat ports listed below. Directions are seen fro
 port                    dir    width  description
 ======================  =====  =====  ===========================================================
 clk                     in     1      clock, 400 MHz
-rst_n                   in     1      synchronous reset, active low
+rst_n                   in     1      synchronous reset, active low, registered at each unit
 irq                     out    1      interrupt, level, active high
 s_axil_awaddr           in     12     register write address
 s_axil_awprot           in     3      ignored
@@ -84,9 +84,36 @@ m_axi_rready            out    1
 There is one clock domain, and its reset is also the reset of both AXI interfaces. The system must assert
 rst_n together with the interconnect and the memory port, as AXI requires. Reset returns every unit to idle,
 empties the descriptor queue and the completion FIFO, clears every status and enable bit, sets every
-descriptor register to 0 and abandons any job. While rst_n is low, every AXI valid and ready output is low,
-so no port accepts a transfer. Responses to transactions issued before reset are never expected after it.
-An access in the first cycle after rst_n rises is accepted normally. Abort stops a job without a reset.
+descriptor register to 0 and abandons any job. Responses to transactions issued before reset are never
+expected after it. Abort stops a job without a reset.
+
+rst_n is taken into one register in front of each unit, and the units see the reset only through these
+registers. Every unit therefore enters and leaves reset one cycle after rst_n, and all of them in the same
+cycle. The table below counts rising edges of clk, with edge k the first edge at which rst_n is low and edge
+m the first edge after it at which rst_n is high. A single edge with rst_n low (m = k + 1) is a complete
+reset.
+
+==========  ============================================================================================
+edge        event
+==========  ============================================================================================
+k           the reset registers take the low rst_n, and every AXI valid and ready output is low from
+            this edge up to and including edge m, so no handshake completes at edges k + 1 to m
+k + 1       every unit enters reset and stays in it up to and including edge m, and irq is low from
+            this edge (the store passes the reset on to its lane groups through registers of its own,
+            design specification, section 4.8.1)
+m           the reset registers take the high rst_n, and s_axil_awready, s_axil_wready,
+            s_axil_arready, m_axi_bready and m_axi_rready are high from this edge
+m + 1       the units run, and the first access is accepted
+==========  ============================================================================================
+
+The ports accept a transfer only while the logic behind them is out of reset. A handshake can still
+complete at edge k, on outputs driven in the cycle before it, and it is abandoned with everything else when
+the units are reset at edge k + 1. An AXI master may raise a valid at edge m at the earliest, and that
+access is accepted at edge m + 1.
+
+rst_n is timed like every other input. It must change between 50 ps and 500 ps after the rising edge of
+clk at the block's registers, the input delays of syn/dgv_top.sdc, and it loads only the 18 reset registers,
+six in dgv_top and six in each engine.
 
 4 Registers
 ===========
@@ -286,8 +313,8 @@ direction (0 towards increasing coordinate, 1 towards decreasing) and position j
 
 Every burst is INCR with 16-byte beats, 1 to 16 beats long, and never crosses a 4 KB boundary. Addresses are
 16-byte aligned. Partial beats of a write carry byte strobes. A read is issued only when its client has room
-for the whole burst, so R is never back-pressured (rready stays high outside reset). A write is issued only
-when all its data is buffered, so W never waits for data.
+for the whole burst, so R is never back-pressured (rready is low only in reset, section 3). A write is
+issued only when all its data is buffered, so W never waits for data.
 
 7.2 IDs and ordering
 --------------------
@@ -340,7 +367,8 @@ job end with four records held                 cannot happen, because a job star
                                                is free
 reset at any point                             see section 3: everything is abandoned, no response
                                                from before the reset is delivered
-an access in the first cycle after reset       accepted normally
+an access in the first cycle after reset       accepted at edge m + 1, the second edge at which rst_n
+                                               is high (section 3)
 AW and W of a register write in either order   the write happens when both have arrived
 a read over a write in flight, with reads of   the read waits for the write's B response, and so do
 its own and other clients behind it            the later reads of its own client. Reads of the other

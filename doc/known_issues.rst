@@ -73,8 +73,9 @@ listed there at present.
        directed test of that case (nodeplane_promote_west_t4_l16) and top_tile_edge.
    * - The engines and dgv_top have not been laid out whole.
      - The engine's own logic is the engine control (dgv_engine_ctrl), which routes clean as a unit (make pnr
-       UNIT=dgv_engine_ctrl_flat), and dgv_engine and dgv_top hold no logic of their own. Their layouts would
-       be floorplans of their units as hard blocks, and have not been built, although every unit now routes.
+       UNIT=dgv_engine_ctrl_flat), and dgv_engine and dgv_top hold no logic of their own besides the reset
+       register in front of each unit. Their layouts would be floorplans of their units as hard blocks,
+       and have not been built, although every unit now routes.
    * - Hold slack at the fast corner is 12 to 34 ps in the routed units.
      - make pnr-table. No unit misses, but the margin is thin. The port timing of syn/dgv_top.sdc gives the
        neighbouring unit's clock a latency of 150 ps, while the trees of the deeper units reach their

@@ -269,9 +269,16 @@ post-filter                         dgv_postfilter                uniqueness thr
 upsampler                           dgv_upsample                  joint bilateral upsampling, 1 pixel per cycle
 ==================================  ============================  ====================================================
 
-dgv_engine and dgv_top have no logic of their own. They hold interface and unit instances and, at the top,
-the assignments between the flat ports and the interfaces, so every cell of the design lies in one of the
-units above.
+dgv_engine and dgv_top hold interface and unit instances and, at the top, the assignments between the flat
+ports and the interfaces. Their only logic is one reset register (dgv_reset_stage) in front of the rst_n
+port of each unit, so every other cell of the design lies in one of the units above. dgv_top holds the
+registers of the register block, the scheduler, both DMAs, the post-filter and the upsampler, and each
+engine those of its own six units. The block's rst_n loads only these 18 registers and is timed like any
+other input, and every unit's rst_n comes from a register beside it, as the unit's own layout assumes for
+each input. Every unit therefore enters and leaves reset one cycle after the block's rst_n, and all in the
+same cycle (Interface, section 3). The reset registers have no reset of their own, because the first edge
+loads rst_n into them. Where section 4 counts cycles from rst_n, it means the unit's own rst_n. The store
+passes its reset on to its lane groups and the north copy through reset chains of its own (section 4.8.1).
 
 RAMs sit behind dgv_ram_1r1w and dgv_ram_1rw, which map arrays above 4096 bits onto the ASAP7 fakeram and
 fakeregfile macros and keep smaller arrays in flops. dgv_ram_1r1w has a write mask of MaskWidth bits (1 by

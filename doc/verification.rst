@@ -112,7 +112,17 @@ tile command count       the tile commands that each engine has taken, the cycle
                          account (RTL runs only)
 top wrapper              dgv_tb_top_wrap, dgv_top wired to the AXI4 and AXI4-Lite interfaces, shared by
                          tb_top and the gate-level reset bench tb_gate_reset
+ports in reset           every AXI valid and ready output low from the first edge at which rst_n is low
+                         up to and including the first edge at which it is high again (Interface,
+                         section 3)
 =======================  ==================================================================================
+
+The reset registers in front of the units power up with unknown values and take rst_n at the first edge,
+the store clears the reset chains of its lane groups at the second, and the store checker sees the core
+ChainHops + 1 cycles late. tb_top therefore switches every assertion on only after edge ChainHops + 4 of
+the run. The power-up cycles are checked on the gate netlist by tb_gate_reset (make gate-reset). With the
+shortest initial reset of the tests (four edges) and ChainHops 2, the first edge at which the units run
+after it is not checked. Every later reset is checked from its first edge.
 
 4 Test suites
 =============
