@@ -742,13 +742,18 @@ module dgv_sched
   assign wr_ctrl.flush = (state == StateDrain);
 
   // Cycles from the start handshake to done, and node updates of every tile,
-  // taken from registered engine outputs
+  // taken from registered engine outputs. The engines' updates are summed a
+  // cycle ahead of the count to keep a three-operand add off its path. The
+  // count is still whole in the done cycle, because that comes at least three
+  // cycles after the last engine done, through the finish state or the drain.
   logic [CountWidth-1:0] done_updates[NumEngines];
+  logic [CountWidth-1:0] done_sum;
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < NumEngines; index++) begin
       done_updates[index] <= engine_done[index] ? engine_updates[index] : '0;
     end
+    done_sum <= done_updates[0] + done_updates[1];
   end
 
   always_ff @(posedge clk) begin
@@ -760,7 +765,7 @@ module dgv_sched
       update_count <= '0;
     end else begin
       cycle_count  <= cycle_count + 1'b1;
-      update_count <= update_count + done_updates[0] + done_updates[1];
+      update_count <= update_count + done_sum;
     end
   end
 

@@ -54,6 +54,11 @@ module dgv_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> $past(all_idle))
   else $error("job done before the engines and DMAs were idle");
 
+  // Updates take three cycles from an engine done into the update count
+  a_done_updates_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) (engine_done != '0) |=> !done_valid [* 2])
+  else $error("job done with engine updates still on their way to the count");
+
   // ---------------------------------------------------------------------------
   // Tile commands
   // ---------------------------------------------------------------------------

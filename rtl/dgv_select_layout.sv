@@ -85,14 +85,12 @@ module dgv_select_layout
   localparam int PageCountWidth = AddrWidth - PageBits;
 
   function automatic logic [PageCountWidth-1:0] add_pages(logic [PageCountWidth-1:0] total,
-                                                          addr_t bytes, logic twice);
+                                                          addr_t bytes);
     logic [PageCountWidth-1:0] whole;
     logic                      part;
-    logic [PageCountWidth-1:0] addend;
-    whole  = bytes[AddrWidth-1:PageBits];
-    part   = |bytes[PageBits-1:0];
-    addend = twice ? {whole[PageCountWidth-2:0], part} : whole;
-    return total + addend + PageCountWidth'(part);
+    whole = bytes[AddrWidth-1:PageBits];
+    part  = |bytes[PageBits-1:0];
+    return total + whole + PageCountWidth'(part);
   endfunction
 
   function automatic addr_t pad_row(addr_t bytes);
@@ -294,6 +292,7 @@ module dgv_select_layout
   addr_t                          scratch_addend;
   logic  [          RowSplit+1:0] low_sum_q;
   logic  [AddrWidth-RowSplit-1:0] row_high;
+  logic  [    PageCountWidth-1:0] page_sum;
 
   assign fits_x = level_width <= tile_width;
   assign fits_y = XWidth'(level_height) <= tile_height;
@@ -306,6 +305,11 @@ module dgv_select_layout
                   + scratch_addend[AddrWidth-1:RowSplit]
                   + (AddrWidth - RowSplit)'(low_sum_q[RowSplit+1:RowSplit]);
   assign tiles_y_now = fits_y ? CountWidth8'(1) : CountWidth8'(quotient_q);
+
+  // Every offset goes through this one adder. The boundary records take their
+  // pages twice, so they are added in their own state and again in the next,
+  // which keeps an operand select by state out of the adder's path.
+  assign page_sum = add_pages(total_pages_q, product_q);
 
   // Job fields the offsets depend on
   assign key = {
@@ -417,11 +421,12 @@ module dgv_select_layout
           state_q <= StateVerticalRecords;
         end
         StateVerticalRecords: begin
-          state_q <= StateVerticalAdd;
-          total_pages_q <= add_pages(total_pages_q, product_q, 1'b1);
+          state_q       <= StateVerticalAdd;
+          total_pages_q <= page_sum;
         end
         StateVerticalAdd: begin
-          state_q <= StateHorizontal;
+          state_q       <= StateHorizontal;
+          total_pages_q <= page_sum;
         end
         StateHorizontal: begin
           state_q <= StateHorizontalWidth;
@@ -430,10 +435,11 @@ module dgv_select_layout
           state_q <= StateHorizontalRecords;
         end
         StateHorizontalRecords: begin
-          state_q <= StateHorizontalAdd;
-          total_pages_q <= add_pages(total_pages_q, product_q, 1'b1);
+          state_q       <= StateHorizontalAdd;
+          total_pages_q <= page_sum;
         end
         StateHorizontalAdd: begin
+          total_pages_q <= page_sum;
           if (level_q == last_level) begin
             state_q <= StateSeedFirst;
           end else begin
@@ -455,7 +461,7 @@ module dgv_select_layout
         end
         StateSeedAdd: begin
           seed_offset_q[level_q] <= {total_pages_q, PageBits'(0)};
-          total_pages_q          <= add_pages(total_pages_q, product_q, 1'b0);
+          total_pages_q          <= page_sum;
           if (level_q != last_level) begin
             state_q <= StateSeed;
             next_level = level_q + 1'b1;
@@ -470,7 +476,7 @@ module dgv_select_layout
         end
         StateRawAdd: begin
           state_q           <= StateDispRow;
-          raw_conf_offset_q <= {add_pages(total_pages_q, product_q, 1'b0), PageBits'(0)};
+          raw_conf_offset_q <= {page_sum, PageBits'(0)};
           if (out_kind == OutSeed) next_level = level;
         end
         StateDispRow: begin
