@@ -71,37 +71,39 @@ listed there at present.
      - top_tile_edge_groups and the random edge-group tests (top_random_edge_groups, _2 and _hops1), which
        cover design review case T1, left CI for their length and run in make regress. CI keeps the store's
        directed test of that case (nodeplane_promote_west_t4_l16) and top_tile_edge.
+   * - tb_top checks no assertion before edge ChainHops + 4 of a run.
+     - The reset registers in front of the units power up with unknown values, and the store's lane groups
+       and its checker follow the core through ChainHops registers, so the checkers would see the power-up
+       state in the first edges. With the shortest initial reset of the tests (four edges) and ChainHops = 2,
+       the first edge at which the units run after it is not checked. Every later reset is checked from its
+       first edge, and make gate-reset checks the power-up cycles on the netlist.
    * - The engines and dgv_top have not been laid out whole.
      - The engine's own logic is the engine control (dgv_engine_ctrl), which routes clean as a unit (make pnr
        UNIT=dgv_engine_ctrl_flat), and dgv_engine and dgv_top hold no logic of their own besides the reset
        register in front of each unit. Their layouts would be floorplans of their units as hard blocks,
        and have not been built, although every unit now routes.
-   * - Hold slack at the fast corner is 12 to 34 ps in the routed units.
+   * - Hold slack at the fast corner is 12 to 37 ps in the routed units, and 18 ps at the slow corner in the
+       store unit at 64 rows.
      - make pnr-table. No unit misses, but the margin is thin. The port timing of syn/dgv_top.sdc gives the
        neighbouring unit's clock a latency of 150 ps, while the trees of the deeper units reach their
        registers after 195 to 285 ps (upsampler 285 ps, DMAs 228 ps, post-filter 233 ps, register block
        195 ps). Every unit met with that figure, but it is below their own trees. The cost channel's tree
        reaches its registers after 422 to 453 ps, and hold repair added 5,009 buffers to its layout (make
        pnr UNIT=dgv_cost_flat).
-   * - The whole design meets 400 MHz in synthesis before buffering with 8 ps to spare, and the run on the
-       RTL before the seed writer's registered bounds missed by 141 ps.
-     - make synth on store commit 4f92096 (2,442,740 cells, 498,295 registers, 688,116 µm²) meets the clock
-       before buffering with +8.0 ps and no negative slack, and with +23 ps in its layout estimate. Its worst
-       path runs inside one PE of lane group 4 of engine 1, from sum_q through the carry chain of the part sum
-       to part_q. The estimate's latest path runs from ramp_s3 of the seed unit of group 7 to value_s4 of
-       group 6, because synthesis joins equal registers of different lane groups. A lane group laid out as a
-       hard block keeps its own registers, so such paths do not exist in the unit's layout. The run on commit
-       322df79 before it (2,444,509 cells) missed by 140.6 ps before buffering (total −18,792 ps, +43 ps in
-       the estimate). That path started at a tile register of the sequencer and ran through the seed writer's
-       tile geometry, an adder and a compare for the last parent column, and the compare with the expected
-       column into seed_ready, whose handshake then enabled every staging flop of the seed word (fanout 252
-       before buffering). The writer now compares against a last parent registered a cycle after the tile and
-       against a window end kept beside the window base, and the staging word follows the port while the
-       writer is idle, so its enable is the busy flop. The seed_ready timing is unchanged. No register of the
-       core's seed writer is among the 200 worst endpoints, and the worst of the core among them has +150.5
-       ps. The read DMA's path that missed by 130 ps in the release before, from the read pointer of a pending
-       queue to the slot registers, is fixed by the registered queue heads (doc/specification.rst, section 5).
-       No layout of the whole design has been made, so the estimate is the only whole-design figure.
+   * - The whole design misses 400 MHz in synthesis before buffering by 133 ps, and meets it with 26 ps
+       to spare in the layout estimate.
+     - make synth on commit ea08cc9 (2,452,076 cells, 501,619 registers, 689,728 µm²). The worst paths run
+       in the boundary unit of both engines, from the level register through the level's width and height
+       and the overlap and pitch sums into the registered tile-count terms (count_terms_q of
+       dgv_boundary_layout). The boundary unit synthesized alone meets with +10 ps before buffering and
+       +49 ps in its estimate, and its layout meets with +423 ps at WC, but the path has not been
+       shortened. Synthesis of the whole design moves by over 100 ps between small changes of the RTL. Two
+       attempts were made on the RTL of this release. The best figure before buffering, −54.9 ps with −9 ps
+       in the estimate, came from the run before the scheduler's registered update sum and single page
+       adder, whose worst paths were those two scheduler paths, and the second run is the one above. rst_n
+       is timed from the pin in both runs and meets with +1,975 ps at each of the 18 reset registers. No
+       layout of the whole design has been made, so the estimate is the only whole-design figure after
+       buffering.
    * - The cost channel misses its rate at L = 16 on levels 1 and 2.
      - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
        each need a fresh fill bound by read latency (cost_rate_l16). At T = 32 it costs no utilization, and

@@ -3128,6 +3128,55 @@ Every layout above routes with no DRC violation and no unrouted net. make synth 
 the seed writer's registered bounds, missed by 140.6 ps before buffering (doc/known_issues.rst), and the time
 of that run was not recorded. The synthesis of 4f92096 took 12.1 GB at most.
 
+The runs below were made on 2026-12-23 on the shared eight-core machine, with two layouts at a time on two
+cores each (NUM_CORES=2, SYNTH_THREADS=2) and the whole design on three threads, while tests of other trees
+used the remaining cores. 15af767 is the RTL with the flush mask on every unit's done, ea08cc9 adds the
+reset register in front of each unit, the scheduler's registered update sum and the layout sequence's single
+page adder. Wall times include synthesis of the unit, and processor times were not recorded.
+
+==========================================  =======  ==============================  ===========
+run                                         RTL      result                          wall
+==========================================  =======  ==============================  ===========
+make pnr UNIT=dgv_pe                        15af767  met, as on 4ae0528              not recorded
+make pnr UNIT=dgv_np_group                  15af767  met, as on 4ae0528              not recorded
+make pnr UNIT=dgv_np_array16_flat           15af767  met, +362 ps setup at WC,       6 min 38 s
+                                                     +37 ps hold at BC
+make equiv UNIT=dgv_np_array16_flat         15af767  passed                          1 min 2 s
+make pnr UNIT=dgv_np_array_flat             15af767  met, +253 ps setup at WC,       6 min 56 s
+                                                     +18 ps hold at WC
+make equiv UNIT=dgv_np_array_flat           15af767  passed                          1 min 28 s
+make pnr UNIT=dgv_engine_ctrl_flat          15af767  met, +1,256 ps setup at WC      1 min 14 s
+make equiv UNIT=dgv_engine_ctrl_flat        15af767  passed                          3 s
+make pnr UNIT=dgv_pyramid_flat              15af767  met, +830 ps setup at WC        2 min 36 s
+make equiv UNIT=dgv_pyramid_flat            15af767  passed                          15 s
+make pnr UNIT=dgv_boundary_flat             15af767  met, +423 ps setup at WC,       3 min 14 s
+                                                     +12 ps hold at BC
+make equiv UNIT=dgv_boundary_flat           15af767  passed                          17 s
+make pnr UNIT=dgv_postfilter_flat           15af767  met, +601 ps setup at WC        2 min 48 s
+make equiv UNIT=dgv_postfilter_flat         15af767  passed                          8 s
+make pnr UNIT=dgv_upsample_flat             15af767  met, +496 ps setup at WC        4 min 17 s
+make equiv UNIT=dgv_upsample_flat           15af767  passed                          16 s
+make pnr UNIT=dgv_cost_flat                 15af767  met, +587 ps setup at WC,       7 min 18 s
+                                                     +12 ps hold at BC
+make equiv UNIT=dgv_cost_flat               15af767  passed                          1 min 2 s
+make pnr UNIT=dgv_select_flat               ea08cc9  met, +684 ps setup at WC        5 min 34 s
+make equiv UNIT=dgv_select_flat             ea08cc9  passed                          1 min 22 s
+make pnr UNIT=dgv_sched_flat                ea08cc9  met, +542 ps setup at WC        1 min 30 s
+make equiv UNIT=dgv_sched_flat              ea08cc9  passed                          4 s
+make synth                                  ea08cc9  missed, −133 ps before          about 4 min
+                                                     buffering, +26 ps in the        (525 s CPU)
+                                                     layout estimate
+make gate-sim                               ea08cc9  passed, 64x32 block job         about 1 min
+                                                     bit-exact in 5,459 cycles
+make gate-reset                             ea08cc9  passed                          about 1 min
+==========================================  =======  ==============================  ===========
+
+Every layout above routes with no DRC violation and no unrouted net, and the README gives every figure of
+each. make synth on the reset registers without the scheduler's two changes missed by 54.9 ps before buffering
+and by 9 ps in the layout estimate, on the scheduler's page sums and update count, and synthesis then kept
+each reset register apart, because it had joined 13 of the 18 into others that drove several units. Its peak
+memory was 11.0 GB on ea08cc9.
+
 8.8 Processor time of a clean run
 ---------------------------------
 

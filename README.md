@@ -123,26 +123,29 @@ utilization were measured before the store was built of lane groups and have not
 | mutants (dv/mutants/mutants.tsv) | 98 rows over ten units: 79 killed, 7 proved equivalent, 2 waived, 10 that do not build; the 79 killed rows of all ten units run in CI | 30 rows, at most two waived | `make mutants`, `make mutants-ci`, `make prove` |
 
 Synthesis runs at the slow corner with a 2.5 ns clock. Each unit figure is the worst setup slack of the timing
-report before buffering, with the layout estimate of synthesis where the two differ. The lane group was
-measured on store commit 4ae0528, with the north border copy above the column, both DMAs on the RTL with the
-read DMA's registered queue heads, the whole design on store commit 4f92096, which holds both and the seed
-writer's registered bounds, and the register block on the RTL before those changes. The engine control was measured on the RTL before the store changes of the release before, and the
-scheduler, pyramid, selection and boundary unit on the release before with this release's constraints. The
-others are from the release before, whose RTL those units keep. Before the clock tree the constraints give the unit's clock and
-the clock of its ports the same 150 ps latency, so their port timing in synthesis is unchanged.
+report before buffering, with the layout estimate of synthesis where the two differ. The whole design,
+selection and the scheduler were measured on commit ea08cc9. The cost channel, pyramid, post-filter,
+upsampler, boundary unit and engine control were measured on commit 15af767, which holds the flush mask on
+every unit's done, and the current tree keeps their RTL. The lane group was measured on store commit
+4ae0528, both DMAs on the RTL with the read DMA's registered queue heads, and the register block on the RTL
+before those changes. Before the clock tree the constraints give the unit's clock and the clock of its ports
+the same 150 ps latency, so their port timing in synthesis is unchanged. A unit synthesized alone has its
+reset port off timing, because the port reaches every register of the unit without buffers and the unit's
+layout times it. In dgv_top the rst_n pin drives only the 18 reset registers at the edges of the units, and
+it is timed like every other input.
 
 | unit | worst slack | measured by |
 |---|---|---|
-| whole design (2,442,740 cells, 498,295 registers, 688,116 µm²) | +8.0 ps before buffering, +23 ps in the layout estimate; the run on the RTL before the seed writer's registered bounds missed by 140.6 ps (see doc/known_issues.rst) | `make synth` |
+| whole design (2,452,076 cells, 501,619 registers, 689,728 µm²) | −133 ps before buffering, on the boundary unit's tile-count terms in both engines, and +26 ps in the layout estimate; rst_n meets with +1,975 ps at every reset register (see doc/known_issues.rst) | `make synth` |
 | register block (29,906 cells, 8,282 registers) | +303 ps, +363 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` |
-| scheduler | +210 ps, +323 ps in the layout estimate | `make synth TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
-| engine control (5,033 cells) | +971 ps, +1,018 ps in the layout estimate | `make synth TOP=dgv_engine_ctrl_flat FILELIST=dv/unit/engine/engine_ctrl_flat.f` |
+| scheduler (11,505 cells, 1,657 registers) | +332 ps, +425 ps in the layout estimate | `make synth TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
+| engine control (5,035 cells) | +947 ps, +1,019 ps in the layout estimate | `make synth TOP=dgv_engine_ctrl_flat FILELIST=dv/unit/engine/engine_ctrl_flat.f` |
 | both DMAs (58,754 cells, 15,247 registers) | +344 ps, +394 ps in the layout estimate | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
-| cost channel / pyramid | +154 ps, +257 ps in the layout estimate / +199 ps, +80 ps in the layout estimate | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
+| cost channel / pyramid | +154 ps, +328 ps in the layout estimate / +226 ps, +56 ps in the layout estimate | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
 | lane group of the store and array (8 rows and their PEs, 95,596 cells, 17,240 registers, 58 macros, 1,303 signal pins) | +220 ps, +209 ps in the layout estimate | `make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f` |
-| selection | +238 ps, +289 ps in the layout estimate | `make synth TOP=dgv_select_flat FILELIST=dv/unit/select/select_flat.f` |
-| boundary unit | +99 ps, +131 ps in the layout estimate | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
-| post-filter / upsampler | +213 ps / +261 ps, +347 ps in the layout estimate | `make synth TOP=dgv_postfilter_flat FILELIST=dv/unit/post/post_flat.f` / `TOP=dgv_upsample_flat FILELIST=dv/unit/post/post_flat.f` |
+| selection (190,506 cells, 56,090 registers) | +264 ps, +281 ps in the layout estimate | `make synth TOP=dgv_select_flat FILELIST=dv/unit/select/select_flat.f` |
+| boundary unit (35,744 cells, 9,187 registers) | +10 ps, +49 ps in the layout estimate | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
+| post-filter / upsampler | +368 ps, +398 ps in the layout estimate / +269 ps, +121 ps in the layout estimate | `make synth TOP=dgv_postfilter_flat FILELIST=dv/unit/post/post_flat.f` / `TOP=dgv_upsample_flat FILELIST=dv/unit/post/post_flat.f` |
 
 The layout runs unit by unit, because the design is far past 40,000 cells (syn/pnr_units.txt). Each unit's
 ports are timed against a clock that reaches the neighbouring unit after 150 ps, and those of the store unit
@@ -153,21 +156,25 @@ The dgv_regs_flat row was laid out again after the register block's descriptor c
 its scratch pages through a carry, and its routed netlist passes `make equiv UNIT=dgv_regs_flat`.
 The dgv_dma_flat row was laid out again on the RTL with the read DMA's registered queue heads, and its
 routed netlist passes `make equiv UNIT=dgv_dma_flat`.
+The dgv_select_flat and dgv_sched_flat rows were laid out on commit ea08cc9, and the dgv_cost_flat,
+dgv_pyramid_flat, dgv_postfilter_flat, dgv_upsample_flat, dgv_boundary_flat and dgv_engine_ctrl_flat rows on
+commit 15af767, whose RTL of those units the current tree keeps. The dgv_pe and dgv_np_group layouts were made
+again on 15af767, which leaves both unchanged, and gave the same figures.
 
 | unit | cells | macros | area, µm² | util. | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
 | dgv_pe | 8,054 | 0 | 1,080 | 42.2 % | +635 | +67 | +1,360 | +21 | 0 | 0 |
 | dgv_np_group | 82,414 | 66 | 49,741 | 54.2 % | +588 | +45 | +1,323 | +22 | 0 | 0 |
 | dgv_regs_flat | 33,015 | 0 | 4,681 | 43.0 % | +735 | +53 | +1,220 | +24 | 0 | 0 |
-| dgv_sched_flat | 8,785 | 0 | 1,160 | 17.3 % | +431 | +78 | +1,311 | +25 | 0 | 0 |
+| dgv_sched_flat | 8,776 | 0 | 1,172 | 17.3 % | +542 | +77 | +1,320 | +24 | 0 | 0 |
 | dgv_dma_flat | 67,034 | 0 | 9,350 | 43.6 % | +1,252 | +25 | +1,387 | +34 | 0 | 0 |
-| dgv_pyramid_flat | 36,915 | 0 | 5,225 | 42.6 % | +789 | +21 | +1,344 | +34 | 0 | 0 |
-| dgv_select_flat | 215,617 | 0 | 31,824 | 43.2 % | +808 | +54 | +1,308 | +24 | 0 | 0 |
-| dgv_boundary_flat | 39,728 | 8 | 7,897 | 42.1 % | +465 | +45 | +1,202 | +15 | 0 | 0 |
-| dgv_postfilter_flat | 30,420 | 22 | 9,182 | 41.7 % | +587 | +54 | +1,353 | +18 | 0 | 0 |
-| dgv_upsample_flat | 53,272 | 34 | 15,528 | 41.9 % | +494 | +37 | +1,393 | +12 | 0 | 0 |
-| dgv_engine_ctrl_flat | 8,893 | 0 | 1,033 | 14.1 % | +1,221 | +54 | +1,361 | +21 | 0 | 0 |
-| dgv_cost_flat | 146,849 | 96 | 44,429 | 37.4 % | +686 | +67 | +1,335 | +14 | 0 | 0 |
+| dgv_pyramid_flat | 37,294 | 0 | 5,258 | 42.9 % | +830 | +40 | +1,364 | +34 | 0 | 0 |
+| dgv_select_flat | 218,563 | 0 | 31,880 | 43.3 % | +684 | +42 | +1,313 | +16 | 0 | 0 |
+| dgv_boundary_flat | 39,870 | 8 | 7,914 | 42.2 % | +423 | +50 | +1,181 | +12 | 0 | 0 |
+| dgv_postfilter_flat | 30,376 | 22 | 9,168 | 41.7 % | +601 | +45 | +1,345 | +17 | 0 | 0 |
+| dgv_upsample_flat | 54,858 | 34 | 15,655 | 42.2 % | +496 | +51 | +1,396 | +16 | 0 | 0 |
+| dgv_engine_ctrl_flat | 8,857 | 0 | 1,026 | 13.9 % | +1,256 | +48 | +1,373 | +22 | 0 | 0 |
+| dgv_cost_flat | 147,595 | 96 | 44,532 | 37.5 % | +587 | +54 | +1,303 | +12 | 0 | 0 |
 
 The store and the message array of an engine are built as eight lane groups beside a core
 (doc/specification.rst, section 4.8). A lane group routes clean as a unit of its own (dgv_np_group above,
@@ -179,19 +186,14 @@ unrouted net and no negative slack at WC and BC, and each routed netlist passes 
 
 | unit | cells | macros | area, µm² | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|
-| dgv_np_array16_flat (365 × 960 µm) | 101,057 | 26 | 204,464 | +353 | +55 | +1,248 | +30 | 0 | 0 |
-| dgv_np_array_flat (634 × 1,895 µm) | 166,788 | 32 | 778,724 | +261 | +29 | +1,173 | +25 | 0 | 0 |
+| dgv_np_array16_flat (365 × 960 µm) | 101,656 | 26 | 204,474 | +362 | +37 | +1,296 | +37 | 0 | 0 |
+| dgv_np_array_flat (634 × 1,895 µm) | 167,591 | 32 | 778,858 | +253 | +18 | +1,108 | +23 | 0 | 0 |
 
-These layouts were made on store commit 4f92096, in which the seed writer of the core compares against a last
-parent column registered a cycle after the tile and a window end kept beside the window base. The group layout
-that they place and the dgv_pe layout in the group were made again on the same RTL, which leaves both
-unchanged since store commit 4ae0528, and gave the same figures. On 4ae0528, where the first-pass copy of the
-north border edge became a unit of its own above group 0 (dgv_np_north_copy), the worst setup path at 64 rows
-ran from a tile register of the sequencer to the seed_ready port, with +188 ps. That path is no longer the
-worst, and the worst setup path at 64 rows now runs from north_out of group 4 to south_in of group 3 across
-the core's strip, and at 16 rows from group 1 to group 0. The worst hold path at BC runs between two registers
-of the data chain of group 1 at 64 rows (25 ps), and from a product register of the seed writer to the
-window's register file at 16 rows (30 ps). doc/verification.rst, section 8.7, lists every run with its time.
+These layouts were made on commit 15af767, in which the sequencer's done is masked by the flush, and the
+current tree keeps that RTL of the store. The worst setup path at 64 rows runs from group 4 to group 3 across
+the core's strip, and at 16 rows from a tile register of the sequencer to the export stream of the core. The
+least hold slack at 64 rows, 18 ps at WC, is on the path from a cost input port to the core's cost write
+register. doc/verification.rst, section 8.7, lists every run with its time.
 
 The table is printed by `make pnr-table` after `make pnr UNIT=<unit>`. The synthesized netlist of dgv_top
 runs a 64x32 block job bit-exact to the model (`make gate-sim`), and, started from unknown values, leaves
