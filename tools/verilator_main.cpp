@@ -7,6 +7,9 @@
 #include <string>
 
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #define SIM_STRING(x) #x
 #define SIM_HEADER(x) SIM_STRING(x.h)
@@ -22,6 +25,15 @@ static int initSeed(VerilatedContext* contextp) {
     const int seed = std::atoi(match.c_str() + std::string("+init_seed+").size());
     if (seed <= 0) VL_FATAL_MT("COMMAND_LINE", 0, "", "+init_seed+ takes a positive integer");
     return seed;
+}
+
+// Called by the top-level testbench when its checks start. The units run from
+// their power-up state until the reset reaches them through their reset
+// registers, so the counts of those first cycles are dropped with the checks.
+extern "C" void dgv_tb_coverage_restart() {
+#if VM_COVERAGE
+    Verilated::threadContextp()->coveragep()->zero();
+#endif
 }
 
 int main(int argc, char** argv, char**) {
