@@ -71,7 +71,7 @@ listed there at present.
      - top_tile_edge_groups and the random edge-group tests (top_random_edge_groups, _2 and _hops1), which
        cover design review case T1, left CI for their length and run in make regress. CI keeps the store's
        directed test of that case (nodeplane_promote_west_t4_l16) and top_tile_edge.
-   * - tb_top checks no assertion before edge ChainHops + 4 of a run.
+   * - tb_top checks no assertion and counts no coverage before edge ChainHops + 4 of a run.
      - The reset registers in front of the units power up with unknown values, and the store's lane groups
        and its checker follow the core through ChainHops registers, so the checkers would see the power-up
        state in the first edges. With the shortest initial reset of the tests (four edges) and ChainHops = 2,

@@ -121,7 +121,8 @@ ports in reset           every AXI valid and ready output low from the first edg
 The reset registers in front of the units power up with unknown values and take rst_n at the first edge,
 the store clears the reset chains of its lane groups at the second, and the store checker sees the core
 ChainHops + 1 cycles late. tb_top therefore switches every assertion on only after edge ChainHops + 4 of
-the run. The power-up cycles are checked on the gate netlist by tb_gate_reset (make gate-reset). With the
+the run, and in Verilator it restarts the coverage counts at the same edge, so that the exclusions of
+unreachable state defaults (section 6.1.1) hold for the counted cycles. The power-up cycles are checked on the gate netlist by tb_gate_reset (make gate-reset). With the
 shortest initial reset of the tests (four edges) and ChainHops 2, the first edge at which the units run
 after it is not checked. Every later reset is checked from its first edge.
 

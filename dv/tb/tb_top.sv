@@ -176,14 +176,21 @@ module tb_top;
   // at the first edge, and the store clears its lane groups' reset chains at
   // the second. A unit or a lane group can run from its power-up state until
   // then, and the store checker sees the core ChainHops + 1 cycles late, so
-  // assertions are switched on once those samples have passed. A netlist
-  // carries no checkers.
+  // assertions are switched on, and in Verilator the coverage counts are
+  // restarted, once those samples have passed. A netlist carries no checkers.
 `ifndef DGV_GATE_NETLIST
+`ifdef VERILATOR
+  import "DPI-C" function void dgv_tb_coverage_restart();
+`endif
+
   initial begin
     $assertoff;
     repeat (dut.u_top.ChainHops + 4) @(posedge clk);
     @(negedge clk);
     $asserton;
+`ifdef VERILATOR
+    dgv_tb_coverage_restart();
+`endif
   end
 `endif
 
