@@ -138,14 +138,16 @@ listed there at present.
        which no longer draws constants inside brackets or cast widths. Rows 37, 44, 45, 46, 61 and 63 change
        the sign inside a cast width through the add and subtract operators, which still can. The simulator's
        width check refuses all ten, and every unit has killed rows besides them (make mutants).
-   * - CI takes about 6,500 s of processor time, against an aim of about 5,000 s.
+   * - CI takes about 7,200 s of processor time, against an aim of about 5,000 s.
      - At about 5,000 s here, .ci/run would finish in about 90 minutes on a two-core machine 1.6 to 2 times
-       slower than this one. The release tree's two-core run took 56 min 14 s and 6,498 s (doc/verification.rst,
-       section 8.2.7), which comes to about 100 minutes there, inside the limit of 120 minutes. One build per
-       testbench for test and coverage, the mutants' stop at the first mismatch and 23 long tests moved to make
-       regress brought the tree before the lane group's mutant rows joined CI to 5,670 s (section 8.2.6), and
-       those 12 rows added about 800 s. Row 83 is killed only at 16 chain hops, so its copy builds the whole
-       engine testbench. Shorter proofs and smaller frames were not tried.
+       slower than this one. The two-core run of ea08cc9 took 62 min 20 s and 7,162 s while the other six
+       cores were busy (doc/verification.rst, section 8.2.9), which comes to about 100 to 125 minutes there.
+       The release tree's run took 56 min 14 s and 6,498 s. The error, abort and accuracy tests added since
+       account for most of the difference. One build per testbench for test and coverage, the mutants' stop
+       at the first mismatch and 23 long tests moved to make regress brought the tree before the lane
+       group's mutant rows joined CI to 5,670 s (section 8.2.6), and those 12 rows added about 800 s. Row 83
+       is killed only at 16 chain hops, so its copy builds the whole engine testbench. Shorter proofs and
+       smaller frames were not tried.
    * - The formal step can run past its limits on a heavily loaded machine.
      - .ci/run gives each proof 1,800 s of wall-clock time. On two cores with nothing else running, the 23
        proof runs passed in 699 s, the longest (sched_tiles) in 304 s (doc/verification.rst, section 8.2.3).

@@ -2710,6 +2710,36 @@ check failed with ACCURACY_TARGET_PER_MILLE at 999 (six of its twelve jobs below
 with SPLIT_LIMIT_PER_MILLE at −1, below the measured figure of 0 (the six fixed-versus-double checks).
 The limits were then restored to 950 and 10 and both checks passed as above.
 
+8.2.9 Runs of the tree with the flush mask and the reset registers
+...................................................................
+
+.ci/run ran on 2026-12-23 from clean clones with an empty HOME, as the table below gives. The two-core run
+was made on ea08cc9 under taskset -c 0,1 while make regress and then the six-core run used the other six
+cores, so its time is an upper bound. Its coverage step failed, because the units ran from their power-up
+state in the first edges of every top-level test and hit six state defaults whose exclusions say they cannot
+be reached. eda6719 restarts the coverage counts when the testbench's assertions start (section 3), and the
+six-core run on it passed every step, the coverage step with 99.8 % of lines and 99.7 % of branches, every
+unit at 99.4 % and 98.5 % or more, and 131 of 132 cover points hit with one waived. top_util_hier gave
+87.94 % in 403,462 cycles in both runs.
+
+=================================  =======  ==========================  ===========  ========
+run                                RTL      result                      wall         CPU, s
+=================================  =======  ==========================  ===========  ========
+.ci/run under taskset -c 0,1       ea08cc9  every step passed but       62 min 20 s  7,162
+                                            coverage (see above)
+.ci/run under taskset -c 2-7       eda6719  passed                      25 min 57 s  6,742
+make regress JOBS=6 under          ea08cc9  266 of 266 passed           23 min 41 s  7,803
+taskset -c 2-7
+=================================  =======  ==========================  ===========  ========
+
+The steps of the two-core run took the following wall-clock and processor times, in seconds: lint 80 and 81,
+elab 4 and 3, test 1,608 and 3,149 (173 tests), the second simulator 113 and 203 (16 tests), coverage 5 and
+4, mutants 1,150 and 2,278 (79 rows) and formal 775 and 1,440 (23 runs). make regress ran at the default
+limit of 300 s a test, with builds through the object cache of the trees of this session, and its processor
+time is that of the builds (3,133 s) and the tests (4,670 s). The processor time of the six-core run counts
+the steps in the foreground (test, second simulator, coverage and mutants), because lint, elab and formal
+run beside them there.
+
 8.3 Mutant builds
 -----------------
 

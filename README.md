@@ -86,23 +86,23 @@ synthesis, layout, the equivalence check, the gate-level checks, the 1280x800 jo
 (`make help` lists every target). The tools behind each step are described in tools/README.rst. Synthesis
 and layout take the unit wrappers in syn/.
 
-From a clean clone of 755a7e4, the release tree but for the seed writer's registered window bounds, .ci/run
-passed on two cores (taskset -c 0,1, empty HOME) in 56 min 14 s with 6,498 s of processor time on
-2026-12-22, while the other six cores of the machine ran synthesis, layout and the 1280x800 job
-(doc/verification.rst, section 8.2.7). Every step passed: lint, the test step (169 tests), the second
-simulator (16 tests), elab, coverage, the mutants (79 rows of ten units) and formal (23 runs). On all eight
-cores, from a clean clone of the release tree (4264140), it passed in 18 min 51 s with 6,681 s of processor
-time. make regress passed all 253 tests that it held on the release tree (a10675d), and the four tests added
-to it since passed on their own (doc/verification.rst, section 8.9). Finished builds delete their objects, so
-build/ stays under 4 GB.
+From a clean clone of ea08cc9, .ci/run ran on two cores (taskset -c 0,1, empty HOME) in 62 min 20 s with
+7,162 s of processor time on 2026-12-23, while the other six cores ran make regress and then a second CI run,
+so the time is an upper bound. Every step passed but coverage, which found state defaults hit while the units
+ran from their power-up state before the first reset reached them. From a clean clone of eda6719, which
+restarts the coverage counts when the top-level testbench's checks start, .ci/run passed every step on six
+cores (taskset -c 2-7) in 25 min 57 s: lint, the test step (173 tests), the second simulator (16 tests),
+elab, coverage, the mutants (79 rows of ten units) and formal (23 runs) (doc/verification.rst, section
+8.2.9). make regress passed all 266 tests on ea08cc9. Finished builds delete their objects, so build/ stays
+under 4 GB.
 
 ## Measured results
 
 Every figure below names the make target that measured it. Utilization and accuracy figures are from the
 Verilator runs recorded in doc/verification.rst unless a simulator is named. The hierarchical utilization
-and the coverage were measured in the two-core CI run of doc/verification.rst, section 8.2.7, the zigzag
-period in make regress and the 1280x800 job on the release tree's RTL (commit a10675d), at the default of
-two chain hops. The cost channel's rate and the block-based
+and the coverage were measured in the CI runs of doc/verification.rst, section 8.2.9, the zigzag period in
+make regress and the 1280x800 job on the release tree's RTL (commit a10675d), at the default of two chain
+hops. The cost channel's rate and the block-based
 utilization were measured before the store was built of lane groups and have not been measured since.
 
 | figure | value | target | measured by |
@@ -201,20 +201,24 @@ reset with every valid, ready and interrupt output known (`make gate-reset`).
 
 ## Release status
 
-This is release 1.0. Every feature of the list above is built and tested at the top level, bit-exact against
-the model, CI passes, make regress passes every test of every list, and doc/known_issues.rst lists no data
-corruption or hang. The store and the message array are built as eight lane groups beside a core, each
-group reached through ChainHops registers, its reset among them. One group layout routes clean and is proved
-equal to its RTL, and the unit of groups and core routes clean at 16 and 64 rows and is proved equal to its
-RTL. The first-pass copy of the north border edge is held once per engine, above the column. The whole
-design meets 400 MHz in synthesis before buffering, and its netlist passes the gate-level checks. Every row
-of the mutant table is killed, proved equivalent, waived with a reason (two rows) or does not build.
+This is release 1.0 with the corrections of design review cases T4, T5 and C4. Every feature of the list
+above is built and tested at the top level, bit-exact against the model, CI passes, make regress passes every
+test of every list, and doc/known_issues.rst lists no data corruption or hang. The store and the message
+array are built as eight lane groups beside a core, each group reached through ChainHops registers, its reset
+among them. One group layout routes clean and is proved equal to its RTL, and the unit of groups and core
+routes clean at 16 and 64 rows and is proved equal to its RTL. The first-pass copy of the north border edge
+is held once per engine, above the column. Every unit reports no tile done while a flush is high (case T4),
+rst_n is taken into a register in front of each unit and is timed from the pin (case C4), and every unit
+changed by these routes clean again and is proved equal to its RTL. The whole design meets 400 MHz in the
+layout estimate of synthesis and misses it before buffering, and its netlist passes the gate-level checks.
+Every row of the mutant table is killed, proved equivalent, waived with a reason (two rows) or does not build.
 
 top_tile_edge_groups found a store fault in the release candidate: the store lost the west records of the
 next tile when it took their last beat in the cycle of that tile's promotion. The record control now keeps
 that beat (doc/design_review.rst, case T1), and top_tile_edge_groups, the store's directed test
 nodeplane_promote_west_t4_l16 and the random tests of edge tiles ending in every lane group and row pass.
 
-The engines and dgv_top have not been laid out whole, the node-plane store holds twice the required messages
-and four times the required costs, CI takes more processor time than its aim, and the other open items are
-listed in doc/known_issues.rst with their figures.
+The engines and dgv_top have not been laid out whole, the whole design misses 400 MHz by 133 ps in synthesis
+before buffering, the node-plane store holds twice the required messages and four times the required costs,
+CI takes more processor time than its aim, and the other open items are listed in doc/known_issues.rst with
+their figures.
