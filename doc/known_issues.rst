@@ -141,8 +141,9 @@ listed there at present.
    * - CI takes about 7,200 s of processor time, against an aim of about 5,000 s.
      - At about 5,000 s here, .ci/run would finish in about 90 minutes on a two-core machine 1.6 to 2 times
        slower than this one. The two-core run of ea08cc9 took 62 min 20 s and 7,162 s while the other six
-       cores were busy (doc/verification.rst, section 8.2.9), which comes to about 100 to 125 minutes there.
-       The release tree's run took 56 min 14 s and 6,498 s. The error, abort and accuracy tests added since
+       cores were busy (doc/verification.rst, section 8.2.9), inside the 90 minutes that a two-core run may
+       take here, but a machine twice as slow would need about 125 minutes. The release tree's run took
+       56 min 14 s and 6,498 s. The error, abort and accuracy tests added since
        account for most of the difference. One build per testbench for test and coverage, the mutants' stop
        at the first mismatch and 23 long tests moved to make regress brought the tree before the lane
        group's mutant rows joined CI to 5,670 s (section 8.2.6), and those 12 rows added about 800 s. Row 83
