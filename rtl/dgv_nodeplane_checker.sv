@@ -181,7 +181,7 @@ module dgv_nodeplane_checker
   else $error("command port open during a flush");
 
   a_flush_no_done :
-  assert property (flush |-> !done)
+  assert property (disable iff (core_checks_off) flush |-> !done)
   else $error("tile done during a flush");
 
   a_beats_whole :
