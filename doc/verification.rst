@@ -2740,6 +2740,12 @@ time is that of the builds (3,133 s) and the tests (4,670 s). The processor time
 the steps in the foreground (test, second simulator, coverage and mutants), because lint, elab and formal
 run beside them there.
 
+After these runs the store checker's rule that no done comes during a flush (a_flush_no_done) was put in the
+time base of the lagged core signals, like the other rules on the tile port (fd91449). On that tree the
+node-plane list with top_reset_export, top_reset_export_hops16, top_reset_zigzag and
+top_abort_block_release (36 tests, make test SELECT=<file> JOBS=8) and make lint passed. CI was not run again
+on it.
+
 8.3 Mutant builds
 -----------------
 
