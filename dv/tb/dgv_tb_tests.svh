@@ -1104,6 +1104,18 @@ class dgv_tb_tests extends dgv_tb_env;
     collect_all();
   endtask
 
+  // Every descriptor, status and record register at its reset value
+  task expect_reset_values();
+    for (int offset = RegImageBase; offset < 'h1E0; offset += 4) begin
+      if (is_descriptor_reg(offset)) reg_expect(offset, 0);
+    end
+    reg_expect(RegStatus, 0);
+    reg_expect(RegIntStatus, 0);
+    reg_expect(RegIntEnable, 0);
+    reg_expect(RegRejectCode, 0);
+    reg_expect(RegCompId, 0);
+  endtask
+
   // ---------------------------------------------------------------------------
   // regs: register map, reset values, strobes, responses and interrupts
   // ---------------------------------------------------------------------------
@@ -1133,15 +1145,7 @@ class dgv_tb_tests extends dgv_tb_env;
     driver.fast_next = 1;
     reg_expect(RegId, IdValue);
 
-    // Reset values
-    for (int offset = RegImageBase; offset < 'h1E0; offset += 4) begin
-      if (is_descriptor_reg(offset)) reg_expect(offset, 0);
-    end
-    reg_expect(RegStatus, 0);
-    reg_expect(RegIntStatus, 0);
-    reg_expect(RegIntEnable, 0);
-    reg_expect(RegRejectCode, 0);
-    reg_expect(RegCompId, 0);
+    expect_reset_values();
     reg_expect(RegCtrl, 0);
 
     // Every descriptor register with full and partial strobes

@@ -287,14 +287,7 @@ task reset_point(dgv_tb_job base, input int offset, input int length);
 
   // Reset values
   driver.fast_next = 1;
-  reg_expect(RegStatus, 0);
-  reg_expect(RegIntStatus, 0);
-  reg_expect(RegIntEnable, 0);
-  reg_expect(RegRejectCode, 0);
-  reg_expect(RegCompId, 0);
-  for (int address = RegImageBase; address < 'h1E0; address += 4) begin
-    if (is_descriptor_reg(address)) reg_expect(address, 0);
-  end
+  expect_reset_values();
 
   enable_interrupts();
   run_clean(base);
