@@ -45,6 +45,7 @@ module dgv_boundary_layout
   typedef enum logic [4:0] {
     StateIdle,
     StateLevel,
+    StateTerms,
     StateCountX,
     StateCountY,
     StateProducts,
@@ -147,9 +148,17 @@ module dgv_boundary_layout
   logic [DivWidth-1:0] unused_remainder;
   logic                launched_q;
 
-  // The divider operands are registered to keep the level_q shifters out of
-  // the divider's start path. Every level's counts begin with StateLevel, the
-  // cycle in which the operands of the new level are loaded.
+  // The level's sizes and then the divider operands are registered, one
+  // cycle each, to keep the level_q shifters and the operand sums in separate
+  // cycles. Every level's counts begin with StateLevel and StateTerms, the
+  // cycles in which the two registers take the new level.
+  typedef struct packed {
+    logic [XWidth-1:0] width;
+    logic [YWidth-1:0] height;
+    logic [XWidth-1:0] tile_width;
+    logic [XWidth-1:0] tile_height;
+  } level_size_t;
+
   typedef struct packed {
     logic                fits_x;
     logic                fits_y;
@@ -159,17 +168,27 @@ module dgv_boundary_layout
     logic [DivWidth-1:0] pitch_y;
   } count_terms_t;
 
+  level_size_t  level_size_q;
   count_terms_t count_terms;
   count_terms_t count_terms_q;
 
+  always_ff @(posedge clk) begin
+    level_size_q <= '{
+        width: level_width,
+        height: level_height,
+        tile_width: tile_width,
+        tile_height: tile_height
+    };
+  end
+
   always_comb begin
-    count_terms.fits_x = level_width <= tile_width;
-    count_terms.fits_y = XWidth'(level_height) <= tile_height;
-    count_terms.pitch_x = DivWidth'(tile_width) - DivWidth'(desc.overlap);
-    count_terms.pitch_y = DivWidth'(tile_height) - DivWidth'(desc.overlap);
-    count_terms.dividend_x = DivWidth'(level_width) - DivWidth'(desc.overlap)
+    count_terms.fits_x = level_size_q.width <= level_size_q.tile_width;
+    count_terms.fits_y = XWidth'(level_size_q.height) <= level_size_q.tile_height;
+    count_terms.pitch_x = DivWidth'(level_size_q.tile_width) - DivWidth'(desc.overlap);
+    count_terms.pitch_y = DivWidth'(level_size_q.tile_height) - DivWidth'(desc.overlap);
+    count_terms.dividend_x = DivWidth'(level_size_q.width) - DivWidth'(desc.overlap)
                            + count_terms.pitch_x - 1'b1;
-    count_terms.dividend_y = DivWidth'(level_height) - DivWidth'(desc.overlap)
+    count_terms.dividend_y = DivWidth'(level_size_q.height) - DivWidth'(desc.overlap)
                            + count_terms.pitch_y - 1'b1;
   end
 
@@ -258,6 +277,9 @@ module dgv_boundary_layout
           end
         end
         StateLevel: begin
+          state_q <= StateTerms;
+        end
+        StateTerms: begin
           state_q <= StateCountX;
         end
         StateCountX: begin
