@@ -235,7 +235,7 @@ module dgv_boundary_layout
   logic [         LevelSlots-1:0][            1:0][OffsetWidth-1:0] vertical_base_q;
   logic [         LevelSlots-1:0][            1:0][OffsetWidth-1:0] horizontal_base_q;
   logic [         LevelSlots-1:0][OffsetWidth-1:0]                  seed_base_q;
-  logic [        OffsetWidth-1:0]                                   total_q;
+  logic [        OffsetWidth-1:0]                                   next_base_q;
   logic [          CountBits-1:0]                                   count_x_q;
   logic [          CountBits-1:0]                                   count_y_q;
   logic [         LinesWidth-1:0]                                   vertical_lines_q;
@@ -270,9 +270,9 @@ module dgv_boundary_layout
             if (cache_hit) begin
               state_q <= StateSides;
             end else begin
-              state_q <= StateLevel;
-              level_q <= coarsest;
-              total_q <= '0;
+              state_q     <= StateLevel;
+              level_q     <= coarsest;
+              next_base_q <= desc.scratch_base;
             end
           end
         end
@@ -327,25 +327,25 @@ module dgv_boundary_layout
         end
         StatePlaceVertical0: begin
           state_q                     <= StatePlaceHorizontal0;
-          vertical_base_q[level_q][0] <= desc.scratch_base + total_q;
-          total_q                     <= total_q + addend_q;
+          vertical_base_q[level_q][0] <= next_base_q;
+          next_base_q                 <= next_base_q + addend_q;
           addend_q                    <= round_page(horizontal_size_q);
         end
         StatePlaceHorizontal0: begin
           state_q                       <= StatePlaceVertical1;
-          horizontal_base_q[level_q][0] <= desc.scratch_base + total_q;
-          total_q                       <= total_q + addend_q;
+          horizontal_base_q[level_q][0] <= next_base_q;
+          next_base_q                   <= next_base_q + addend_q;
           addend_q                      <= round_page(vertical_size_q);
         end
         StatePlaceVertical1: begin
           state_q                     <= StatePlaceHorizontal1;
-          vertical_base_q[level_q][1] <= desc.scratch_base + total_q;
-          total_q                     <= total_q + addend_q;
+          vertical_base_q[level_q][1] <= next_base_q;
+          next_base_q                 <= next_base_q + addend_q;
           addend_q                    <= round_page(horizontal_size_q);
         end
         StatePlaceHorizontal1: begin
-          horizontal_base_q[level_q][1] <= desc.scratch_base + total_q;
-          total_q                       <= total_q + addend_q;
+          horizontal_base_q[level_q][1] <= next_base_q;
+          next_base_q                   <= next_base_q + addend_q;
           if (level_q == finest) begin
             state_q <= StateSeedFirst;
           end else begin
@@ -371,8 +371,8 @@ module dgv_boundary_layout
           addend_q <= round_page(seed_size_q);
         end
         StateSeedPlace: begin
-          seed_base_q[level_q] <= desc.scratch_base + total_q;
-          total_q              <= total_q + addend_q;
+          seed_base_q[level_q] <= next_base_q;
+          next_base_q          <= next_base_q + addend_q;
           if (level_q == coarsest) begin
             state_q <= StateSides;
           end else begin
