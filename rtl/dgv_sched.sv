@@ -638,6 +638,7 @@ module dgv_sched
   logic    [           CountWidth-1:0] cycle_count;
   logic    [           CountWidth-1:0] update_count;
   logic    [$clog2(DrainCycles+1)-1:0] drain_wait;
+  logic                                draining;
   logic                                all_idle;
   logic                                fault;
   status_e                             fault_status;
@@ -668,6 +669,7 @@ module dgv_sched
       cause_valid <= 1'b0;
       cause       <= StatusOk;
       drain_wait  <= '0;
+      draining    <= 1'b0;
     end else begin
       unique case (state)
         StateIdle: begin
@@ -716,7 +718,8 @@ module dgv_sched
           if (drain_wait != '0) begin
             drain_wait <= drain_wait - 1'b1;
           end else if (all_idle) begin
-            state <= StateDone;
+            state    <= StateDone;
+            draining <= 1'b0;
           end
         end
 
@@ -731,15 +734,19 @@ module dgv_sched
         cause       <= fault_status;
         drain_wait  <= ($clog2(DrainCycles + 1))'(DrainCycles);
         state       <= StateDrain;
+        draining    <= 1'b1;
       end
     end
   end
 
-  assign flush         = (state == StateDrain);
-  assign rd_ctrl.stop  = (state == StateDrain);
-  assign wr_ctrl.stop  = (state == StateDrain);
-  assign rd_ctrl.flush = (state == StateDrain);
-  assign wr_ctrl.flush = (state == StateDrain);
+  // The drain is also held in a register of its own, because its decode from
+  // the state fans out to both DMAs and every engine and reaches the read
+  // clients' request paths through the read DMA's ready.
+  assign flush         = draining;
+  assign rd_ctrl.stop  = draining;
+  assign wr_ctrl.stop  = draining;
+  assign rd_ctrl.flush = draining;
+  assign wr_ctrl.flush = draining;
 
   // Cycles from the start handshake to done, and node updates of every tile,
   // taken from registered engine outputs. The engines' updates are summed a

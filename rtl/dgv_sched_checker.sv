@@ -31,6 +31,7 @@ module dgv_sched_checker
     input logic                            idle_state,
     input logic                            run_state,
     input logic                            done_state,
+    input logic                            drain_state,
     input logic      [OuterWidth-1:0]      outer_count,
     input logic      [    XWidth-1:0]      level_width,
     input logic      [    YWidth-1:0]      level_height,
@@ -135,6 +136,10 @@ module dgv_sched_checker
   // ---------------------------------------------------------------------------
   // Drain
   // ---------------------------------------------------------------------------
+  a_drain_register :
+  assert property (@(posedge clk) disable iff (!rst_n) flush == drain_state)
+  else $error("drain register differs from the drain state");
+
   a_flush_stops_dma :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> rd_stop && wr_stop)
   else $error("engines flushed while a DMA keeps issuing");
@@ -287,6 +292,7 @@ bind dgv_sched dgv_sched_checker u_sched_checker (
     .idle_state      (state == StateIdle),
     .run_state       (state == StateRun),
     .done_state      (state == StateDone),
+    .drain_state     (state == StateDrain),
     .outer_count     (outer_count),
     .level_width     (level_width),
     .level_height    (level_height),
