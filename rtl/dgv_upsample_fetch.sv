@@ -105,7 +105,10 @@ module dgv_upsample_fetch
   assign wanted       = next_valid & alloc_ready;
   assign taken        = rd.req_valid && rd.req_ready;
   assign pick         = !wanted[MeanStream] || (wanted[GuideStream] && prefer_guide);
-  assign request_load = (!request_valid_q || taken) && (wanted != '0);
+  // The register is refilled only once empty, so the read DMA's ready reaches
+  // the valid flag alone and not the request generators. A request every two
+  // cycles keeps the data bus busy with chunks of two beats or more.
+  assign request_load = !request_valid_q && (wanted != '0);
 
   always_comb begin
     next_take = '0;
