@@ -112,37 +112,38 @@ module dgv_cost
   // ---------------------------------------------------------------------------
   // Walk
   // ---------------------------------------------------------------------------
-  logic                                                                    advance;
-  logic       [    ChunkWidth-1:0]                                         right_query_low;
-  logic       [RightSlotWidth-1:0]                                         right_query_slot;
-  logic       [               1:0]                                         right_query_span;
-  logic                                                                    right_ready;
-  logic       [    ChunkWidth-1:0]                                         left_query_low;
-  logic       [ LeftSlotWidth-1:0]                                         left_query_slot;
-  logic       [               1:0]                                         left_query_span;
-  logic                                                                    left_ready;
-  logic                                                                    walk_active;
-  logic                                                                    walk_ctx;
-  logic                                                                    walk_pair_bit;
-  logic                                                                    walk_last_pair;
-  logic       [    ChunkWidth-1:0]                                         walk_right_next_low;
-  logic       [    ChunkWidth-1:0]                                         walk_left_next_low;
-  logic       [    ChunkWidth-1:0]                                         walk_right_high;
-  logic       [    ChunkWidth-1:0]                                         walk_left_high;
-  logic       [  TileRowWidth-1:0]                                         walk_row;
-  logic                                                                    release_valid;
-  logic                                                                    release_ctx;
-  logic                                                                    release_pair_bit;
-  logic                                                                    release_last_pair;
-  logic       [    ChunkWidth-1:0]                                         release_right_next_low;
-  logic       [    ChunkWidth-1:0]                                         release_left_next_low;
-  logic                                                                    right_read_en;
-  logic       [      RowBanks-1:0][RightWordBanks-1:0][RightAddrWidth-1:0] right_read_addr;
-  logic       [      RowBanks-1:0][RightWordBanks-1:0][RightWordWidth-1:0] right_read_data;
-  logic                                                                    left_read_en;
-  logic       [      RowBanks-1:0][ LeftWordBanks-1:0][ LeftAddrWidth-1:0] left_read_addr;
-  logic       [      RowBanks-1:0][ LeftWordBanks-1:0][ LeftWordWidth-1:0] left_read_data;
-  cost_item_t                                                              read_item;
+  logic                                                                  advance;
+  logic       [  ChunkWidth-1:0]                                         right_query_low;
+  logic       [  RightSlots-1:0]                                         right_query_base;
+  logic       [             1:0]                                         right_query_span;
+  logic                                                                  right_ready;
+  logic       [  ChunkWidth-1:0]                                         left_query_low;
+  logic       [   LeftSlots-1:0]                                         left_query_base;
+  logic       [             1:0]                                         left_query_span;
+  logic                                                                  left_ready;
+  logic       [ BufRowWidth-1:0]                                         query_rows;
+  logic                                                                  walk_active;
+  logic                                                                  walk_ctx;
+  logic                                                                  walk_pair_bit;
+  logic                                                                  walk_last_pair;
+  logic       [  ChunkWidth-1:0]                                         walk_right_next_low;
+  logic       [  ChunkWidth-1:0]                                         walk_left_next_low;
+  logic       [  ChunkWidth-1:0]                                         walk_right_high;
+  logic       [  ChunkWidth-1:0]                                         walk_left_high;
+  logic       [TileRowWidth-1:0]                                         walk_row;
+  logic                                                                  release_valid;
+  logic                                                                  release_ctx;
+  logic                                                                  release_pair_bit;
+  logic                                                                  release_last_pair;
+  logic       [  ChunkWidth-1:0]                                         release_right_next_low;
+  logic       [  ChunkWidth-1:0]                                         release_left_next_low;
+  logic                                                                  right_read_en;
+  logic       [    RowBanks-1:0][RightWordBanks-1:0][RightAddrWidth-1:0] right_read_addr;
+  logic       [    RowBanks-1:0][RightWordBanks-1:0][RightWordWidth-1:0] right_read_data;
+  logic                                                                  left_read_en;
+  logic       [    RowBanks-1:0][ LeftWordBanks-1:0][ LeftAddrWidth-1:0] left_read_addr;
+  logic       [    RowBanks-1:0][ LeftWordBanks-1:0][ LeftWordWidth-1:0] left_read_data;
+  cost_item_t                                                            read_item;
 
   assign tile_released = release_valid && release_last_pair;
 
@@ -158,13 +159,14 @@ module dgv_cost
       .ctx_left_base         (ctx_left_base),
       .ctx_pop               (ctx_pop),
       .right_query_low       (right_query_low),
-      .right_query_slot      (right_query_slot),
+      .right_query_base      (right_query_base),
       .right_query_span      (right_query_span),
       .right_ready           (right_ready),
       .left_query_low        (left_query_low),
-      .left_query_slot       (left_query_slot),
+      .left_query_base       (left_query_base),
       .left_query_span       (left_query_span),
       .left_ready            (left_ready),
+      .query_rows            (query_rows),
       .walk_active           (walk_active),
       .walk_ctx              (walk_ctx),
       .walk_pair_bit         (walk_pair_bit),
@@ -261,9 +263,9 @@ module dgv_cost
       .release_next_low (release_right_next_low),
       .query_ctx        (ctx_index),
       .query_low        (right_query_low),
-      .query_slot       (right_query_slot),
+      .query_base       (right_query_base),
       .query_span       (right_query_span),
-      .query_row        (walk_row),
+      .query_rows       (query_rows),
       .query_ready      (right_ready)
   );
 
@@ -296,9 +298,9 @@ module dgv_cost
       .release_next_low (release_left_next_low),
       .query_ctx        (ctx_index),
       .query_low        (left_query_low),
-      .query_slot       (left_query_slot),
+      .query_base       (left_query_base),
       .query_span       (left_query_span),
-      .query_row        (walk_row),
+      .query_rows       (query_rows),
       .query_ready      (left_ready)
   );
 

@@ -49,9 +49,9 @@ module dgv_cost_slots
     // Readiness of the chunks of one row of the walk
     input  logic                       query_ctx,
     input  logic [     ChunkWidth-1:0] query_low,
-    input  logic [      SlotWidth-1:0] query_slot,
+    input  logic [          Slots-1:0] query_base,
     input  logic [                1:0] query_span,
-    input  logic [   TileRowWidth-1:0] query_row,
+    input  logic [    BufRowWidth-1:0] query_rows,
     output logic                       query_ready
 );
 
@@ -166,26 +166,35 @@ module dgv_cost_slots
   // ---------------------------------------------------------------------------
   // Row readiness
   // ---------------------------------------------------------------------------
-  // A chunk that no longer owns its slot is one being chased, whose rows stay
-  // until its pair is released.
+  // Every slot is tried as the base of the query, and the one-hot base of the
+  // walk picks one result. This keeps the base register off the compares,
+  // which the walk's issue and pair load wait on. The offset is applied on the
+  // slot side for the same reason. A chunk that no longer owns its slot is one
+  // being chased, whose rows stay until its pair is released.
+  logic [Slots-1:0] base_ready;
+
   always_comb begin
-    query_ready = 1'b1;
-    for (int offset = 0; offset < MaxGroupChunks; offset++) begin
-      logic [SlotWidth-1:0] slot;
-      logic                 match;
-      slot = wrap(query_slot + (SlotWidth + 1)'(offset));
-      match = owned_view[slot] && ctx_view[slot] == query_ctx
-            && chunk_view[slot] == query_low + ChunkWidth'(offset);
-      if (offset <= int'(query_span)) begin
-        if (match) begin
-          if (done_view[slot] < BufRowWidth'(query_row) + BufRowWidth'(WindowRows)) begin
-            query_ready = 1'b0;
+    for (int base = 0; base < Slots; base++) begin
+      base_ready[base] = 1'b1;
+      for (int offset = 0; offset < MaxGroupChunks; offset++) begin
+        logic [SlotWidth-1:0] slot;
+        logic                 match;
+        slot = wrap((SlotWidth + 1)'(base + offset));
+        match = owned_view[slot] && ctx_view[slot] == query_ctx
+              && chunk_view[slot] - ChunkWidth'(offset) == query_low;
+        if (offset <= int'(query_span)) begin
+          if (match) begin
+            if (done_view[slot] < query_rows) begin
+              base_ready[base] = 1'b0;
+            end
+          end else if (!chase_view[slot]) begin
+            base_ready[base] = 1'b0;
           end
-        end else if (!chase_view[slot]) begin
-          query_ready = 1'b0;
         end
       end
     end
   end
+
+  assign query_ready = |(query_base & base_ready);
 
 endmodule

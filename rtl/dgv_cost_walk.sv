@@ -24,13 +24,14 @@ module dgv_cost_walk
     output logic ctx_pop,
     // Readiness of the rows of the next item
     output logic [ChunkWidth-1:0] right_query_low,
-    output logic [RightSlotWidth-1:0] right_query_slot,
+    output logic [RightSlots-1:0] right_query_base,
     output logic [1:0] right_query_span,
     input logic right_ready,
     output logic [ChunkWidth-1:0] left_query_low,
-    output logic [LeftSlotWidth-1:0] left_query_slot,
+    output logic [LeftSlots-1:0] left_query_base,
     output logic [1:0] left_query_span,
     input logic left_ready,
+    output logic [BufRowWidth-1:0] query_rows,
     // Walk position for the slot rings
     output logic walk_active,
     output logic walk_ctx,
@@ -61,9 +62,8 @@ module dgv_cost_walk
 
   typedef struct packed {
     logic [ChunkWidth-1:0] right_low;
-    logic [ChunkWidth-1:0] right_high;
     logic [ChunkWidth-1:0] left_low;
-    logic [ChunkWidth-1:0] left_high;
+    logic [ChunkWidth-1:0] high;
   } pair_chunks_t;
 
   function automatic logic [RightSlotWidth-1:0] wrap_right(input logic [RightSlotWidth:0] slot);
@@ -78,7 +78,7 @@ module dgv_cost_walk
 
   // Context fields, held for the tile because the context queue moves on
   logic [   LevelWidth-1:0] level;
-  logic [       XWidth-1:0] pair_last;
+  logic [       XWidth-1:0] col_last;
   logic [ TileRowWidth-1:0] row_last;
   logic [    PassWidth-1:0] pass_last;
   logic [ColCountWidth-1:0] pass_cols;
@@ -109,10 +109,9 @@ module dgv_cost_walk
     if (high > {1'b0, limit}) begin
       high = {1'b0, limit};
     end
-    result.right_low  = (right_low < 0) ? '0 : ChunkWidth'(right_low >>> ChunkShift);
-    result.left_low   = (left_low < 0) ? '0 : ChunkWidth'(left_low >>> ChunkShift);
-    result.right_high = ChunkWidth'(high >> ChunkShift);
-    result.left_high  = ChunkWidth'(high >> ChunkShift);
+    result.right_low = (right_low < 0) ? '0 : ChunkWidth'(right_low >>> ChunkShift);
+    result.left_low  = (left_low < 0) ? '0 : ChunkWidth'(left_low >>> ChunkShift);
+    result.high      = ChunkWidth'(high >> ChunkShift);
     return result;
   endfunction
 
@@ -122,16 +121,22 @@ module dgv_cost_walk
   logic                              started;
   logic                              settled;
 
-  logic         [        XWidth-1:0] pair;
   logic         [        XWidth-1:0] pair_col;
   logic                              pair_bit;
   pair_chunks_t                      chunks;
   logic         [RightSlotWidth-1:0] right_slot_low;
   logic         [ LeftSlotWidth-1:0] left_slot_low;
+  // One-hot copies of the base slots, for the readiness query
+  logic         [    RightSlots-1:0] right_base_mask;
+  logic         [     LeftSlots-1:0] left_base_mask;
   pair_chunks_t                      next_chunks;
   logic         [RightSlotWidth-1:0] next_right_slot;
   logic         [ LeftSlotWidth-1:0] next_left_slot;
+  logic                              next_last_pair;
   logic         [  TileRowWidth-1:0] row;
+  // Buffer rows that the row's window needs, apart from the row because of its
+  // fan-out
+  logic         [   BufRowWidth-1:0] rows_needed;
   logic         [     PassWidth-1:0] pass;
   logic         [    GroupWidth-1:0] group;
   logic                              fire;
@@ -224,20 +229,22 @@ module dgv_cost_walk
 
   always_ff @(posedge clk) begin
     if (!started) begin
-      level          <= ctx.level;
-      pair_last      <= ctx.pair_last;
-      row_last       <= ctx.row_last;
-      pass_last      <= ctx.pass_last;
-      pass_cols      <= ctx.pass_cols;
-      last_pair      <= ctx.pair_last == '0;
-      pair           <= '0;
-      pair_col       <= ctx.first_col;
-      chunks         <= first_chunks;
-      right_slot_low <= ctx_right_base;
-      left_slot_low  <= ctx_left_base;
-      row            <= '0;
-      pass           <= '0;
-      group          <= '0;
+      level           <= ctx.level;
+      col_last        <= ctx.first_col + (ctx.pair_last << (ctx.level + LevelWidth'(1)));
+      row_last        <= ctx.row_last;
+      pass_last       <= ctx.pass_last;
+      pass_cols       <= ctx.pass_cols;
+      last_pair       <= ctx.pair_last == '0;
+      pair_col        <= ctx.first_col;
+      chunks          <= first_chunks;
+      right_slot_low  <= ctx_right_base;
+      left_slot_low   <= ctx_left_base;
+      right_base_mask <= RightSlots'(1) << ctx_right_base;
+      left_base_mask  <= LeftSlots'(1) << ctx_left_base;
+      row             <= '0;
+      rows_needed     <= BufRowWidth'(WindowRows);
+      pass            <= '0;
+      group           <= '0;
     end else if (fire) begin
       group <= group + 1'b1;
       if (group_end) begin
@@ -245,25 +252,30 @@ module dgv_cost_walk
         pass  <= pass + 1'b1;
       end
       if (pass_end) begin
-        pass <= '0;
-        row  <= row + 1'b1;
+        pass        <= '0;
+        row         <= row + 1'b1;
+        rows_needed <= rows_needed + 1'b1;
       end
       if (row_end) begin
-        row            <= '0;
-        last_pair      <= pair + 1'b1 == pair_last;
-        pair           <= pair + 1'b1;
-        pair_col       <= pair_col + pair_cols;
-        chunks         <= next_chunks;
-        right_slot_low <= next_right_slot;
-        left_slot_low  <= next_left_slot;
+        row             <= '0;
+        rows_needed     <= BufRowWidth'(WindowRows);
+        last_pair       <= next_last_pair;
+        pair_col        <= pair_col + pair_cols;
+        chunks          <= next_chunks;
+        right_slot_low  <= next_right_slot;
+        left_slot_low   <= next_left_slot;
+        right_base_mask <= RightSlots'(1) << next_right_slot;
+        left_base_mask  <= LeftSlots'(1) << next_left_slot;
       end
     end
   end
 
-  // The following pair's chunks settle one cycle after a pair starts, and every
-  // pair lasts at least two cycles.
+  // The following pair's chunks, slots and last-pair flag settle one cycle after
+  // a pair starts, and every pair lasts at least two cycles. The last pair is
+  // found by its first column, so no pair counter waits on the pair load.
   always_ff @(posedge clk) begin
     next_chunks <= following_chunks;
+    next_last_pair <= pair_col + pair_cols == col_last;
     next_right_slot <= wrap_right(
         (RightSlotWidth + 1)'(right_slot_low)
         + (RightSlotWidth + 1)'(following_chunks.right_low - chunks.right_low)
@@ -278,11 +290,12 @@ module dgv_cost_walk
   // Slot ring interface
   // ---------------------------------------------------------------------------
   assign right_query_low     = chunks.right_low;
-  assign right_query_slot    = right_slot_low;
-  assign right_query_span    = 2'(chunks.right_high - chunks.right_low);
+  assign right_query_base    = right_base_mask;
+  assign right_query_span    = 2'(chunks.high - chunks.right_low);
   assign left_query_low      = chunks.left_low;
-  assign left_query_slot     = left_slot_low;
-  assign left_query_span     = 2'(chunks.left_high - chunks.left_low);
+  assign left_query_base     = left_base_mask;
+  assign left_query_span     = 2'(chunks.high - chunks.left_low);
+  assign query_rows          = rows_needed;
 
   assign walk_active         = started && settled;
   assign walk_ctx            = ctx_index;
@@ -291,8 +304,8 @@ module dgv_cost_walk
   assign walk_right_next_low = next_chunks.right_low;
   assign walk_left_next_low  = next_chunks.left_low;
   assign walk_row            = row;
-  assign walk_right_high     = chunks.right_high;
-  assign walk_left_high      = chunks.left_high;
+  assign walk_right_high     = chunks.high;
+  assign walk_left_high      = chunks.high;
 
   // ---------------------------------------------------------------------------
   // Item and buffer addresses
@@ -367,8 +380,8 @@ module dgv_cost_walk
       chunk  = word >>> 3;
       if (chunk < $signed(WordWidth'(chunks.right_low))) begin
         clamped = chunks.right_low;
-      end else if (chunk > $signed(WordWidth'(chunks.right_high))) begin
-        clamped = chunks.right_high;
+      end else if (chunk > $signed(WordWidth'(chunks.high))) begin
+        clamped = chunks.high;
       end else begin
         clamped = ChunkWidth'(chunk);
       end
@@ -388,8 +401,8 @@ module dgv_cost_walk
       chunk  = word >>> 2;
       if (chunk < $signed(WordWidth'(chunks.left_low))) begin
         clamped = chunks.left_low;
-      end else if (chunk > $signed(WordWidth'(chunks.left_high))) begin
-        clamped = chunks.left_high;
+      end else if (chunk > $signed(WordWidth'(chunks.high))) begin
+        clamped = chunks.high;
       end else begin
         clamped = ChunkWidth'(chunk);
       end
@@ -465,7 +478,7 @@ module dgv_cost_walk
                            ctx.first_image_row, ctx.right_row_addr, ctx.left_row_addr,
                            ctx.right_first,
                            ctx.left_first, ctx.chunk_last, ctx.right_group, ctx.left_group,
-                           held_next_chunks.right_high, held_next_chunks.left_high};
+                           held_next_chunks.high};
 
   assign release_valid = advance && held_valid && held_pair_end;
   assign release_ctx = held_ctx;
