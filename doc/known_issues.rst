@@ -82,28 +82,22 @@ listed there at present.
        UNIT=dgv_engine_ctrl_flat), and dgv_engine and dgv_top hold no logic of their own besides the reset
        register in front of each unit. Their layouts would be floorplans of their units as hard blocks,
        and have not been built, although every unit now routes.
-   * - Hold slack at the fast corner is 12 to 37 ps in the routed units, and 18 ps at the slow corner in the
+   * - Hold slack at the fast corner is 14 to 37 ps in the routed units, and 18 ps at the slow corner in the
        store unit at 64 rows.
      - make pnr-table. No unit misses, but the margin is thin. The port timing of syn/dgv_top.sdc gives the
        neighbouring unit's clock a latency of 150 ps, while the trees of the deeper units reach their
-       registers after 195 to 285 ps (upsampler 285 ps, DMAs 228 ps, post-filter 233 ps, register block
+       registers after 195 to 312 ps (upsampler 312 ps, DMAs 228 ps, post-filter 233 ps, register block
        195 ps). Every unit met with that figure, but it is below their own trees. The cost channel's tree
-       reaches its registers after 422 to 453 ps, and hold repair added 5,009 buffers to its layout (make
+       reaches its registers after up to 413 ps, and hold repair added 6,073 buffers to its layout (make
        pnr UNIT=dgv_cost_flat).
-   * - The whole design misses 400 MHz in synthesis before buffering by 133 ps, and meets it with 26 ps
-       to spare in the layout estimate.
-     - make synth on commit ea08cc9 (2,452,076 cells, 501,619 registers, 689,728 µm²). The worst paths run
-       in the boundary unit of both engines, from the level register through the level's width and height
-       and the overlap and pitch sums into the registered tile-count terms (count_terms_q of
-       dgv_boundary_layout). The boundary unit synthesized alone meets with +10 ps before buffering and
-       +49 ps in its estimate, and its layout meets with +423 ps at WC, but the path has not been
-       shortened. Synthesis of the whole design moves by over 100 ps between small changes of the RTL. Two
-       attempts were made on the RTL of this release. The best figure before buffering, −54.9 ps with −9 ps
-       in the estimate, came from the run before the scheduler's registered update sum and single page
-       adder, whose worst paths were those two scheduler paths, and the second run is the one above. rst_n
-       is timed from the pin in both runs and meets with +1,975 ps at each of the 18 reset registers. No
-       layout of the whole design has been made, so the estimate is the only whole-design figure after
-       buffering.
+   * - The whole design meets 400 MHz in synthesis before buffering with 19.5 ps to spare, and in the layout
+       estimate with 43 ps.
+     - make synth. The worst paths are the norm multiplies of the PEs, from the message sums to the part
+       products, which have 342 ps to spare when the PE is synthesized alone (make synth TOP=dgv_pe
+       FILELIST=dv/unit/pe/pe_rtl.f). Synthesis of the whole design
+       moves a path by 50 to 150 ps between small changes of the RTL elsewhere, so a later change can show
+       a miss on paths that it does not touch. No layout of the whole design has been made, so the estimate
+       is the only whole-design figure after buffering.
    * - The cost channel misses its rate at L = 16 on levels 1 and 2.
      - It takes 2.15 and 2.34 cycles per level-0 row against ceil(L / 8) = 2, because narrow coarse tiles
        each need a fresh fill bound by read latency (cost_rate_l16). At T = 32 it costs no utilization, and

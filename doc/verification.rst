@@ -3214,6 +3214,50 @@ and by 9 ps in the layout estimate, on the scheduler's page sums and update coun
 each reset register apart, because it had joined 13 of the 18 into others that drove several units. Its peak
 memory was 11.0 GB on ea08cc9.
 
+The runs below were made on 2026-12-23 on the same machine. 944b656 registers the boundary unit's level sizes a
+cycle before its tile-count terms, keeps its next region base as an address, and holds the scheduler's drain in
+a register of its own. 76db129 refills the upsampler's read request register only once it is empty, ae1276b
+gives the cost channel's readiness query one-hot base slots, and f59e68d holds all of these. Wall times include
+synthesis of the unit.
+
+==========================================  =======  ==============================  ===========
+run                                         RTL      result                          wall
+==========================================  =======  ==============================  ===========
+make synth                                  79f95c7  missed, −133.0 ps before        not recorded
+                                                     buffering, +26 ps in the        (983 s CPU)
+                                                     layout estimate
+make synth                                  944b656  missed, −30.4 ps before         about 14 min
+                                                     buffering, +40 ps in the        (986 s CPU)
+                                                     layout estimate
+make synth                                  f59e68d  met, +19.5 ps before            about 7 min
+                                                     buffering, +43 ps in the        (1,108 s CPU)
+                                                     layout estimate
+make gate-sim                               f59e68d  passed, 64x32 block job         about 2 min
+                                                     bit-exact in 5,459 cycles
+make gate-reset                             f59e68d  passed                          17 s
+make pnr UNIT=dgv_boundary_flat             944b656  met, +716 ps setup at WC,       4 min 55 s
+                                                     +15 ps hold at BC
+make equiv UNIT=dgv_boundary_flat           944b656  passed                          28 s
+make pnr UNIT=dgv_sched_flat                944b656  met, +533 ps setup at WC        2 min 19 s
+make equiv UNIT=dgv_sched_flat              944b656  passed                          9 s
+make pnr UNIT=dgv_upsample_flat             76db129  met, +489 ps setup at WC,       about 9 min
+                                                     +14 ps hold at BC
+make equiv UNIT=dgv_upsample_flat           76db129  passed                          about 30 s
+make pnr UNIT=dgv_cost_flat                 ae1276b  met, +785 ps setup at WC,       17 min 36 s
+                                                     +14 ps hold at BC
+make equiv UNIT=dgv_cost_flat               ae1276b  passed                          about 2 min
+==========================================  =======  ==============================  ===========
+
+The worst paths of the run on 79f95c7 went from the boundary unit's level register through the level's width
+and height and the overlap and pitch sums into its registered tile-count terms, and the next ran from the
+scheduler's state through the read DMA's request ready into the upsampler's request registers (−8.5 ps). On
+944b656 the worst path went from the cost channel's base slot register through the slot rings' readiness
+query and the walk's issue into its pair registers. On f59e68d the worst paths are the PEs' norm multiplies.
+A further run on 944b656 that kept the PE apart as a module of its own missed by 658 ps on the PEs' message
+sums, and that setting was not kept. Each layout above routes with no DRC violation and no unrouted net. The
+boundary unit alone went from +10 ps before buffering to −11.5 ps on the first of its changes, on the add of
+the scratch base into each region base, which its second change removes.
+
 8.8 Processor time of a clean run
 ---------------------------------
 

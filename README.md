@@ -123,10 +123,11 @@ utilization were measured before the store was built of lane groups and have not
 | mutants (dv/mutants/mutants.tsv) | 98 rows over ten units: 79 killed, 7 proved equivalent, 2 waived, 10 that do not build; the 79 killed rows of all ten units run in CI | 30 rows, at most two waived | `make mutants`, `make mutants-ci`, `make prove` |
 
 Synthesis runs at the slow corner with a 2.5 ns clock. Each unit figure is the worst setup slack of the timing
-report before buffering, with the layout estimate of synthesis where the two differ. The whole design,
-selection and the scheduler were measured on commit ea08cc9. The cost channel, pyramid, post-filter,
-upsampler, boundary unit and engine control were measured on commit 15af767, which holds the flush mask on
-every unit's done, and the current tree keeps their RTL. The lane group was measured on store commit
+report before buffering, with the layout estimate of synthesis where the two differ. The whole design was
+measured on commit f59e68d. The boundary unit and the scheduler were measured on commit 944b656, the upsampler
+on 76db129 and the cost channel on ae1276b, and the current tree keeps the RTL of each. Selection was measured
+on ea08cc9, and the pyramid, post-filter and engine control on commit 15af767, which holds the flush mask on
+every unit's done. The lane group was measured on store commit
 4ae0528, both DMAs on the RTL with the read DMA's registered queue heads, and the register block on the RTL
 before those changes. Before the clock tree the constraints give the unit's clock and the clock of its ports
 the same 150 ps latency, so their port timing in synthesis is unchanged. A unit synthesized alone has its
@@ -136,16 +137,16 @@ it is timed like every other input.
 
 | unit | worst slack | measured by |
 |---|---|---|
-| whole design (2,452,076 cells, 501,619 registers, 689,728 µm²) | −133 ps before buffering, on the boundary unit's tile-count terms in both engines, and +26 ps in the layout estimate; rst_n meets with +1,975 ps at every reset register (see doc/known_issues.rst) | `make synth` |
+| whole design (2,462,366 cells, 501,726 registers, 690,543 µm²) | +19.5 ps before buffering, on the norm multiply of the PEs, and +43 ps in the layout estimate; rst_n meets with +1,975 ps at every reset register | `make synth` |
 | register block (29,906 cells, 8,282 registers) | +303 ps, +363 ps in the layout estimate | `make synth TOP=dgv_regs_flat FILELIST=dv/unit/regs/regs_rtl.f` |
-| scheduler (11,505 cells, 1,657 registers) | +332 ps, +425 ps in the layout estimate | `make synth TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
+| scheduler (11,509 cells, 1,658 registers) | +332 ps, +426 ps in the layout estimate | `make synth TOP=dgv_sched_flat FILELIST=dv/unit/sched/sched_rtl.f` |
 | engine control (5,035 cells) | +947 ps, +1,019 ps in the layout estimate | `make synth TOP=dgv_engine_ctrl_flat FILELIST=dv/unit/engine/engine_ctrl_flat.f` |
 | both DMAs (58,754 cells, 15,247 registers) | +344 ps, +394 ps in the layout estimate | `make synth TOP=dgv_dma_flat FILELIST=dv/unit/rdma/dma_flat.f` |
-| cost channel / pyramid | +154 ps, +328 ps in the layout estimate / +226 ps, +56 ps in the layout estimate | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
+| cost channel / pyramid | +149 ps, +273 ps in the layout estimate / +226 ps, +56 ps in the layout estimate | `make synth TOP=dgv_cost_flat FILELIST=dv/unit/cost/cost_rtl.f` / `TOP=dgv_pyramid_flat FILELIST=dv/unit/cost/pyramid_rtl.f` |
 | lane group of the store and array (8 rows and their PEs, 95,596 cells, 17,240 registers, 58 macros, 1,303 signal pins) | +220 ps, +209 ps in the layout estimate | `make synth TOP=dgv_np_group FILELIST=dv/unit/nodeplane/np_group.f` |
 | selection (190,506 cells, 56,090 registers) | +264 ps, +281 ps in the layout estimate | `make synth TOP=dgv_select_flat FILELIST=dv/unit/select/select_flat.f` |
-| boundary unit (35,744 cells, 9,187 registers) | +10 ps, +49 ps in the layout estimate | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
-| post-filter / upsampler | +368 ps, +398 ps in the layout estimate / +269 ps, +121 ps in the layout estimate | `make synth TOP=dgv_postfilter_flat FILELIST=dv/unit/post/post_flat.f` / `TOP=dgv_upsample_flat FILELIST=dv/unit/post/post_flat.f` |
+| boundary unit (35,940 cells, 9,238 registers) | +115 ps, +89 ps in the layout estimate | `make synth TOP=dgv_boundary_flat FILELIST=dv/unit/boundary/boundary_flat.f` |
+| post-filter / upsampler | +368 ps, +398 ps in the layout estimate / +202 ps, +303 ps in the layout estimate | `make synth TOP=dgv_postfilter_flat FILELIST=dv/unit/post/post_flat.f` / `TOP=dgv_upsample_flat FILELIST=dv/unit/post/post_flat.f` |
 
 The layout runs unit by unit, because the design is far past 40,000 cells (syn/pnr_units.txt). Each unit's
 ports are timed against a clock that reaches the neighbouring unit after 150 ps, and those of the store unit
@@ -156,9 +157,10 @@ The dgv_regs_flat row was laid out again after the register block's descriptor c
 its scratch pages through a carry, and its routed netlist passes `make equiv UNIT=dgv_regs_flat`.
 The dgv_dma_flat row was laid out again on the RTL with the read DMA's registered queue heads, and its
 routed netlist passes `make equiv UNIT=dgv_dma_flat`.
-The dgv_select_flat and dgv_sched_flat rows were laid out on commit ea08cc9, and the dgv_cost_flat,
-dgv_pyramid_flat, dgv_postfilter_flat, dgv_upsample_flat, dgv_boundary_flat and dgv_engine_ctrl_flat rows on
-commit 15af767, whose RTL of those units the current tree keeps. The dgv_pe and dgv_np_group layouts were made
+The dgv_boundary_flat and dgv_sched_flat rows were laid out on commit 944b656, the dgv_upsample_flat row on
+76db129, the dgv_cost_flat row on ae1276b and the dgv_select_flat row on ea08cc9. The dgv_pyramid_flat,
+dgv_postfilter_flat and dgv_engine_ctrl_flat rows were laid out on commit 15af767. The current tree keeps the
+RTL of every unit as it was laid out. The dgv_pe and dgv_np_group layouts were made
 again on 15af767, which leaves both unchanged, and gave the same figures.
 
 | unit | cells | macros | area, µm² | util. | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
@@ -166,15 +168,15 @@ again on 15af767, which leaves both unchanged, and gave the same figures.
 | dgv_pe | 8,054 | 0 | 1,080 | 42.2 % | +635 | +67 | +1,360 | +21 | 0 | 0 |
 | dgv_np_group | 82,414 | 66 | 49,741 | 54.2 % | +588 | +45 | +1,323 | +22 | 0 | 0 |
 | dgv_regs_flat | 33,015 | 0 | 4,681 | 43.0 % | +735 | +53 | +1,220 | +24 | 0 | 0 |
-| dgv_sched_flat | 8,776 | 0 | 1,172 | 17.3 % | +542 | +77 | +1,320 | +24 | 0 | 0 |
+| dgv_sched_flat | 8,802 | 0 | 1,173 | 17.3 % | +533 | +77 | +1,319 | +27 | 0 | 0 |
 | dgv_dma_flat | 67,034 | 0 | 9,350 | 43.6 % | +1,252 | +25 | +1,387 | +34 | 0 | 0 |
 | dgv_pyramid_flat | 37,294 | 0 | 5,258 | 42.9 % | +830 | +40 | +1,364 | +34 | 0 | 0 |
 | dgv_select_flat | 218,563 | 0 | 31,880 | 43.3 % | +684 | +42 | +1,313 | +16 | 0 | 0 |
-| dgv_boundary_flat | 39,870 | 8 | 7,914 | 42.2 % | +423 | +50 | +1,181 | +12 | 0 | 0 |
+| dgv_boundary_flat | 41,095 | 8 | 8,004 | 42.5 % | +716 | +52 | +1,279 | +15 | 0 | 0 |
 | dgv_postfilter_flat | 30,376 | 22 | 9,168 | 41.7 % | +601 | +45 | +1,345 | +17 | 0 | 0 |
-| dgv_upsample_flat | 54,858 | 34 | 15,655 | 42.2 % | +496 | +51 | +1,396 | +16 | 0 | 0 |
+| dgv_upsample_flat | 54,420 | 34 | 15,623 | 42.1 % | +489 | +44 | +1,379 | +14 | 0 | 0 |
 | dgv_engine_ctrl_flat | 8,857 | 0 | 1,026 | 13.9 % | +1,256 | +48 | +1,373 | +22 | 0 | 0 |
-| dgv_cost_flat | 147,595 | 96 | 44,532 | 37.5 % | +587 | +54 | +1,303 | +12 | 0 | 0 |
+| dgv_cost_flat | 147,683 | 96 | 44,465 | 37.4 % | +785 | +61 | +1,361 | +14 | 0 | 0 |
 
 The store and the message array of an engine are built as eight lane groups beside a core
 (doc/specification.rst, section 4.8). A lane group routes clean as a unit of its own (dgv_np_group above,
@@ -209,8 +211,8 @@ among them. One group layout routes clean and is proved equal to its RTL, and th
 routes clean at 16 and 64 rows and is proved equal to its RTL. The first-pass copy of the north border edge
 is held once per engine, above the column. Every unit reports no tile done while a flush is high (case T4),
 rst_n is taken into a register in front of each unit and is timed from the pin (case C4), and every unit
-changed by these routes clean again and is proved equal to its RTL. The whole design meets 400 MHz in the
-layout estimate of synthesis and misses it before buffering, and its netlist passes the gate-level checks.
+changed by these routes clean again and is proved equal to its RTL. The whole design meets 400 MHz in
+synthesis before buffering and in the layout estimate, and its netlist passes the gate-level checks.
 Every row of the mutant table is killed, proved equivalent, waived with a reason (two rows) or does not build.
 
 top_tile_edge_groups found a store fault in the release candidate: the store lost the west records of the
@@ -218,7 +220,6 @@ next tile when it took their last beat in the cycle of that tile's promotion. Th
 that beat (doc/design_review.rst, case T1), and top_tile_edge_groups, the store's directed test
 nodeplane_promote_west_t4_l16 and the random tests of edge tiles ending in every lane group and row pass.
 
-The engines and dgv_top have not been laid out whole, the whole design misses 400 MHz by 133 ps in synthesis
-before buffering, the node-plane store holds twice the required messages and four times the required costs,
-CI takes more processor time than its aim, and the other open items are listed in doc/known_issues.rst with
-their figures.
+The engines and dgv_top have not been laid out whole, the node-plane store holds twice the required messages
+and four times the required costs, CI takes more processor time than its aim, and the other open items are
+listed in doc/known_issues.rst with their figures.
