@@ -132,17 +132,21 @@ listed there at present.
        which no longer draws constants inside brackets or cast widths. Rows 37, 44, 45, 46, 61 and 63 change
        the sign inside a cast width through the add and subtract operators, which still can. The simulator's
        width check refuses all ten, and every unit has killed rows besides them (make mutants).
-   * - CI takes about 7,200 s of processor time, against an aim of about 5,000 s.
-     - At about 5,000 s here, .ci/run would finish in about 90 minutes on a two-core machine 1.6 to 2 times
-       slower than this one. The two-core run of ea08cc9 took 62 min 20 s and 7,162 s while the other six
-       cores were busy (doc/verification.rst, section 8.2.9), inside the 90 minutes that a two-core run may
-       take here, but a machine twice as slow would need about 125 minutes. The release tree's run took
-       56 min 14 s and 6,498 s. The error, abort and accuracy tests added since
+   * - CI misses the 90 minutes that a two-core run may take, and its processor time is above its aim of
+       about 5,000 s.
+     - The two-core run of this tree (taskset -c 2,3, empty HOME, clean clone of 2cd63cf, nothing else
+       running) passed every step in 104 min 57 s, with 12,172 s of processor time in the foreground steps
+       (doc/verification.rst, section 8.2.10). That is under the 120 minutes past which a run does not land.
+       The same steps took 7,162 s in the two-core run of ea08cc9 (62 min 20 s), and the formal step, whose
+       proofs the tree changes only by the scheduler's drain register, went from 1,440 s to 2,567 s, so the
+       machine ran about 1.7 times slower than on that day. On a machine of that earlier speed the run
+       would take about 62 minutes, but a machine as slow as this one was today needs about 105. The
+       release tree's run took 56 min 14 s and 6,498 s. The error, abort and accuracy tests added since
        account for most of the difference. One build per testbench for test and coverage, the mutants' stop
        at the first mismatch and 23 long tests moved to make regress brought the tree before the lane
        group's mutant rows joined CI to 5,670 s (section 8.2.6), and those 12 rows added about 800 s. Row 83
-       is killed only at 16 chain hops, so its copy builds the whole engine testbench. Shorter proofs and
-       smaller frames were not tried.
+       is killed only at 16 chain hops, so its copy builds the whole engine testbench. Shorter proofs,
+       smaller frames and fewer top-level tests in the test step were not tried.
    * - The formal step can run past its limits on a heavily loaded machine.
      - .ci/run gives each proof 1,800 s of wall-clock time. On two cores with nothing else running, the 23
        proof runs passed in 699 s, the longest (sched_tiles) in 304 s (doc/verification.rst, section 8.2.3).

@@ -1000,47 +1000,44 @@ c_zigzag_at_full_rate       a zigzag that starts 2L + 5 cycles or less after the
 6.1.3 Results
 .............
 
-The figures below were measured by make coverage in the final eight-core CI run of section 8.2, with 40
-tests. Excluded lines and branches are not part of the totals. The store and msg_array rows were measured before the store and
-the array were rebuilt as lane groups (design specification, section 4.8), and the units np_group, np_core
-and store of dv/coverage/units.txt have not been measured since.
+The figures below were measured by make coverage in the two-core CI run on commit f59e68d (section 8.2.10).
+Excluded lines and branches are not part of the totals.
 
 ==========  ======  =======  ========  ==========  ========  ==========
 unit        lines   lines    branches  branches    excluded  excluded
                     hit                hit         lines     branches
 ==========  ======  =======  ========  ==========  ========  ==========
 shared      72      100 %    37        100 %       3         1
-regs        410     99.8 %   171       99.4 %      3         4
-sched       337     100 %    105       98.1 %      2         2
-rdma        67      100 %    26        100 %       0         0
+regs        413     99.8 %   171       99.4 %      3         4
+sched       341     100 %    105       99.0 %      2         2
+rdma        82      100 %    36        100 %       0         0
 wdma        124     100 %    42        100 %       0         0
-cost        790     99.6 %   262       99.6 %      0         0
+cost        796     99.6 %   262       99.6 %      0         0
 pyramid     203     100 %    55        100 %       0         0
-store       1281    99.8 %   443       100 %       0         0
-msg_array   260     100 %    154       100 %       0         0
-select      629     100 %    201       100 %       6         3
-boundary    639     99.4 %   263       98.5 %      2         1
+np_group    588     100 %    177       100 %       0         0
+np_core     281     100 %    146       100 %       0         0
+store       836     99.8 %   298       100 %       0         0
+select      629     100 %    199       100 %       6         3
+boundary    647     99.4 %   264       98.5 %      2         1
 postfilter  390     100 %    183       100 %       3         3
 upsample    396     100 %    170       100 %       1         2
-top         50      100 %    24        100 %       0         0
-all units   5648    99.8 %   2136      99.6 %      20        16
+top         55      100 %    24        100 %       0         0
+all units   5853    99.8 %   2169      99.7 %      20        16
 ==========  ======  =======  ========  ==========  ========  ==========
 
-The report counts 130 of 131 cover points hit and c_job_ok waived. top_flush_points hits the flush cover
-points c_flush_busy of the cost channel 17 times, of the pyramid 17 times and of the boundary unit 15
-times in the coverage selection.
+The report counts 131 of 132 cover points hit and c_job_ok waived. The flush cover points c_flush_busy of
+the cost channel and the pyramid were hit 27 times each in the run, and that of the boundary unit 12 times.
 
 The points still missed are listed below (build/coverage/missed.txt).
 
 ==============================  ======================================================================
 file and lines                  missed
 ==============================  ======================================================================
-dgv_cost_walk 302 to 305        the clamps of a function that returns from its branches
-dgv_boundary_layout 115 to 118  tile_height_shift, a function that returns from its case items
+dgv_cost_walk 315 to 318        the clamps of a function that returns from its branches
+dgv_boundary_layout 116 to 119  tile_height_shift, a function that returns from its case items
 dgv_regs_check 390 to 391       a multiply operand with bits above the product width
-dgv_np_seq 291 to 292           flush_q in StateWait
-dgv_sched 286                   a level turn in the cycle that a tile tag moves down its queue
-dgv_sched 694                   the last outer iteration above the finest level, which level_turn takes first
+dgv_np_seq 286 to 287           flush_q in StateWait
+dgv_sched 698                   the last outer iteration above the finest level, which level_turn takes first
 ==============================  ======================================================================
 
 Verilator 5.052 may leave the points of a function that returns from its branches at 0 although they run, so
@@ -2745,6 +2742,36 @@ time base of the lagged core signals, like the other rules on the tile port (fd9
 node-plane list with top_reset_export, top_reset_export_hops16, top_reset_zigzag and
 top_abort_block_release (36 tests, make test SELECT=<file> JOBS=8) and make lint passed. CI was not run again
 on it.
+
+8.2.10 Runs of the tree with the shortened tile-count path
+...........................................................
+
+.ci/run and make regress ran on 2026-12-23 from clean clones with an empty HOME, as the table below gives.
+f59e68d holds the RTL of the changes of section 8.7 and 2cd63cf adds only documents. The first two-core run
+shared the machine with make regress on four other cores and, for its first 30 minutes, with tests of another
+tree on its own two cores. It had passed every step but formal after 110 minutes, and was stopped so that the
+second run had the machine to itself. The second run passed every step, the coverage step with 99.8 % of
+lines and 99.7 % of branches, every unit at 99.4 % and 98.5 % or more, and 131 of 132 cover points hit with
+one waived. top_util_hier gave 87.94 % in 403,462 cycles in both.
+
+=================================  =======  ==========================  ============  ========
+run                                commit   result                      wall          CPU, s
+=================================  =======  ==========================  ============  ========
+.ci/run under taskset -c 0,1       f59e68d  every step passed but       stopped at    not
+                                            formal, which was stopped   110 min       recorded
+.ci/run under taskset -c 2,3       2cd63cf  passed                      104 min 57 s  12,172
+make regress JOBS=4                f59e68d  266 of 266 passed           57 min 22 s   13,417
+TEST_TIMEOUT=1200 under
+taskset -c 4-7
+=================================  =======  ==========================  ============  ========
+
+The steps of the second two-core run took the following wall-clock and processor times, in seconds: lint 98
+and 99, elab 5 and 5, test 2,601 and 5,128 (173 tests), the second simulator 199 and 346 (16 tests),
+coverage 6 and 6, mutants 2,025 and 4,021 (79 rows) and formal 1,363 and 2,567 (23 runs). Against the
+two-core run of section 8.2.9 every step took about 1.7 times the processor time, the formal step among
+them, whose proofs changed only by the scheduler's drain register, so the machine was slower on the day by
+about that factor. make regress ran with the limit of CI, 1,200 s a test, because it shared the machine with
+the first CI run, and its processor time is that of the builds (5,378 s) and the tests (8,039 s).
 
 8.3 Mutant builds
 -----------------

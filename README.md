@@ -86,21 +86,20 @@ synthesis, layout, the equivalence check, the gate-level checks, the 1280x800 jo
 (`make help` lists every target). The tools behind each step are described in tools/README.rst. Synthesis
 and layout take the unit wrappers in syn/.
 
-From a clean clone of ea08cc9, .ci/run ran on two cores (taskset -c 0,1, empty HOME) in 62 min 20 s with
-7,162 s of processor time on 2026-12-23, while the other six cores ran make regress and then a second CI run,
-so the time is an upper bound. Every step passed but coverage, which found state defaults hit while the units
-ran from their power-up state before the first reset reached them. From a clean clone of eda6719, which
-restarts the coverage counts when the top-level testbench's checks start, .ci/run passed every step on six
-cores (taskset -c 2-7) in 25 min 57 s: lint, the test step (173 tests), the second simulator (16 tests),
-elab, coverage, the mutants (79 rows of ten units) and formal (23 runs) (doc/verification.rst, section
-8.2.9). make regress passed all 266 tests on ea08cc9. Finished builds delete their objects, so build/ stays
-under 4 GB.
+From a clean clone of 2cd63cf, .ci/run passed every step on two cores (taskset -c 2,3, empty HOME, nothing
+else running) in 104 min 57 s with 12,172 s of processor time on 2026-12-23: lint, the test step (173
+tests), the second simulator (16 tests), elab, coverage, the mutants (79 rows of ten units) and formal (23
+runs). That is over the 90 minutes that a two-core run may take. Every step, formal among them, took about
+1.7 times the processor time of the earlier two-core run on ea08cc9, so the machine was slower on the day
+(doc/verification.rst, section 8.2.10, and doc/known_issues.rst). make
+regress passed all 266 tests on f59e68d, which holds the same RTL and tests. Finished builds delete their
+objects, so build/ stays under 4 GB.
 
 ## Measured results
 
 Every figure below names the make target that measured it. Utilization and accuracy figures are from the
 Verilator runs recorded in doc/verification.rst unless a simulator is named. The hierarchical utilization
-and the coverage were measured in the CI runs of doc/verification.rst, section 8.2.9, the zigzag period in
+and the coverage were measured in the two-core CI run of doc/verification.rst, section 8.2.10, the zigzag period in
 make regress and the 1280x800 job on the release tree's RTL (commit a10675d), at the default of two chain
 hops. The cost channel's rate and the block-based
 utilization were measured before the store was built of lane groups and have not been measured since.
@@ -221,5 +220,5 @@ that beat (doc/design_review.rst, case T1), and top_tile_edge_groups, the store'
 nodeplane_promote_west_t4_l16 and the random tests of edge tiles ending in every lane group and row pass.
 
 The engines and dgv_top have not been laid out whole, the node-plane store holds twice the required messages
-and four times the required costs, CI takes more processor time than its aim, and the other open items are
-listed in doc/known_issues.rst with their figures.
+and four times the required costs, CI takes more processor time than its aim and took 105 minutes on two
+cores, and the other open items are listed in doc/known_issues.rst with their figures.
