@@ -91,17 +91,16 @@ else running) in 104 min 57 s with 12,172 s of processor time on 2026-12-23: lin
 tests), the second simulator (16 tests), elab, coverage, the mutants (79 rows of ten units) and formal (23
 runs). That is over the 90 minutes that a two-core run may take. Every step, formal among them, took about
 1.7 times the processor time of the earlier two-core run on ea08cc9, so the machine was slower on the day
-(doc/verification.rst, section 8.2.10, and doc/known_issues.rst). make
-regress passed all 266 tests on f59e68d, which holds the same RTL and tests. Finished builds delete their
-objects, so build/ stays under 4 GB.
+(doc/verification.rst, section 8.2.10, and doc/known_issues.rst). make regress passed all 266 tests on
+f59e68d, which holds the same RTL and tests. Finished builds delete their objects, so build/ stays under 4 GB.
 
 ## Measured results
 
 Every figure below names the make target that measured it. Utilization and accuracy figures are from the
 Verilator runs recorded in doc/verification.rst unless a simulator is named. The hierarchical utilization
-and the coverage were measured in the two-core CI run of doc/verification.rst, section 8.2.10, the zigzag period in
-make regress and the 1280x800 job on the release tree's RTL (commit a10675d), at the default of two chain
-hops. The cost channel's rate and the block-based
+and the coverage were measured in the two-core CI run of doc/verification.rst, section 8.2.10, the zigzag
+period in make regress and the 1280x800 job on the release tree's RTL (commit a10675d), at the default of two
+chain hops. The cost channel's rate and the block-based
 utilization were measured before the store was built of lane groups and have not been measured since.
 
 | figure | value | target | measured by |
@@ -126,8 +125,7 @@ report before buffering, with the layout estimate of synthesis where the two dif
 measured on commit f59e68d. The boundary unit and the scheduler were measured on commit 944b656, the upsampler
 on 76db129 and the cost channel on ae1276b, and the current tree keeps the RTL of each. Selection was measured
 on ea08cc9, and the pyramid, post-filter and engine control on commit 15af767, which holds the flush mask on
-every unit's done. The lane group was measured on store commit
-4ae0528, both DMAs on the RTL with the read DMA's registered queue heads, and the register block on the RTL
+every unit's done. The lane group was measured on store commit 4ae0528, both DMAs on the RTL with the read DMA's registered queue heads, and the register block on the RTL
 before those changes. Before the clock tree the constraints give the unit's clock and the clock of its ports
 the same 150 ps latency, so their port timing in synthesis is unchanged. A unit synthesized alone has its
 reset port off timing, because the port reaches every register of the unit without buffers and the unit's
