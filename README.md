@@ -125,8 +125,8 @@ report before buffering, with the layout estimate of synthesis where the two dif
 measured on commit f59e68d. The boundary unit and the scheduler were measured on commit 944b656, the upsampler
 on 76db129 and the cost channel on ae1276b, and the current tree keeps the RTL of each. Selection was measured
 on ea08cc9, and the pyramid, post-filter and engine control on commit 15af767, which holds the flush mask on
-every unit's done. The lane group was measured on store commit 4ae0528, both DMAs on the RTL with the read DMA's registered queue heads, and the register block on the RTL
-before those changes. Before the clock tree the constraints give the unit's clock and the clock of its ports
+every unit's done. The lane group was measured on store commit 4ae0528, both DMAs on the RTL with the read
+DMA's registered queue heads, and the register block on the RTL before those changes. Before the clock tree the constraints give the unit's clock and the clock of its ports
 the same 150 ps latency, so their port timing in synthesis is unchanged. A unit synthesized alone has its
 reset port off timing, because the port reaches every register of the unit without buffers and the unit's
 layout times it. In dgv_top the rst_n pin drives only the 18 reset registers at the edges of the units, and
